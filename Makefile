@@ -1,0 +1,75 @@
+# Dobsonfly-EQ build and verification targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+RTL_F := rtl/dfy.f
+CHK_F := rtl/chk/dfy_chk.f
+RTL_PKG := rtl/dfy_pkg.sv $(sort $(wildcard rtl/if/*.sv))
+RTL_SRC := $(shell sed -e 's/\#.*//' $(RTL_F))
+CHK_SRC := $(shell sed -e 's/\#.*//' $(CHK_F))
+LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
+RUN_TEST := $(PYTHON) dv/scripts/run_test.py
+
+# Reduced top for layout, same sources and constraints
+REDUCED_PARAMS := -GEC_TAP_COUNT=16 -GFFE_TAP_COUNT=8
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
+	-CFLAGS -O1 --build-jobs $(JOBS)
+
+UNIT_TESTS :=
+TOP_TESTS :=
+FORMAL_TARGETS :=
+
+-include $(sort $(wildcard dv/*/unit.mk))
+-include $(sort $(wildcard dv/formal/*/formal.mk))
+-include dv/tb/tb.mk
+
+.PHONY: all lint test elab formal synth pnr model help clean
+
+all: lint elab test
+
+help:
+	@echo "lint elab test formal coverage mutants synth pnr model"
+
+lint:
+	$(VERILATOR) --lint-only -Wall --top-module dfy_top $(LINT_WAIVERS) $(RTL_SRC)
+	$(VERILATOR) --lint-only -Wall --top-module dfy_top $(REDUCED_PARAMS) $(LINT_WAIVERS) $(RTL_SRC)
+	$(VERILATOR) --lint-only -Wall --assert --top-module dfy_top $(LINT_WAIVERS) $(RTL_SRC) $(CHK_SRC)
+	$(SLANG) --top dfy_top -q $(RTL_SRC)
+	$(SLANG) --top dfy_top -q -G EC_TAP_COUNT=16 -G FFE_TAP_COUNT=8 $(RTL_SRC)
+	$(SLANG) --top dfy_top -q $(RTL_SRC) $(CHK_SRC)
+	@echo "lint: clean"
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_slang --top dfy_top $(RTL_SRC); \
+		hierarchy -check -top dfy_top; proc; flatten; opt_clean; \
+		check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+test:
+	@mkdir -p $(BUILD)/logs
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(UNIT_TESTS) $(TOP_TESTS) 2>&1 | tee $(BUILD)/logs/test.log; \
+		echo $$? > $(BUILD)/logs/test.status
+	@$(PYTHON) dv/scripts/summary.py $(BUILD)/logs/test.log $$(cat $(BUILD)/logs/test.status)
+
+formal: $(FORMAL_TARGETS)
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	bash syn/synth.sh $(BUILD)/synth
+
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	bash syn/pnr.sh $(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,58 @@
+#!/usr/bin/env python3
+"""Run one test command, keep its log and decide pass, fail or known failure."""
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+KNOWN = ROOT / "doc" / "known_issues.rst"
+ENTRY = re.compile(r"^- ``test:([\w.-]+)``\s+(\S.*)$")
+
+
+def known_failures():
+    names = {}
+    for number, line in enumerate(KNOWN.read_text().splitlines(), 1):
+        if line.startswith("- ``test:"):
+            match = ENTRY.match(line)
+            if not match:
+                sys.exit(f"run_test: cannot parse {KNOWN.name} line {number}: {line}")
+            names[match.group(1)] = match.group(2)
+    return names
+
+
+def main():
+    if len(sys.argv) < 4 or sys.argv[2] != "--":
+        sys.exit("usage: run_test.py NAME -- COMMAND...")
+    name, command = sys.argv[1], sys.argv[3:]
+    log_dir = ROOT / "build" / "logs"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    known = known_failures()
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    (log_dir / f"{name}.log").write_text(result.stdout)
+    sys.stdout.write(result.stdout)
+    verdicts = re.findall(r"^TEST (\S+) (PASS|FAIL)", result.stdout, re.M)
+    if not verdicts:
+        verdicts = [(name, "FAIL")]
+        print(f"TEST {name} FAIL: no verdict line, exit code {result.returncode}")
+    elif result.returncode != 0 and all(v == "PASS" for _, v in verdicts):
+        verdicts.append((name, "FAIL"))
+        print(f"TEST {name} FAIL: exit code {result.returncode} after passing checks")
+    status = 0
+    for test, verdict in verdicts:
+        if verdict == "PASS":
+            if test in known:
+                print(f"RESULT {test} PASS (listed as known issue, remove the entry)")
+                status = 1
+            else:
+                print(f"RESULT {test} PASS")
+        elif test in known:
+            print(f"RESULT {test} KNOWN: {known[test]}")
+        else:
+            print(f"RESULT {test} FAIL")
+            status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
