@@ -1,0 +1,440 @@
+// Training state machine of the start-up sequencer.
+// It follows the four training windows from what the block can see: its own transmitter and the far-end
+// energy after echo subtraction. Each state sets every loop's mode and restarts the gears that begin a new
+// schedule; timeouts, a far end heard during echo training, a loss and a software request all restart
+// training through WAIT without a reset.
+module dfy_seq_fsm
+  import dfy_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  ctrl_t                       ctrl,
+    input  loop_mode_e [ NUM_LOOPS-1:0] manual_modes,
+    input  seq_cfg_t                    seq,
+    input  logic                        role_master,
+    input  logic                        tx_active,
+    input  logic                        tx_settled,
+    input  logic       [     MSE_W-1:0] energy,
+    input  logic       [     MSE_W-1:0] mse,
+    input  logic       [       Z_W-2:0] level,
+    input  logic       [GEAR_IDX_W-1:0] gear_ec,
+    input  logic       [GEAR_IDX_W-1:0] gear_ffe,
+    input  logic       [GEAR_IDX_W-1:0] gear_tr,
+    input  logic                        search_done,
+    input  logic                        buffer_full,
+    output seq_state_e                  state,
+    output loop_mode_e [ NUM_LOOPS-1:0] modes,
+    output logic       [ NUM_LOOPS-1:0] gear_restart,
+    output logic       [ NUM_LOOPS-1:0] loop_restart,
+    output logic                        cold_start,
+    output logic                        clear_int,
+    output logic                        role_q,
+    output logic                        mse_preset,
+    output logic                        output_enable,
+    output logic                        link_ok,
+    output logic       [    FAIL_W-1:0] fail_event,
+    output logic                        link_up_event,
+    output logic                        link_loss_event,
+    output logic                        retrain_event,
+    output logic                        retrain_busy
+);
+
+  localparam int unsigned TIME_W = DWELL_W + DWELL_UNIT_LOG2;
+  localparam logic [GEAR_IDX_W-1:0] LAST_GEAR = GEAR_IDX_W'(GEAR_COUNT - 1);
+  localparam logic [TIME_W-1:0] SEARCH_GUARD = TIME_W'(4);
+  localparam int unsigned QUIET_HOLDOFF_LOG2 = 3;
+
+  // Loop masks by loop_e
+  localparam logic [NUM_LOOPS-1:0] MASK_EC = NUM_LOOPS'(1) << LOOP_EC;
+  localparam logic [NUM_LOOPS-1:0] MASK_FFE = NUM_LOOPS'(1) << LOOP_FFE;
+  localparam logic [NUM_LOOPS-1:0] MASK_DFE = NUM_LOOPS'(1) << LOOP_DFE;
+  localparam logic [NUM_LOOPS-1:0] MASK_AGC = NUM_LOOPS'(1) << LOOP_AGC;
+  localparam logic [NUM_LOOPS-1:0] MASK_BW = NUM_LOOPS'(1) << LOOP_BW;
+  localparam logic [NUM_LOOPS-1:0] MASK_TR = NUM_LOOPS'(1) << LOOP_TR;
+  localparam logic [NUM_LOOPS-1:0] MASK_ALL = '1;
+  localparam logic [NUM_LOOPS-1:0] MASK_WARM = MASK_FFE | MASK_DFE | MASK_AGC | MASK_BW |
+      (NUM_LOOPS'(1) << LOOP_OFS);
+
+  logic                       role_valid;
+  logic                       phase_found;
+  logic                       phase_found_next;
+  logic                       done_q;
+  logic                       done_now;
+  logic                       echo_quiet;
+  logic                       manual_link;
+  logic                       manual_link_next;
+  logic       [   TIME_W-1:0] state_timer;
+  logic       [   TIME_W-1:0] timeout_limit;
+  logic       [   TIME_W-1:0] quiet_holdoff;
+  logic       [   TIME_W-1:0] qual_count;
+  logic       [   TIME_W-1:0] loss_count;
+  logic       [   TIME_W-1:0] qual_limit;
+  logic       [   TIME_W-1:0] loss_limit;
+  logic                       timeout_hit;
+  logic                       qual_hit;
+  logic                       loss_hit;
+  logic                       qual_counting;
+  logic                       loss_counting;
+
+  logic                       energy_high;
+  logic                       energy_low;
+  logic                       mse_below_dd;
+  logic                       mse_below_qual;
+  logic                       loss_condition;
+  logic                       far_present;
+  logic                       echo_done;
+  logic                       acq_done;
+  logic                       search_ok;
+
+  seq_state_e                 state_next;
+  logic                       state_change;
+  logic                       training_start;
+  logic                       retrain;
+  logic                       cold;
+  logic                       role_next;
+  logic                       manual_enter;
+  logic       [   FAIL_W-1:0] fail_next;
+  loop_mode_e [NUM_LOOPS-1:0] modes_next;
+
+  // Gear tables are read by the gear schedulers
+  logic                       unused_gears;
+  assign unused_gears = ^seq.gears;
+
+  // Threshold flags, registered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      energy_high <= 1'b0;
+      energy_low <= 1'b0;
+      mse_below_dd <= 1'b0;
+      mse_below_qual <= 1'b0;
+      loss_condition <= 1'b0;
+    end else begin
+      energy_high <= energy > seq.far_end_thresh;
+      energy_low <= energy < (seq.far_end_thresh >> 1);
+      mse_below_dd <= mse < seq.dd_thresh;
+      mse_below_qual <= mse < seq.qual_thresh;
+      loss_condition <= (mse > seq.loss_thresh) || (level < seq.level_min);
+    end
+  end
+
+  // Far end and per-window completion
+  assign far_present = energy_high && (tx_settled || echo_quiet);
+  assign echo_done = echo_quiet && (gear_ec == LAST_GEAR);
+  assign acq_done = (state == SEQ_ACQ_DD) && mse_below_dd && (gear_tr == LAST_GEAR) &&
+      (gear_ffe == LAST_GEAR);
+  assign search_ok = search_done && (state_timer >= SEARCH_GUARD);
+
+  always_comb begin
+    case (state)
+      SEQ_ECHO_TRAIN, SEQ_HOLDOVER: done_now = echo_done;
+      SEQ_SEARCH: done_now = search_ok;
+      SEQ_ACQ_DD: done_now = acq_done;
+      default: done_now = 1'b0;
+    endcase
+  end
+
+  // Window timeouts
+  always_comb begin
+    case (state)
+      SEQ_ECHO_TRAIN, SEQ_HOLDOVER: timeout_limit = {seq.win_timeout_echo, DWELL_UNIT_LOG2'(0)};
+      SEQ_SEARCH, SEQ_ACQ_BLIND, SEQ_ACQ_DD:
+      timeout_limit = {seq.win_timeout_acq, DWELL_UNIT_LOG2'(0)};
+      SEQ_QUALIFY: timeout_limit = {seq.win_timeout_qualify, DWELL_UNIT_LOG2'(0)};
+      default: timeout_limit = '0;
+    endcase
+  end
+
+  assign timeout_hit = (timeout_limit != '0) && !done_q && !done_now &&
+      ((state_timer + 1'b1) >= timeout_limit);
+  assign quiet_holdoff = TIME_W'(1 << QUIET_HOLDOFF_LOG2) << seq.mse_shift;
+
+  // Qualification and loss runs
+  assign qual_limit = {seq.qual_time, DWELL_UNIT_LOG2'(0)};
+  assign loss_limit = {seq.loss_time, DWELL_UNIT_LOG2'(0)};
+  assign qual_counting = (state == SEQ_QUALIFY) || ((state == SEQ_MANUAL) && !manual_link);
+  assign loss_counting = (state == SEQ_LINK_UP) || ((state == SEQ_MANUAL) && manual_link);
+  assign qual_hit = qual_counting && mse_below_qual && ((qual_count + 1'b1) >= qual_limit);
+  assign loss_hit = loss_counting && loss_condition && ((loss_count + 1'b1) >= loss_limit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      qual_count <= '0;
+      loss_count <= '0;
+    end else begin
+      if (qual_counting && mse_below_qual && !qual_hit && (qual_count != '1)) begin
+        qual_count <= qual_count + 1'b1;
+      end else begin
+        qual_count <= '0;
+      end
+      if (loss_counting && loss_condition && !loss_hit && (loss_count != '1)) begin
+        loss_count <= loss_count + 1'b1;
+      end else begin
+        loss_count <= '0;
+      end
+    end
+  end
+
+  // Next state
+  always_comb begin
+    state_next = state;
+    fail_next = '0;
+    training_start = 1'b0;
+    retrain = 1'b0;
+    manual_enter = 1'b0;
+    phase_found_next = phase_found;
+
+    if (!ctrl.enable) begin
+      state_next = SEQ_IDLE;
+    end else if (ctrl.manual) begin
+      state_next   = SEQ_MANUAL;
+      manual_enter = state != SEQ_MANUAL;
+    end else begin
+      case (state)
+        SEQ_IDLE, SEQ_MANUAL: training_start = 1'b1;
+
+        SEQ_WAIT: begin
+          if (role_q && tx_active) begin
+            state_next = SEQ_ECHO_TRAIN;
+          end else if (!tx_active && far_present) begin
+            state_next = role_q ? SEQ_SEARCH : SEQ_ACQ_BLIND;
+          end
+        end
+
+        SEQ_ECHO_TRAIN, SEQ_HOLDOVER: begin
+          if (!phase_found && (state == SEQ_ECHO_TRAIN) && !tx_active && far_present) begin
+            state_next = SEQ_SEARCH;
+          end else if (far_present && echo_done) begin
+            if (state == SEQ_HOLDOVER) begin
+              state_next = SEQ_RESUME;
+            end else if (phase_found) begin
+              state_next = SEQ_QUALIFY;
+            end
+          end else if (far_present && !done_q) begin
+            fail_next[tx_active?FAIL_FAR_END_IN_ECHO : FAIL_ECHO_TIMEOUT] = 1'b1;
+          end else if (timeout_hit) begin
+            fail_next[FAIL_ECHO_TIMEOUT] = 1'b1;
+          end
+        end
+
+        SEQ_SEARCH: begin
+          if (tx_active || timeout_hit) begin
+            fail_next[FAIL_SEARCH] = 1'b1;
+          end else if (search_ok) begin
+            state_next = SEQ_ACQ_BLIND;
+          end
+        end
+
+        SEQ_ACQ_BLIND: begin
+          if (tx_active || timeout_hit) begin
+            fail_next[FAIL_ACQ_TIMEOUT] = 1'b1;
+          end else if (mse_below_dd) begin
+            state_next = SEQ_ACQ_DD;
+          end
+        end
+
+        SEQ_ACQ_DD: begin
+          if (tx_active) begin
+            if (done_q || acq_done) begin
+              state_next = role_q ? SEQ_ECHO_TRAIN : SEQ_HOLDOVER;
+              phase_found_next = role_q;
+            end else begin
+              fail_next[FAIL_ACQ_TIMEOUT] = 1'b1;
+            end
+          end else if (timeout_hit) begin
+            fail_next[FAIL_ACQ_TIMEOUT] = 1'b1;
+          end
+        end
+
+        SEQ_RESUME: begin
+          if (tx_active) begin
+            state_next = SEQ_QUALIFY;
+          end
+        end
+
+        SEQ_QUALIFY: begin
+          if (qual_hit) begin
+            state_next = SEQ_LINK_UP;
+          end else if (timeout_hit) begin
+            fail_next[FAIL_QUALIFY_TIMEOUT] = 1'b1;
+          end
+        end
+
+        SEQ_LINK_UP: begin
+          if (loss_hit || buffer_full) begin
+            state_next = SEQ_LOSS;
+          end
+        end
+
+        default: begin
+          training_start = 1'b1;
+          retrain = 1'b1;
+        end
+      endcase
+
+      // A request meeting a loss is absorbed by the retrain that follows LOSS
+      if ((fail_next != '0) || (ctrl.retrain && (state_next != SEQ_LOSS) && (state != SEQ_IDLE) &&
+                                (state != SEQ_MANUAL) && (state != SEQ_LOSS))) begin
+        training_start = 1'b1;
+        retrain = 1'b1;
+      end
+
+      if (training_start) begin
+        state_next = SEQ_WAIT;
+        phase_found_next = 1'b0;
+      end
+    end
+  end
+
+  assign state_change = state_next != state;
+  assign cold = !role_valid || (role_master != role_q);
+  assign role_next = (training_start || manual_enter) ? role_master : role_q;
+
+  // Loop modes by state
+  always_comb begin
+    modes_next = {NUM_LOOPS{MODE_HOLD}};
+    if (state_next != SEQ_IDLE && state_next != SEQ_LOSS) begin
+      modes_next[LOOP_OFS] = MODE_TRAIN;
+    end
+    case (state_next)
+      SEQ_ECHO_TRAIN, SEQ_HOLDOVER: begin
+        modes_next[LOOP_EC] = MODE_TRAIN;
+        modes_next[LOOP_BW] = MODE_TRAIN;
+      end
+      SEQ_SEARCH: modes_next[LOOP_TR] = MODE_TRAIN;
+      SEQ_ACQ_BLIND: begin
+        modes_next[LOOP_FFE] = MODE_TRAIN;
+        modes_next[LOOP_DFE] = MODE_TRAIN;
+        modes_next[LOOP_AGC] = MODE_TRAIN;
+        modes_next[LOOP_TR]  = MODE_TRACK;
+      end
+      SEQ_ACQ_DD, SEQ_RESUME: begin
+        modes_next[LOOP_FFE] = MODE_TRACK;
+        modes_next[LOOP_DFE] = MODE_TRACK;
+        modes_next[LOOP_AGC] = MODE_TRACK;
+        modes_next[LOOP_BW]  = MODE_TRACK;
+        modes_next[LOOP_TR]  = MODE_TRACK;
+      end
+      SEQ_QUALIFY, SEQ_LINK_UP: begin
+        modes_next[LOOP_EC]  = MODE_TRACK_FD;
+        modes_next[LOOP_FFE] = MODE_TRACK;
+        modes_next[LOOP_DFE] = MODE_TRACK;
+        modes_next[LOOP_AGC] = MODE_TRACK;
+        modes_next[LOOP_BW]  = MODE_TRACK;
+        modes_next[LOOP_TR]  = role_next ? MODE_TRACK_FD : MODE_TRACK;
+      end
+      SEQ_MANUAL: modes_next = manual_modes;
+      default: ;
+    endcase
+  end
+
+  // Gears that begin a new schedule on entry
+  always_comb begin
+    gear_restart = '0;
+    if (training_start) begin
+      gear_restart = MASK_ALL;
+    end else if (state_change) begin
+      case (state_next)
+        SEQ_ECHO_TRAIN, SEQ_HOLDOVER: gear_restart = MASK_EC | MASK_BW;
+        SEQ_SEARCH: gear_restart = MASK_TR;
+        SEQ_ACQ_BLIND: gear_restart = MASK_FFE | MASK_DFE | MASK_AGC | MASK_TR;
+        SEQ_ACQ_DD: gear_restart = MASK_FFE | MASK_DFE | MASK_AGC | MASK_BW;
+        SEQ_RESUME: gear_restart = MASK_BW;
+        SEQ_QUALIFY: gear_restart = MASK_EC | MASK_BW;
+        default: gear_restart = '0;
+      endcase
+    end
+  end
+
+  // Enables the output register for the coming cycle, so rx_valid is aligned with the state
+  assign output_enable = (state_next == SEQ_LINK_UP) || (state_next == SEQ_MANUAL);
+
+  assign mse_preset = training_start || (state_change && (state_next == SEQ_QUALIFY));
+
+  // Manual link flag
+  always_comb begin
+    manual_link_next = 1'b0;
+    if (state_next == SEQ_MANUAL && state == SEQ_MANUAL) begin
+      if (!manual_link) begin
+        manual_link_next = qual_hit;
+      end else begin
+        manual_link_next = !(loss_hit || buffer_full);
+      end
+    end
+  end
+
+  // State and window registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= SEQ_IDLE;
+      phase_found <= 1'b0;
+      role_q <= 1'b0;
+      role_valid <= 1'b0;
+      done_q <= 1'b0;
+      echo_quiet <= 1'b0;
+      state_timer <= '0;
+      manual_link <= 1'b0;
+    end else begin
+      state <= state_next;
+      phase_found <= phase_found_next;
+      manual_link <= manual_link_next;
+
+      if (training_start || manual_enter) begin
+        role_q <= role_master;
+        role_valid <= 1'b1;
+      end
+
+      if (state_change || training_start) begin
+        done_q <= 1'b0;
+      end else if (done_now) begin
+        done_q <= 1'b1;
+      end
+
+      // The ACQ timeout covers blind and decision-directed acquisition together
+      if ((state_change || training_start) &&
+          !(state == SEQ_ACQ_BLIND && state_next == SEQ_ACQ_DD)) begin
+        state_timer <= '0;
+      end else if (!done_q && (state_timer != '1)) begin
+        state_timer <= state_timer + 1'b1;
+      end
+
+      // Quiet residual once the average has settled on the trained echo
+      if (training_start ||
+          (state_change && (state_next == SEQ_ECHO_TRAIN || state_next == SEQ_HOLDOVER))) begin
+        echo_quiet <= 1'b0;
+      end else if ((state == SEQ_ECHO_TRAIN || state == SEQ_HOLDOVER) && tx_active && energy_low &&
+                   (state_timer >= quiet_holdoff)) begin
+        echo_quiet <= 1'b1;
+      end
+    end
+  end
+
+  // Registered outputs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      modes <= {NUM_LOOPS{MODE_HOLD}};
+      loop_restart <= '0;
+      cold_start <= 1'b0;
+      clear_int <= 1'b0;
+      link_ok <= 1'b0;
+      fail_event <= '0;
+      link_up_event <= 1'b0;
+      link_loss_event <= 1'b0;
+      retrain_event <= 1'b0;
+      retrain_busy <= 1'b0;
+    end else begin
+      modes <= modes_next;
+      loop_restart <= training_start ? (cold ? MASK_ALL : MASK_WARM) & ~MASK_TR : '0;
+      cold_start <= training_start && cold;
+      clear_int <= state_change && (state_next == SEQ_ECHO_TRAIN) && phase_found_next;
+      link_ok <= (state_next == SEQ_LINK_UP) || manual_link_next;
+      fail_event <= fail_next;
+      link_up_event <= (state_change && (state_next == SEQ_LINK_UP)) ||
+          (manual_link_next && !manual_link);
+      link_loss_event <= (state_change && (state_next == SEQ_LOSS)) ||
+          (manual_link && !manual_link_next && (state_next == SEQ_MANUAL));
+      retrain_event <= retrain;
+      retrain_busy <= !(state_next inside {SEQ_IDLE, SEQ_LINK_UP, SEQ_MANUAL});
+    end
+  end
+
+endmodule
