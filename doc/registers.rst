@@ -1,0 +1,614 @@
+Registers
+---------
+
+The register bank is an APB3 slave on a 4 KB map of 32-bit words. It holds the configuration of every unit,
+the control bits, the status and counters, the interrupt and a window onto the echo canceller, FFE and DFE
+coefficients. Everything in it is reset by ``rst_n`` only, so software keeps its settings and counters across a
+soft reset.
+
+Transfers
+~~~~~~~~~
+
+The bank captures ``paddr``, ``pwrite`` and ``pwdata`` in the setup phase and completes the transfer in the
+access phase that follows, with ``pready`` high. ``pwdata`` must therefore be valid in the setup phase, as APB
+requires. ``paddr[1:0]`` are ignored and every access is a whole word.
+
+* A write takes effect at the clock edge that ends its access phase.
+* A read returns the register as it is during the access phase. A coefficient read returns the shadow word
+  selected by ``paddr`` during the setup phase.
+* ``pready`` is low while ``rst_n`` is low. A transfer whose setup phase fell while ``rst_n`` was low gets one
+  wait state: ``pready`` is low in the first cycle after ``rst_n`` rises and high in the second. A transfer whose
+  setup phase is the first cycle after reset runs with no wait state. There is no other wait state.
+* ``pslverr`` is only high together with ``pready``. ``prdata`` is zero except in the access phase of a read
+  that completes without error.
+
+.. list-table:: Error responses
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Access
+     - Response
+   * - Any access to an address that is not in the tables below (including coefficient words beyond the
+       tap count)
+     - ``pslverr``, no effect, ``prdata`` = 0
+   * - Write to a read-only register (RO)
+     - ``pslverr``, no effect
+   * - Read of a write-only register (``CMD``, ``CNT_CLEAR``)
+     - Reads 0, no error
+   * - During soft reset: coefficient window read or write, write to ``AGC_GAIN``, ``OFFSET`` or ``BW``, write
+       to ``CMD`` with ``RETRAIN`` or ``SNAPSHOT`` set
+     - ``pslverr``, no effect (no force, snapshot, retrain or sequence count change)
+   * - During soft reset: every other access, including a write of 0 to ``CMD`` and reads of ``AGC_GAIN``,
+       ``OFFSET`` and ``BW``
+     - Normal
+
+Access types: RW is read and write, RO read only, WO write only, W1C write one to clear (writing 0 leaves a bit
+alone), F reads a unit's live state and a write forces it. Unused bits read as 0 and ignore writes.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 7 13 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0xDF5E0100
+     - Block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x00000001
+     - ``ENABLE`` [0], ``SOFT_RESET`` [1], ``MANUAL`` [2]
+   * - 0x008
+     - ``CMD``
+     - WO
+     - 0
+     - ``RETRAIN`` [0], ``SNAPSHOT`` [1], write 1 to act
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - sequencer
+     - ``STATE`` [3:0], ``LINK_OK`` [4], ``ROLE_MASTER`` [5], ``RETRAIN_BUSY`` [6]
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Interrupt events [5:0]
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Interrupt enables [5:0], same bits
+   * - 0x018
+     - ``FREEZE``
+     - RW
+     - 0
+     - One bit per loop [6:0]
+   * - 0x01C
+     - ``FORCE_PI``
+     - RW
+     - 0
+     - ``CODE`` [6:0], ``ENABLE`` [31]
+   * - 0x020
+     - ``FORCE_AGC``
+     - RW
+     - 0x00000400
+     - ``GAIN`` [13:0], ``ENABLE`` [31]
+   * - 0x024
+     - ``MANUAL_MODE``
+     - RW
+     - 0
+     - Loop modes [13:0], ``GEAR`` [17:16]
+   * - 0x028
+     - ``TRAIN_FAIL``
+     - W1C
+     - 0
+     - Training failure reasons [4:0]
+   * - 0x040
+     - ``EC_CFG``
+     - RW
+     - 0x00000002
+     - ``BULK_DELAY`` [4:0]
+   * - 0x044
+     - ``EC_LEAK``
+     - RW
+     - 0x01000000
+     - ``SHIFT`` [4:0], ``INTERVAL`` [31:16]
+   * - 0x048
+     - ``FFE_CFG``
+     - RW
+     - 0x00034000
+     - ``MAIN_VALUE`` [15:0], ``MAIN_POS`` [19:16]
+   * - 0x04C
+     - ``FFE_LEAK``
+     - RW
+     - 0x01000000
+     - ``SHIFT`` [4:0], ``INTERVAL`` [31:16]
+   * - 0x050
+     - ``DFE_CFG``
+     - RW
+     - 0x00C00200
+     - ``SLICER_LEVEL`` [11:0], ``LARGE_ERR`` [28:16]
+   * - 0x054
+     - ``DFE_LEAK``
+     - RW
+     - 0x01000000
+     - ``SHIFT`` [4:0], ``INTERVAL`` [31:16]
+   * - 0x058
+     - ``AGC_CFG``
+     - RW
+     - 0x04000064
+     - ``TARGET`` [8:0], ``GAIN_INIT`` [29:16]
+   * - 0x05C
+     - ``TR_CFG``
+     - RW
+     - 0x02000208
+     - ``HYSTERESIS`` [6:0], ``DEAD_BAND`` [11:8], ``SEARCH_DWELL`` [31:16]
+   * - 0x060
+     - ``SEQ_TIMEOUT_ECHO``
+     - RW
+     - 2500
+     - Echo-training window timeout [15:0]
+   * - 0x064
+     - ``SEQ_TIMEOUT_ACQ``
+     - RW
+     - 2500
+     - Acquisition window timeout [15:0]
+   * - 0x068
+     - ``SEQ_TIMEOUT_QUALIFY``
+     - RW
+     - 2500
+     - Qualification timeout [15:0]
+   * - 0x06C
+     - ``MSE_CFG``
+     - RW
+     - 7
+     - MSE averaging shift [3:0]
+   * - 0x070
+     - ``DD_THRESH``
+     - RW
+     - 20000
+     - Blind to decision-directed MSE threshold [19:0]
+   * - 0x074
+     - ``QUAL_THRESH``
+     - RW
+     - 1388
+     - Link quality MSE threshold [19:0]
+   * - 0x078
+     - ``QUAL_TIME``
+     - RW
+     - 64
+     - Qualification time [15:0]
+   * - 0x07C
+     - ``LOSS_THRESH``
+     - RW
+     - 8000
+     - Loss MSE threshold [19:0]
+   * - 0x080
+     - ``LOSS_TIME``
+     - RW
+     - 32
+     - Loss time [15:0]
+   * - 0x084
+     - ``LEVEL_MIN``
+     - RW
+     - 128
+     - Minimum received level [12:0]
+   * - 0x088
+     - ``FAR_END_THRESH``
+     - RW
+     - 400
+     - Far-end energy threshold [19:0]
+   * - 0x100 to 0x17C
+     - ``GEAR``
+     - RW
+     - table below
+     - Gear tables, ``SHIFT`` [4:0], ``SHIFT2`` [12:8], ``DWELL`` [31:16]
+   * - 0x200
+     - ``MSE``
+     - RO
+     - 0
+     - Sequencer MSE estimate [19:0]
+   * - 0x204
+     - ``LEVEL``
+     - RO
+     - 0
+     - Received signal level [12:0]
+   * - 0x208
+     - ``AGC_GAIN``
+     - F
+     - unit
+     - AGC gain, 1024 = 1.0
+   * - 0x20C
+     - ``OFFSET``
+     - F
+     - unit
+     - Offset-removal loop state
+   * - 0x210
+     - ``BW``
+     - F
+     - unit
+     - Baseline-wander loop state
+   * - 0x214
+     - ``PI_CODE``
+     - RO
+     - 0
+     - Current ``pi_code`` [6:0]
+   * - 0x218
+     - ``FREQ``
+     - RO
+     - 0
+     - Timing loop frequency integrator, 24 bits sign-extended
+   * - 0x21C
+     - ``SNAP_STATUS``
+     - RO
+     - 0
+     - ``SEQ`` [15:0], ``VALID`` [16]
+   * - 0x300 to 0x32C
+     - ``CNT_*``
+     - RO
+     - 0
+     - Saturating event counters [15:0], table below
+   * - 0x37C
+     - ``CNT_CLEAR``
+     - WO
+     - 0
+     - Write 1 to bit i to clear counter i [11:0]
+   * - 0x800 + 4k
+     - ``EC_COEF[k]``
+     - RW
+     - 0
+     - Echo coefficient k, k = 0 to 79
+   * - 0xA00 + 4k
+     - ``FFE_COEF[k]``
+     - RW
+     - 0
+     - FFE coefficient k, k = 0 to 15
+   * - 0xA80 + 4k
+     - ``DFE_COEF[k]``
+     - RW
+     - 0
+     - DFE coefficient k, k = 0 to 11
+
+Reset values of ``STATUS``, ``MSE``, ``LEVEL``, ``PI_CODE`` and ``FREQ`` are those of the sequencer and timing
+unit after reset (``STATUS.STATE`` = ``SEQ_IDLE``). The register header ``include/dfy_regs.h`` gives every
+address, field and reset value above, and ``make test`` checks it against the package.
+
+Control
+~~~~~~~
+
+.. list-table:: ``CTRL`` fields
+   :header-rows: 1
+   :widths: 20 8 72
+
+   * - Field
+     - Reset
+     - Meaning
+   * - ``ENABLE`` [0]
+     - 1
+     - Enables the sequencer (``cfg.ctrl.enable``).
+   * - ``SOFT_RESET`` [1]
+     - 0
+     - 1 holds every DSP unit and the sequencer in reset (below). Cleared only by writing 0.
+   * - ``MANUAL`` [2]
+     - 0
+     - 1 hands every loop mode and the gear index to ``MANUAL_MODE``.
+
+``CMD`` acts once per write. ``RETRAIN`` [0] asks the sequencer to retrain (``cfg.ctrl.retrain`` is high for
+the one cycle of the access phase). ``SNAPSHOT`` [1] copies every EC, FFE and DFE coefficient into the shadow
+in one clock (``snap_req`` on all three loops in the access phase), adds one to ``SNAP_STATUS.SEQ``, sets
+``SNAP_STATUS.VALID`` and sets ``IRQ_STATUS.SNAP_DONE``, all at the edge that ends the access phase. Both bits
+may be set in one write, and both act.
+
+``FREEZE`` bit l stops the updates of loop l and keeps its state: EC [0], FFE [1], DFE [2], AGC [3], baseline
+wander [4], offset [5], timing [6]. The same loop numbers place the modes in ``MANUAL_MODE``, where loop l has
+its mode (0 hold, 1 train, 2 track, 3 full-duplex track) in bits [2l+1:2l] and ``GEAR`` [17:16] selects the
+gear of every schedule.
+
+``FORCE_PI.ENABLE`` makes the timing unit walk ``pi_code`` to ``FORCE_PI.CODE`` at one step per clock and hold
+it there. ``FORCE_AGC.ENABLE`` replaces the AGC gain by ``FORCE_AGC.GAIN`` (unsigned, 1024 = 1.0) for as long as
+it is set. Both take effect from the cycle after the write.
+
+Configuration
+~~~~~~~~~~~~~
+
+The configuration registers drive the units directly from the cycle after the write. The fields are the
+quantities of the unit documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Field
+     - Reset
+     - Meaning
+   * - ``EC_CFG.BULK_DELAY`` [4:0]
+     - 2
+     - Transmit symbols between the echo canceller's delay line input and tap 0
+   * - ``EC_LEAK``, ``FFE_LEAK``, ``DFE_LEAK``: ``SHIFT`` [4:0]
+     - 0
+     - Leakage shift (the unit documents give its scaling)
+   * - ``EC_LEAK``, ``FFE_LEAK``, ``DFE_LEAK``: ``INTERVAL`` [31:16]
+     - 256
+     - Symbols between two leaks
+   * - ``FFE_CFG.MAIN_VALUE`` [15:0]
+     - 16384
+     - Anchored FFE main tap, Q1.14 (16384 = 1.0)
+   * - ``FFE_CFG.MAIN_POS`` [19:16]
+     - 3
+     - Position p of the main tap
+   * - ``DFE_CFG.SLICER_LEVEL`` [11:0]
+     - 512
+     - Symbol level in Z units
+   * - ``DFE_CFG.LARGE_ERR`` [28:16]
+     - 192
+     - An error magnitude above this counts in ``CNT_LARGE_ERR``
+   * - ``AGC_CFG.TARGET`` [8:0]
+     - 100
+     - Blind AGC level target in X units
+   * - ``AGC_CFG.GAIN_INIT`` [29:16]
+     - 1024
+     - AGC gain after a loop restart
+   * - ``TR_CFG.HYSTERESIS`` [6:0]
+     - 8
+     - Master wrap hysteresis in codes
+   * - ``TR_CFG.DEAD_BAND`` [11:8]
+     - 2
+     - Master dead band on code changes in full-duplex tracking
+   * - ``TR_CFG.SEARCH_DWELL`` [31:16]
+     - 512
+     - Symbols per phase in the master's coarse search
+
+Gear tables
+~~~~~~~~~~~
+
+Each loop schedule has four gears at ``0x100 + 16 * schedule + 4 * gear``. A gear word holds ``SHIFT`` [4:0]
+(the loop step is 2^-SHIFT, for the timing loop the proportional shift), ``SHIFT2`` [12:8] (the timing loop's
+integral shift, unused elsewhere) and ``DWELL`` [31:16] (the time in the gear in units of 16 symbols). The
+sequencer document says how the gears are stepped. The reset values are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 17 17 18 18
+
+   * - Schedule
+     - Number
+     - Gear 0
+     - Gear 1
+     - Gear 2
+     - Gear 3
+   * - Echo training
+     - 0
+     - 0x0100000B
+     - 0x0100000C
+     - 0x0100000E
+     - 0x00000010
+   * - Echo tracking
+     - 1
+     - 0x0100000F
+     - 0x01000010
+     - 0x01000011
+     - 0x00000012
+   * - FFE
+     - 2
+     - 0x0080000A
+     - 0x0100000B
+     - 0x0100000C
+     - 0x0000000E
+   * - DFE
+     - 3
+     - 0x0080000A
+     - 0x0100000B
+     - 0x0100000C
+     - 0x0000000E
+   * - AGC
+     - 4
+     - 0x00400008
+     - 0x00800009
+     - 0x0100000A
+     - 0x0000000C
+   * - Baseline wander
+     - 5
+     - 0x00400007
+     - 0x00800008
+     - 0x01000009
+     - 0x0000000A
+   * - Offset
+     - 6
+     - 0x00400009
+     - 0x0080000A
+     - 0x0100000C
+     - 0x0000000E
+   * - Timing
+     - 7
+     - 0x00800A04
+     - 0x01000B05
+     - 0x01000D06
+     - 0x00001008
+
+For example, the echo-training gear 0 word 0x0100000B is a step of 2^-11 for 256 x 16 symbols.
+
+Status
+~~~~~~
+
+``STATUS``, ``MSE`` and ``LEVEL`` show the sequencer's outputs in the cycle of the read. ``STATE`` uses the
+sequencer's state numbers (``SEQ_IDLE`` = 0 to ``SEQ_LOSS`` = 10, ``SEQ_MANUAL`` = 15). ``PI_CODE`` and
+``FREQ`` show the timing unit. ``AGC_GAIN``, ``OFFSET`` and ``BW`` read the live loop state of the front end,
+sign-extended to 32 bits (the AGC gain is unsigned). During soft reset these registers show the units' reset
+values.
+
+Writing ``AGC_GAIN``, ``OFFSET`` or ``BW`` forces that loop state to the written word (the front end takes the
+bits of its own width), at the same edge as the write and with the same rules as a coefficient force. This is
+a one-time load, unlike ``FORCE_AGC``, which holds the gain.
+
+Counters
+~~~~~~~~
+
+Each counter is 16 bits and stops at 0xFFFF. It counts one per clock in which its event is high, so an event
+during cycle t is visible from cycle t+1. ``IRQ_STATUS.CNT_SAT`` is set at the edge at which any counter reaches
+0xFFFF. Writing 1 to bit i of ``CNT_CLEAR`` sets counter i to 0 at the end of the access phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 20 62
+
+   * - Address
+     - Index
+     - Name
+     - Counts
+   * - 0x300
+     - 0
+     - ``CNT_LINK_LOSS``
+     - Link losses declared by the sequencer
+   * - 0x304
+     - 1
+     - ``CNT_RETRAIN``
+     - Retrains started by the sequencer, requested or after a loss
+   * - 0x308
+     - 2
+     - ``CNT_ADC_CLIP``
+     - Clocks with a clipped ADC sample
+   * - 0x30C
+     - 3
+     - ``CNT_SAT_EC``
+     - Clocks with an echo canceller accumulator saturation
+   * - 0x310
+     - 4
+     - ``CNT_SAT_FFE``
+     - Clocks with an FFE accumulator saturation
+   * - 0x314
+     - 5
+     - ``CNT_SAT_DFE``
+     - Clocks with a DFE accumulator saturation
+   * - 0x318
+     - 6
+     - ``CNT_SAT_FE``
+     - Clocks with a saturation in the AGC, baseline-wander or offset loop (one count per clock for any of
+       them)
+   * - 0x31C
+     - 7
+     - ``CNT_SAT_TR``
+     - Clocks with a timing loop saturation
+   * - 0x320
+     - 8
+     - ``CNT_ILLEGAL_TX``
+     - ``tx_symbol`` = 2'b10
+   * - 0x324
+     - 9
+     - ``CNT_LARGE_ERR``
+     - Slicer errors larger than ``DFE_CFG.LARGE_ERR``
+   * - 0x328
+     - 10
+     - ``CNT_SLIP_FWD``
+     - Master forward slips
+   * - 0x32C
+     - 11
+     - ``CNT_SLIP_BWD``
+     - Master backward slips, one placeholder symbol each
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. It follows the registers in
+the same cycle. A status bit is set at the edge after its event and stays set until software writes 1 to it.
+``TRAIN_FAIL`` works the same way, with one sticky bit per failure reason reported by the sequencer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - ``IRQ_STATUS`` bit
+     - Set by
+   * - ``LINK_UP`` [0]
+     - The sequencer reporting the link up (``link_ok`` rises)
+   * - ``LINK_DOWN`` [1]
+     - ``link_ok`` falling, whatever the cause (loss, retrain request, soft reset)
+   * - ``SNAP_DONE`` [2]
+     - A snapshot (``CMD.SNAPSHOT``)
+   * - ``CNT_SAT`` [3]
+     - A counter reaching 0xFFFF
+   * - ``TRAIN_FAIL`` [4]
+     - Any bit being set in ``TRAIN_FAIL``
+   * - ``SLIP`` [5]
+     - A master slip in either direction
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - ``TRAIN_FAIL`` bit
+     - Reason
+   * - ``ECHO_TIMEOUT`` [0]
+     - Echo training did not converge in ``SEQ_TIMEOUT_ECHO``
+   * - ``FAR_END_IN_ECHO`` [1]
+     - Far-end energy above ``FAR_END_THRESH`` during echo training
+   * - ``ACQ_TIMEOUT`` [2]
+     - Acquisition did not converge in ``SEQ_TIMEOUT_ACQ``
+   * - ``SEARCH`` [3]
+     - The master's coarse phase search failed
+   * - ``QUALIFY_TIMEOUT`` [4]
+     - The link did not qualify in ``SEQ_TIMEOUT_QUALIFY``
+
+Coefficient window
+~~~~~~~~~~~~~~~~~~
+
+Each word of the window is a full coefficient accumulator, sign-extended to 32 bits: a 24-bit echo coefficient
+(1024 = one SAMPLE LSB), a 24-bit FFE accumulator (the coefficient is its top 16 bits, Q1.14) or a 20-bit DFE
+accumulator (the tap is its top 14 bits in Z units). The FFE window includes the anchored main tap.
+
+Reads return the shadow, never the live coefficient, so a readback cannot mix two instants. Software takes a
+snapshot with ``CMD.SNAPSHOT``, reads ``SNAP_STATUS.SEQ``, reads the words it needs and reads ``SEQ`` again. If
+``SEQ`` has changed, another snapshot replaced the shadow in between. ``SEQ`` counts modulo 65536. While
+``SNAP_STATUS.VALID`` is 0 every window word reads as 0. ``VALID`` is cleared by ``rst_n`` and for as long as
+``CTRL.SOFT_RESET`` is set, and set by the next snapshot. A read that directly follows the ``CMD`` write
+already sees the new snapshot.
+
+A write forces the live coefficient: the unit loads the written word (it takes the bits of its own width) at
+the edge that ends the access phase, and adaptation continues from there unless the loop is frozen. The shadow
+is not changed by a force.
+
+Soft reset
+~~~~~~~~~~
+
+``CTRL.SOFT_RESET`` = 1 drives the DSP reset low from the cycle after the write (``dsp_rst_n`` =
+``rst_n`` and not ``SOFT_RESET``, with no further delay) and holds every DSP unit and the sequencer in reset
+until software writes 0. The bank keeps every register and counter and answers its own registers normally,
+so the bus is never stalled. Accesses that need a unit complete with ``pslverr`` and have no effect, as listed
+under the error responses. Because the units are in reset, their events are low and the counters do not
+move. ``link_ok`` falls, which sets ``IRQ_STATUS.LINK_DOWN`` if the link was up. The first transfer after the
+write that clears ``SOFT_RESET`` is accepted normally and reaches the units, which are out of reset from that
+cycle.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+Only one transfer completes per access phase, so two APB requests never meet in one cycle. These are the
+outcomes where a request meets an event of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests in the same cycle
+     - Outcome
+   * - Coefficient force and the LMS update of that coefficient
+     - The force wins and the update is dropped.
+   * - Snapshot and force of a coefficient
+     - Cannot come from APB in one cycle. A snapshot taken by an earlier write holds the value before a later
+       force. At the unit, a force in the snapshot cycle is not in the snapshot.
+   * - ``CNT_CLEAR`` and an event of that counter
+     - The clear wins. The counter reads 0 and the event of that cycle is not counted.
+   * - ``IRQ_STATUS`` or ``TRAIN_FAIL`` write-one-to-clear and a new event of that bit
+     - The event wins and the bit stays set.
+   * - ``CMD.RETRAIN`` and a link loss
+     - One retrain starts. It is counted once in ``CNT_RETRAIN`` and the loss once in ``CNT_LINK_LOSS``.
+   * - Write of ``CTRL.SOFT_RESET`` = 1 and an event of a unit
+     - The event of that cycle is counted. Nothing is counted from the next cycle.

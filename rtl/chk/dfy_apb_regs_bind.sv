@@ -1,0 +1,37 @@
+// Checker binding for the APB register bank
+bind dfy_apb_regs dfy_apb_regs_chk #(
+    .EC_TAP_COUNT (EC_TAP_COUNT),
+    .FFE_TAP_COUNT(FFE_TAP_COUNT),
+    .DFE_TAP_COUNT(DFE_TAP_COUNT)
+) u_apb_regs_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .paddr         (paddr),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .pwdata        (pwdata),
+    .prdata        (prdata),
+    .pready        (pready),
+    .pslverr       (pslverr),
+    .irq           (irq),
+    .dsp_rst_n     (dsp_rst_n),
+    .soft_reset    (soft_reset),
+    .force_valid   (force_valid),
+    .force_index   (force_index),
+    .snap_req      (snap_req),
+    .retrain       (retrain),
+    .ec_read_index (ec_loop.read_index),
+    .ffe_read_index(ffe_loop.read_index),
+    .dfe_read_index(dfe_loop.read_index),
+    .snap_seq      (u_coef_window.snap_seq),
+    .counts        (u_counters.counts),
+    .count_clear   (u_counters.clear),
+    .irq_status    (u_irq.status),
+    .irq_enable    (u_irq.enable),
+    .irq_events    (irq_events),
+    .irq_clear     (u_irq.status_clear),
+    .train_fail    (u_irq.fail),
+    .fail_events   (cfg.status.fail_event),
+    .fail_clear    (u_irq.fail_clear)
+);
