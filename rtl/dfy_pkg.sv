@@ -72,6 +72,14 @@ package dfy_pkg;
     return LAT_FE + lat_ffe(main_pos) + LAT_DFE + LAT_RX_OUT;
   endfunction
 
+  // Timing loop: detector alignment behind the FE output, then steps, phase and code registers
+  localparam int unsigned LAT_TR_DET = LAT_FFE_PIPE + LAT_DFE;
+  localparam int unsigned LAT_TR_LOOP = 3;
+
+  function automatic int unsigned lat_tr_loop(input int unsigned main_pos);
+    return LAT_AFE_NOMINAL + LAT_FE + lat_ffe(main_pos) + LAT_DFE + LAT_TR_LOOP;
+  endfunction
+
   // Adaptation loops
   typedef enum logic [2:0] {
     LOOP_EC  = 3'd0,
@@ -411,11 +419,11 @@ package dfy_pkg;
       SCHED_EC_TRAIN: t = {gear(5'd13, 5'd0, 16'd0), gear(5'd11, 5'd0, 16'd256), gear(5'd9, 5'd0, 16'd128), gear(5'd7, 5'd0, 16'd64)};
       SCHED_EC_TRACK: t = {gear(5'd16, 5'd0, 16'd0), gear(5'd14, 5'd0, 16'd256), gear(5'd13, 5'd0, 16'd256), gear(5'd12, 5'd0, 16'd128)};
       SCHED_FFE:      t = {gear(5'd13, 5'd0, 16'd0), gear(5'd11, 5'd0, 16'd256), gear(5'd10, 5'd0, 16'd256), gear(5'd8, 5'd0, 16'd128)};
-      SCHED_DFE:      t = {gear(5'd14, 5'd0, 16'd0), gear(5'd12, 5'd0, 16'd256), gear(5'd11, 5'd0, 16'd256), gear(5'd10, 5'd0, 16'd128)};
+      SCHED_DFE:      t = {gear(5'd12, 5'd0, 16'd0), gear(5'd11, 5'd0, 16'd256), gear(5'd10, 5'd0, 16'd256), gear(5'd9, 5'd0, 16'd128)};
       SCHED_AGC:      t = {gear(5'd12, 5'd0, 16'd0), gear(5'd10, 5'd0, 16'd256), gear(5'd9, 5'd0, 16'd128), gear(5'd8, 5'd0, 16'd64)};
       SCHED_BW:       t = {gear(5'd4, 5'd0, 16'd0), gear(5'd4, 5'd0, 16'd256), gear(5'd3, 5'd0, 16'd128), gear(5'd3, 5'd0, 16'd64)};
       SCHED_OFS:      t = {gear(5'd15, 5'd0, 16'd0), gear(5'd13, 5'd0, 16'd256), gear(5'd12, 5'd0, 16'd256), gear(5'd11, 5'd0, 16'd128)};
-      SCHED_TR:       t = {gear(5'd8, 5'd16, 16'd0), gear(5'd6, 5'd13, 16'd256), gear(5'd5, 5'd11, 16'd256), gear(5'd4, 5'd10, 16'd128)};
+      SCHED_TR:       t = {gear(5'd12, 5'd24, 16'd0), gear(5'd10, 5'd20, 16'd256), gear(5'd8, 5'd16, 16'd256), gear(5'd6, 5'd13, 16'd128)};
       default:        t = '0;
     endcase
     return t;

@@ -1,0 +1,367 @@
+Timing recovery
+===============
+
+The timing unit (``dfy_timing_recovery``) recovers the far-end symbol phase and drives the
+phase-interpolator code ``pi_code``. A Mueller-Muller detector compares the front-end output with the final
+decisions, a proportional-integral loop filter turns its error into a modular phase, and a slew limiter
+moves ``pi_code`` toward that phase by at most one step per clock. In the master the unit also runs the
+coarse phase search, applies the full-duplex dead band and the wrap hysteresis, and reports slips.
+
+We run the detector on the FFE input rather than the slicer input. The FFE and the DFE would otherwise null
+the pre- and postcursor that the detector measures, and the timing loop and the FFE would fight over one
+quantity. The decisions still come from the slicer, delayed so that each one meets the FE sample that sat at
+the FFE main tap when it was made.
+
+The unit is split into ``dfy_tr_detector`` (alignment and detector), ``dfy_tr_loop_filter`` (gain shifts,
+frequency integrator, phase register), ``dfy_tr_slew`` (slew limiter, dead band, hysteresis, slip pulses)
+and ``dfy_tr_search`` (coarse search). The top module only decodes the mode and picks the code target.
+
+A code step of one is 1/128 UI, and a larger code samples later in both roles. Time is counted in clock
+cycles, one symbol each, and "during cycle t" means the clock period after edge t.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``
+     - input
+     - symbol clock
+   * - ``rst_n``
+     - input
+     - block reset; the only reset that loads ``pi_code``
+   * - ``dsp_rst_n``
+     - input
+     - DSP reset (block or soft reset); resets everything except ``pi_code``, which it holds
+   * - ``sample``
+     - ``dfy_sample_if.tr``
+     - FE output ``valid`` and ``data`` (X, signed 10 bits)
+   * - ``err``
+     - ``dfy_err_if.sink``
+     - ``valid`` and ``decision``
+   * - ``timing``
+     - ``dfy_timing_if.tr``
+     - ``mode``, ``kp_shift``, ``ki_shift``, ``clear_int``, ``cold_start``, ``role_master``, ``freeze`` in;
+       ``pi_code``, ``freq``, ``search_done``, ``slip_fwd``, ``slip_bwd``, ``sat_event`` out, all registered
+   * - ``cfg``
+     - ``dfy_cfg_if.tr_unit``
+     - ``tr.force_en``, ``tr.force_code``, ``tr.hysteresis``, ``tr.dead_band``, ``tr.search_dwell`` and
+       ``ffe.main_pos``
+
+Modes
+-----
+
+The mode, the role and the force select what drives the code. ``freeze`` acts like HOLD on the loop and
+pauses the search.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Condition
+     - Behaviour
+   * - ``force_en``
+     - the code walks to ``force_code`` (shortest way round, a tie of 64 steps goes up) and stays; the phase
+       follows the code and the frequency holds; crossings in the master are slips
+   * - master, TRAIN
+     - coarse search owns the code; the phase follows the code and the frequency holds
+   * - TRACK, and TRAIN in the slave
+     - Mueller-Muller tracking; the slave's TRAIN is its acquisition on tentative decisions
+   * - TRACK_FD
+     - tracking, and in the master the dead band applies to every code change
+   * - HOLD, or ``freeze``
+     - holdover; no loop updates, the frequency holds and still advances the phase
+
+In the master the wrap hysteresis applies in every mode except force and search.
+
+Detector
+--------
+
+The FFE decides the symbol of its output y[n] from the FE sample at its main tap p = ``cfg.ffe.main_pos``,
+p valid samples before the newest sample in its delay line. An FE sample on ``sample`` during cycle m
+becomes tap 0 of an FFE output during m + ``LAT_FFE_PIPE``, and that output's decision reaches the error
+bus ``LAT_DFE`` cycles later. So the decision on the error bus during cycle t belongs to the FE sample that
+is p valid samples older than the FE sample of cycle t - 6 (``LAT_FFE_PIPE`` + ``LAT_DFE`` = 6).
+
+The unit delays the FE stream by that fixed amount and keeps a 15-deep history that advances on valid
+samples only. Pipeline and history are cleared to zero by ``dsp_rst_n``, so after a reset the first p
+cursors are zero. During cycle t the register ``cursor`` holds x[n] and ``det_valid`` is::
+
+    det_valid(t) = err.valid(t) and aligned_valid(t)
+
+where aligned_valid(t) is ``sample.valid`` during t - 6 with no DSP reset in cycles t - 6 to t - 1. The two
+are equal when the FFE and the DFE keep the valid contract, and the checker asserts that they are. The
+detector error is::
+
+    e[n] = x[n] d[n-1] - x[n-1] d[n]
+
+with d the decision as +1, 0 or -1 (the illegal code 2'b10 counts as 0), and x[n-1], d[n-1] the values of
+the previous cycle with ``det_valid``, zero after a reset. e is a 12-bit signed integer in X LSBs, exact.
+
+For a pulse h(t) and random PAM3 data (E[d^2] = 2/3), the mean error at a sampling instant tau after the
+symbol start is::
+
+    S(tau) = 2/3 (h(tau + T) - h(tau - T))
+
+which is positive when we sample early. The loop locks where the first pre- and postcursor are equal, which
+for a causal channel lies after the pulse peak. With the testbench pulse (t^4 exp(-t/0.3T), peak 128 X)
+the slope at lock is about -1.2 X per code, and the lock point is 34 codes after the peak.
+
+Loop filter
+-----------
+
+The phase register is 31 bits: a 7-bit code over ``PHASE_FRAC_W`` + ``FREQ_FRAC_W`` = 24 fraction bits. It
+is modular and wraps with the code. The frequency ``freq`` is a signed 24-bit (``FREQ_W``) number of phase
+LSBs per clock, so one LSB is 2^-24 code per clock (2^-31 UI, 4.66e-4 ppm) and the range is +/-0.5 code
+per clock (+/-3906 ppm). With kp = ``kp_shift`` and ki = ``ki_shift`` (0 to 31) the steps are::
+
+    prop = sat31(floor(e * 2^24 / 2^kp))      the proportional step, 2^-kp code per X LSB
+    inc  = sat24(floor(e * 2^24 / 2^ki))      the integral step, 2^-ki code per clock per X LSB
+
+where sat31 clips to [-2^30, 2^30 - 1] (+/-64 codes) and sat24 to [-2^23, 2^23 - 1]. The floor is an
+arithmetic right shift. Both are registered and are zero in a cycle without an update. An update happens
+when ``det_valid`` is high and the mode table allows one.
+
+In the next cycle the frequency and the phase take their new values. Let held be the registered flag from
+the slew limiter (below), and dev the signed 31-bit value of (phase - pi_code * 2^24) mod 2^31::
+
+    freq  <- 0                                 on clear_int or cold_start
+    freq  <- freq                              on force, search or held
+    freq  <- sat24(freq + inc)                 otherwise
+    phase <- code_next * 2^24                  on force, search or cold_start
+    phase <- phase + prop - floor(dev / 2^kp)  when held
+    phase <- phase + freq + prop               otherwise (mod 2^31)
+
+code_next is the value ``pi_code`` takes at the same edge. The phase code (phase / 2^24, rounded down)
+is the target of the slew limiter when the loop owns the code.
+
+The frequency range is +/-3906 ppm and the slew limit allows 7812 ppm, so the default gears set the lock
+range. The detector has one stable zero per UI, so the loop pulls in from any phase. Pull-in on the gear
+schedule is tested at +/-200 ppm.
+
+For a detector slope Kd in X per code the loop gains per clock are Kd 2^-kp and Kd 2^-ki, so the natural
+frequency is sqrt(Kd 2^-ki) rad per clock and the damping sqrt(Kd) 2^(ki/2 - kp - 1). The gears below
+assume Kd = 1.2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 12 14 14 14 24
+
+   * - Gear
+     - kp_shift
+     - ki_shift
+     - Dwell (x 16)
+     - Damping
+     - f\ :sub:`n` (kHz)
+     - Use
+   * - 0
+     - 6
+     - 13
+     - 128
+     - 0.78
+     - 128
+     - pull-in from +/-200 ppm
+   * - 1
+     - 8
+     - 16
+     - 256
+     - 0.55
+     - 45
+     -
+   * - 2
+     - 10
+     - 20
+     - 256
+     - 0.55
+     - 11
+     -
+   * - 3
+     - 12
+     - 24
+     - 0
+     - 0.55
+     - 2.8
+     - tracking, and the frequency held for holdover (error below 0.2 ppm)
+
+Loop delay
+~~~~~~~~~~
+
+The sample taken at a new code during cycle t is on ``adc_data`` during t + 2 (``LAT_AFE_NOMINAL``), at
+the FE output during t + 7, at the FFE main tap p valid samples later, and its decision is on the error bus
+during t + 13 + p. The detector error is registered into the steps at the next edge, the phase one edge
+later, and the slew limiter updates ``pi_code`` one edge after that. A code change therefore answers its
+own effect after 16 + p clocks (19 with the default p = 3). The proportional gain of gear 0 times this
+delay is 0.36, well inside the stable range.
+
+Slew limiter
+------------
+
+The slew limiter moves ``pi_code`` by at most one step per clock toward its target. Let distance =
+(target - ``pi_code``) mod 128. Normally it goes up for a distance of 1 to 64 and down for 65 to 127, and
+the magnitude is the distance or 128 minus it. During the coarse search it walks the straight way and
+never crosses the wrap. The code holds instead of moving when either rule applies:
+
+- dead band: master in TRACK_FD, and magnitude <= ``dead_band``;
+- wrap hysteresis: master outside force and search, the step would cross 127/0, and magnitude <=
+  ``hysteresis``.
+
+The flag held is set for one cycle after a cycle in which the code wanted to move and a rule kept it. While
+held, the phase leaks toward the code with the time constant of the proportional gain, so the loop does not
+wind up against a held code. The phase then settles at the mean detector error away from the code (in codes
+per X LSB, because the leak and the proportional step use the same shift). A held code therefore moves once
+the mean detector error exceeds the dead band or the hysteresis, counted in X LSBs. With Kd = 1.2 the
+default dead band of 2 keeps the code until the sampling phase is about 2.5 codes off, and the default
+hysteresis of 8 lets the master cross the wrap when the best phase lies about 7 codes beyond it. A slow
+drift then moves the code in single steps, and dither around a phase on the wrap causes no slips. Values of
+``hysteresis`` above 63 are not supported.
+
+Slips
+~~~~~
+
+In the master a step from 127 to 0 is a forward slip and a step from 0 to 127 a backward slip.
+``slip_fwd`` or ``slip_bwd`` is high for the one cycle in which ``pi_code`` first shows the wrapped code,
+and only if ``role_master`` was high in the cycle before. Every crossing in the master is a slip, including
+the crossings of a forced walk. In the slave a wrap is an ordinary step and no slip is reported. The slip
+logic keeps no state beyond these pulses and the held flag.
+
+Holdover
+--------
+
+In HOLD, or with ``freeze``, the loop makes no updates and the frequency holds, but the phase keeps
+advancing by it every clock, so the code keeps ramping. ``clear_int`` clears the frequency. ``cold_start``
+clears the frequency and aligns the phase with the code (fraction zero), which also drops any pending move
+against a held code. Neither touches ``pi_code``.
+
+At gear 3 the unit test measures the frequency within 0.01 ppm of the far-end offset, and 20,000 symbols of
+holdover at +200 ppm drift by less than one code.
+
+Coarse search
+-------------
+
+The master searches 16 phases, codes 4, 12, ..., 124, in rising order. The code first walks to code 4 the
+straight way, so the search never slips. If ``pi_code`` first shows a phase during cycle c, the sample
+taken then reaches the FE output during c + 7 (``LAT_AFE_NOMINAL`` + ``LAT_FE``), and we add x^2 of the
+first ``search_dwell`` valid FE samples from cycle c + 8 on into a 32-bit energy that saturates (a dwell
+of 0 counts one sample). The phase with the
+largest energy wins, the lower phase on a tie. After phase 124 the code walks straight to the winner, and
+``search_done`` pulses in the cycle after ``pi_code`` reaches it. The code then stays until the mode changes.
+
+The criterion is the received energy E(tau) = 2/3 sum_k h(tau + kT)^2 plus noise. It favours the pulse peak
+and needs a constant gain, so the sequencer holds the AGC in SEARCH. Leaving TRAIN, a force or a role change
+aborts the search, and it starts again from the first phase on the next entry. ``freeze`` pauses it. A
+search takes 16 (``search_dwell`` + 11) cycles plus the walks, at most 124 + 120 + 120 cycles.
+
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 22 14 24
+
+   * - Event
+     - ``pi_code``
+     - Phase
+     - ``freq``
+     - Other state
+   * - ``rst_n`` low
+     - loads 0
+     - 0
+     - 0
+     - cleared
+   * - ``dsp_rst_n`` low
+     - holds
+     - ``pi_code`` * 2^24
+     - 0
+     - cleared
+   * - ``cold_start``
+     - moves on
+     - code_next * 2^24
+     - 0
+     - pending move against a held code dropped
+   * - ``clear_int``
+     - moves on
+     - moves on
+     - 0
+     -
+
+``pi_code`` is never loaded in a soft reset, so the PHY clock generation only sees the jump from the block
+reset. The unit accepts a sample and a decision in the first cycle after either reset. ``sat_event`` is high
+for one cycle for every clock in which a step, the frequency or the search energy saturated. For a step it
+comes two cycles after the detector error, for the frequency and the energy in the cycle that shows the
+clipped value.
+
+Checker
+-------
+
+``dfy_timing_recovery_chk`` asserts that ``pi_code`` moves at most one step per clock modulo 128 outside
+``rst_n`` and holds during a soft reset; that slips come only in the master, exactly on the 127/0 crossings
+and never together; that ``err.valid`` follows the FE valid by ``LAT_FFE_PIPE`` + ``LAT_DFE`` cycles and
+the cursor equals the sample ``main_pos`` valid samples behind it; that the steps equal the saturated shift
+of the detector error; and that the frequency and the search energy saturate instead of wrapping.
+
+Size
+----
+
+Yosys and ABC map the unit to about 3,800 SG13G2 cells (slow corner), 487 of them flip-flops. The
+detector pipeline and history take about 200 flip-flops and the search energies 64. The longest path runs
+from ``kp_shift`` through the leak shift and the phase adder and meets 14.88 ns with 2 ns of slack when the
+inputs are assumed to arrive 4 ns after the clock.
+
+Verification
+------------
+
+``make test-tr`` builds ``dv/tr/dfy_tr_tb.sv`` with the checker bound and runs it from random initial state.
+The testbench has its own far end (a gamma pulse, PAM3 symbols on their own crystal, 4 X of noise), samples it
+at the instant that ``pi_code`` and the role give (the slave accumulates code steps into its clock phase,
+the master samples ``pi_code``/128 UI after the edge and drops the sample after a forward slip), delays it by
+``LAT_AFE_NOMINAL`` + ``LAT_FE``, and puts ideal decisions on the error bus with the FFE and DFE latency.
+Expected values come from its own model of the pulse. It also fails on any ``pi_code`` step larger than one
+outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Test
+     - Check
+     - Result
+   * - Detector S-curve, 32 forced codes
+     - every point within 1 + 4 sigma of the model, zero crossing within 1.5 codes
+     - zero at code 98.08, model 98.01
+   * - Slave at +200 ppm, 600,000 symbols
+     - pull-in on the gear schedule, phase error below 8 codes, mean frequency within 0.1 ppm, wrap count
+     - peak 0.75 codes, 120 wraps
+   * - Slave at -200 ppm, 600,000 symbols
+     - same
+     - peak 1.05 codes, 120 wraps
+   * - Freeze and HOLD, 20,000 symbols each
+     - frequency unchanged, phase error below 8 codes
+     - peak 0.83 and 1.08 codes
+   * - ``clear_int``, ``cold_start``
+     - frequency and phase fraction cleared, lock regained
+     - pass
+   * - Soft reset, forces at 1, 40, 64, 100, soft reset within a forced walk, block reset, at +200 ppm
+     - code held in soft reset, forces reached and held, lock regained
+     - peak 0.73 codes after lock
+   * - Master search, dwell 4096
+     - model energy of the choice at least 95 % of the best, one ``search_done``, no slip
+     - code 108, model best 100 (99.4 %)
+   * - Forced crossings
+     - master two forward and one backward slip, slave none
+     - pass
+   * - Master on the wrap, hysteresis 0 and 8
+     - slips without hysteresis, none with it
+     - 148 and 0 slips in 40,000 symbols
+   * - Master with 2 ppm drift, TRACK and TRACK_FD
+     - TRACK_FD follows the drift in single steps, phase error below 6 codes
+     - 402 and 10 code changes (drift 10.2 codes), peak 2.72 codes
+   * - Saturation
+     - none at the test gears, events with both shifts at 0
+     - pass
+
+The run covers 1.76 million cycles and 723 wraps with the slew assertion on, in about 5 s.

@@ -1,0 +1,805 @@
+// Timing recovery unit testbench with a behavioural far end, AFE and equalizer
+module dfy_tr_tb;
+  import dfy_pkg::*;
+
+  // Channel: gamma pulse t^4 exp(-t/0.3 UI), peak 128 X
+  localparam real PulseOrder = 4.0;
+  localparam real PulseTau = 0.3;
+  localparam real PulsePeak = 128.0;
+  localparam int PulseSpan = 10;
+  localparam real NoiseRms = 4.0;
+
+  localparam int unsigned MainPos = 3;
+  localparam int unsigned FeLat = LAT_AFE_NOMINAL + LAT_FE;
+  localparam int unsigned AlignLat = LAT_FFE_PIPE + LAT_DFE;
+  localparam int unsigned RingSize = 64;
+  localparam int unsigned SymbolRing = 256;
+  localparam int unsigned DecisionHist = 16;
+  localparam real Steps = real'(PI_STEPS);
+  localparam real FreqScale = real'(64'd1 << (PHASE_FRAC_W + FREQ_FRAC_W));
+  localparam logic [PI_W-1:0] CodeMax = PI_W'(PI_STEPS - 1);
+
+  // Gears used by the tests (kp_shift, ki_shift), fast to slow
+  localparam int GearKp[4] = '{6, 8, 10, 12};
+  localparam int GearKi[4] = '{13, 16, 20, 24};
+  localparam int GearDwell[4] = '{2048, 4096, 4096, 0};
+
+  logic clk;
+  logic rst_n;
+  logic dsp_rst_n;
+
+  dfy_sample_if sample_bus ();
+  dfy_err_if err_bus ();
+  dfy_timing_if timing_bus ();
+  dfy_cfg_if cfg_bus ();
+
+  dfy_timing_recovery dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dsp_rst_n(dsp_rst_n),
+      .sample   (sample_bus.tr),
+      .err      (err_bus.sink),
+      .timing   (timing_bus.tr),
+      .cfg      (cfg_bus.tr_unit)
+  );
+
+  initial clk = 1'b0;
+  always #7.5 clk = ~clk;
+
+  // Far end and channel state
+  real far_period;
+  real far_phase;
+  real noise_rms;
+  real lock_offset;
+  longint cycle;
+  longint unwrapped;
+  logic [PI_W-1:0] code_seen;
+  int unsigned symbol_seed;
+  int unsigned noise_seed;
+  logic signed [1:0] symbol_ring[SymbolRing];
+  longint symbol_next;
+  logic [15:0] dsp_hist;
+  logic [3:0] rst_hist;
+  logic [3:0] soft_hist;
+
+  logic fe_valid_ring[RingSize];
+  logic signed [X_W-1:0] fe_data_ring[RingSize];
+  sym_t fe_decision_ring[RingSize];
+  logic err_valid_ring[RingSize];
+  sym_t err_decision_ring[RingSize];
+  sym_t decision_hist[DecisionHist];
+
+  // Measurements
+  logic stats_on;
+  longint stat_count;
+  real stat_sum;
+  real stat_peak;
+  longint wraps;
+  longint slips_fwd;
+  longint slips_bwd;
+  longint code_changes;
+  longint step_errors;
+  longint hold_errors;
+  longint slip_errors;
+  longint done_pulses;
+  longint sat_events;
+
+  // Model
+  function automatic real pulse(input real u);
+    real scale;
+    if (u <= 0.0 || u > real'(PulseSpan)) return 0.0;
+    scale = PulsePeak / ((PulseOrder ** PulseOrder) * $exp(-PulseOrder));
+    return scale * ((u / PulseTau) ** PulseOrder) * $exp(-u / PulseTau);
+  endfunction
+
+  // Mean MM error for a cursor offset u (UI after the symbol start), PAM3 power 2/3
+  function automatic real model_scurve(input real u);
+    return (2.0 / 3.0) * (pulse(u + 1.0) - pulse(u - 1.0));
+  endfunction
+
+  function automatic real model_energy(input real u);
+    real sum;
+    sum = 0.0;
+    for (int m = -2; m <= PulseSpan; m++) sum += pulse(u + real'(m)) ** 2;
+    return (2.0 / 3.0) * sum;
+  endfunction
+
+  function automatic real model_lock_offset();
+    real low;
+    real high;
+    real middle;
+    low  = PulseOrder * PulseTau - 0.25;
+    high = PulseOrder * PulseTau + 0.5;
+    for (int k = 0; k < 60; k++) begin
+      middle = 0.5 * (low + high);
+      if (model_scurve(middle) > 0.0) low = middle;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  function automatic real wrap_unit(input real value);
+    return value - $floor(value + 0.5);
+  endfunction
+
+  // Lock code at 0 ppm: the code whose sampling instant sits lock_offset after a symbol
+  function automatic real model_lock_code();
+    real code;
+    code = (far_phase + lock_offset) * Steps;
+    return code - Steps * $floor(code / Steps);
+  endfunction
+
+  function automatic real model_freq();
+    return Steps * (far_period - 1.0) * FreqScale;
+  endfunction
+
+  // Random sources
+  function automatic int unsigned xorshift(inout int unsigned state);
+    state = state ^ (state << 13);
+    state = state ^ (state >> 17);
+    state = state ^ (state << 5);
+    return state;
+  endfunction
+
+  function automatic real gaussian();
+    real u1;
+    real u2;
+    u1 = (real'(xorshift(noise_seed)) + 1.0) / 4294967297.0;
+    u2 = real'(xorshift(noise_seed)) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+  endfunction
+
+  function automatic int symbol_at(input longint index);
+    int unsigned draw;
+    if (index < 0) return 0;
+    while (symbol_next <= index) begin
+      draw = xorshift(symbol_seed) % 3;
+      symbol_ring[symbol_next%SymbolRing] = 2'(signed'(draw) - 1);
+      symbol_next++;
+    end
+    return int'(symbol_ring[index%SymbolRing]);
+  endfunction
+
+  function automatic sym_t to_sym(input int value);
+    if (value > 0) return SYM_POS;
+    if (value < 0) return SYM_NEG;
+    return SYM_ZERO;
+  endfunction
+
+  function automatic int circular_step(input logic [PI_W-1:0] now, input logic [PI_W-1:0] previous);
+    logic [PI_W-1:0] delta;
+    delta = now - previous;
+    if (delta == '0) return 0;
+    if (delta <= PI_W'(PI_STEPS / 2)) return int'(delta);
+    return int'(delta) - PI_STEPS;
+  endfunction
+
+  // Far end, AFE and FE: sample taken in cycle t at the instant the code gives,
+  // on the FE output during cycle t + FeLat. Equalizer: ideal decisions on the
+  // error bus LAT_FFE_PIPE + LAT_DFE cycles later, main_pos valid samples back.
+  always @(posedge clk) begin : channel
+    longint t;
+    real instant;
+    real signal;
+    real offset;
+    longint first;
+    longint index;
+    int value;
+    int symbol;
+    logic bubble;
+    int unsigned slot;
+    int unsigned next_slot;
+
+    t = cycle;
+    dsp_hist = {dsp_hist[14:0], dsp_rst_n};
+    unwrapped += longint'(circular_step(timing_bus.pi_code, code_seen));
+    code_seen = timing_bus.pi_code;
+
+    if (timing_bus.role_master) instant = real'(t) + real'(timing_bus.pi_code) / Steps;
+    else instant = real'(t) + real'(unwrapped) / Steps;
+
+    first  = longint'($floor((instant - far_phase) / far_period)) - PulseSpan;
+    signal = 0.0;
+    for (longint j = first; j <= first + PulseSpan + 1; j++) begin
+      signal += real'(symbol_at(j)) * pulse(instant - far_phase - real'(j) * far_period);
+    end
+    signal += noise_rms * gaussian();
+    value = int'($floor(signal + 0.5));
+    if (value > 511) value = 511;
+    if (value < -512) value = -512;
+
+    index = longint'($floor((instant - far_phase - lock_offset) / far_period + 0.5));
+    symbol = symbol_at(index);
+    offset = (instant - far_phase - real'(index) * far_period - lock_offset) * Steps;
+    bubble = timing_bus.role_master && timing_bus.slip_fwd;
+
+    slot = int'((t + FeLat) % RingSize);
+    fe_valid_ring[slot] = !bubble;
+    fe_data_ring[slot] = X_W'(value);
+    fe_decision_ring[slot] = to_sym(symbol);
+
+    if (stats_on && !bubble) begin
+      stat_count++;
+      stat_sum += offset;
+      if ((offset > stat_peak) || (-offset > stat_peak))
+        stat_peak = (offset > 0.0) ? offset : -offset;
+    end
+
+    // FE output for cycle t + 1
+    next_slot = int'((t + 1) % RingSize);
+    if (fe_valid_ring[next_slot] && (&dsp_hist[4:0])) begin
+      sample_bus.valid <= 1'b1;
+      sample_bus.data  <= fe_data_ring[next_slot];
+      for (int k = DecisionHist - 1; k > 0; k--) decision_hist[k] = decision_hist[k-1];
+      decision_hist[0] = fe_decision_ring[next_slot];
+      err_valid_ring[(t+1+AlignLat)%RingSize] = 1'b1;
+      err_decision_ring[(t+1+AlignLat)%RingSize] = decision_hist[MainPos];
+    end else begin
+      sample_bus.valid <= 1'b0;
+      sample_bus.data  <= fe_data_ring[next_slot];
+      err_valid_ring[(t+1+AlignLat)%RingSize] = 1'b0;
+      err_decision_ring[(t+1+AlignLat)%RingSize] = SYM_ZERO;
+    end
+    fe_valid_ring[next_slot] = 1'b0;
+
+    // Error bus for cycle t + 1
+    err_bus.valid <= err_valid_ring[next_slot] && (&dsp_hist[5:0]);
+    err_bus.decision <= err_decision_ring[next_slot];
+    err_valid_ring[next_slot] = 1'b0;
+
+    cycle <= cycle + 1;
+  end
+
+  // Monitors: slew, soft-reset hold and slips, from the outside
+  always @(posedge clk) begin : monitor
+    logic [PI_W-1:0] previous;
+    int step;
+    rst_hist = {rst_hist[2:0], rst_n};
+    soft_hist = {soft_hist[2:0], dsp_rst_n};
+    step = circular_step(timing_bus.pi_code, previous);
+    if (rst_hist[1]) begin
+      if (step > 1 || step < -1) begin
+        step_errors++;
+        $display("[%0d] pi_code step %0d -> %0d", cycle, previous, timing_bus.pi_code);
+      end
+      if (!soft_hist[1] && step != 0) hold_errors++;
+      if (step != 0) code_changes++;
+      if ((previous == CodeMax) && (timing_bus.pi_code == '0)) wraps++;
+      if ((previous == '0) && (timing_bus.pi_code == CodeMax)) wraps++;
+    end
+    if (timing_bus.slip_fwd) begin
+      slips_fwd++;
+      if (!((previous == CodeMax) && (timing_bus.pi_code == '0) && timing_bus.role_master))
+        slip_errors++;
+    end
+    if (timing_bus.slip_bwd) begin
+      slips_bwd++;
+      if (!((previous == '0) && (timing_bus.pi_code == CodeMax) && timing_bus.role_master))
+        slip_errors++;
+    end
+    if (timing_bus.search_done) done_pulses++;
+    if (timing_bus.sat_event && rst_hist[1]) sat_events++;
+    previous = timing_bus.pi_code;
+  end
+
+  task automatic fail(input string reason);
+    $display("TEST tr FAIL: %s", reason);
+    $fatal(1, "%s", reason);
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic set_gear(input int index);
+    timing_bus.kp_shift <= SHIFT_W'(GearKp[index]);
+    timing_bus.ki_shift <= SHIFT_W'(GearKi[index]);
+  endtask
+
+  task automatic set_far_end(input real ppm, input real phase);
+    far_period = 1.0 / (1.0 + ppm * 1.0e-6);
+    far_phase  = phase;
+  endtask
+
+  task automatic block_reset();
+    rst_n     <= 1'b0;
+    dsp_rst_n <= 1'b0;
+    wait_cycles(4);
+    rst_n     <= 1'b1;
+    dsp_rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic soft_reset(input int length);
+    dsp_rst_n <= 1'b0;
+    wait_cycles(length);
+    dsp_rst_n <= 1'b1;
+  endtask
+
+  task automatic pulse_clear(input logic cold);
+    if (cold) timing_bus.cold_start <= 1'b1;
+    else timing_bus.clear_int <= 1'b1;
+    @(posedge clk);
+    timing_bus.cold_start <= 1'b0;
+    timing_bus.clear_int  <= 1'b0;
+  endtask
+
+  task automatic stats_start();
+    stat_count = 0;
+    stat_sum   = 0.0;
+    stat_peak  = 0.0;
+    stats_on   = 1'b1;
+  endtask
+
+  // Gear schedule as the sequencer runs it
+  task automatic acquire(input int settle);
+    for (int index = 0; index < 3; index++) begin
+      set_gear(index);
+      wait_cycles(GearDwell[index]);
+    end
+    set_gear(3);
+    wait_cycles(settle);
+  endtask
+
+  task automatic force_code(input logic [PI_W-1:0] code, input int hold);
+    int waited;
+    cfg_bus.tr.force_code <= code;
+    cfg_bus.tr.force_en   <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while ((timing_bus.pi_code != code) && (waited < 200));
+    if (timing_bus.pi_code != code) fail($sformatf("force to %0d not reached", code));
+    wait_cycles(hold);
+    if (timing_bus.pi_code != code) fail($sformatf("force to %0d not held", code));
+  endtask
+
+  // Detector S-curve at 0 ppm with the loop open: one point every 4 codes
+  task automatic test_scurve();
+    real measured[PI_STEPS/4];
+    real predicted[PI_STEPS/4];
+    real expected_code;
+    real crossing;
+    real best_distance;
+    real sum;
+    real square;
+    real deviation;
+    real tolerance;
+    int count;
+    int points;
+
+    $display("-- detector S-curve");
+    set_far_end(0.0, 0.3);
+    timing_bus.role_master <= 1'b0;
+    timing_bus.mode <= MODE_TRACK;
+    block_reset();
+    expected_code = model_lock_code();
+    points = PI_STEPS / 4;
+    for (int point = 0; point < points; point++) begin
+      force_code(PI_W'(4 * point), FeLat + AlignLat + MainPos + 8);
+      sum = 0.0;
+      square = 0.0;
+      count = 0;
+      while (count < 3000) begin
+        @(posedge clk);
+        if (dut.det_valid) begin
+          sum += real'(dut.det_error);
+          square += real'(dut.det_error) ** 2;
+          count++;
+        end
+      end
+      measured[point] = sum / real'(count);
+      deviation = $sqrt(square / real'(count) - measured[point] ** 2);
+      predicted[point] =
+          model_scurve(lock_offset + wrap_unit((real'(4 * point) - expected_code) / Steps));
+      tolerance = 1.0 + 4.0 * deviation / $sqrt(real'(count));
+      $display("  code %3d  mean error %8.2f  model %8.2f", 4 * point, measured[point],
+               predicted[point]);
+      if ((measured[point] - predicted[point] > tolerance) ||
+          (predicted[point] - measured[point] > tolerance))
+        fail($sformatf(
+             "S-curve at code %0d: %0.2f, model %0.2f", 4 * point, measured[point], predicted[point]
+             ));
+    end
+    cfg_bus.tr.force_en <= 1'b0;
+
+    // Falling zero crossing nearest to the model lock code
+    best_distance = Steps;
+    crossing = -1.0;
+    for (int point = 0; point < points; point++) begin
+      int  next_point;
+      real here;
+      real distance;
+      next_point = (point + 1) % points;
+      if (measured[point] > 0.0 && measured[next_point] <= 0.0) begin
+        here = real'(4 * point) + 4.0 * measured[point] / (measured[point] - measured[next_point]);
+        distance = wrap_unit((here - expected_code) / Steps) * Steps;
+        if (distance < 0.0) distance = -distance;
+        if (distance < best_distance) begin
+          best_distance = distance;
+          crossing = here;
+        end
+      end
+    end
+    $display("  zero crossing at code %0.2f, model %0.2f", crossing, expected_code);
+    if (best_distance > 1.5)
+      fail($sformatf("S-curve zero at %0.2f, model %0.2f", crossing, expected_code));
+  endtask
+
+  // Slave pull-in, lock and wraps at a far-end offset
+  task automatic test_slave(input real ppm, input int track_cycles);
+    real mean_freq;
+    longint samples;
+    longint wraps_before;
+    longint expected_wraps;
+
+    $display("-- slave at %0.0f ppm", ppm);
+    set_far_end(ppm, 0.62);
+    timing_bus.role_master <= 1'b0;
+    timing_bus.mode <= MODE_TRACK;
+    block_reset();
+    acquire(4096);
+
+    stats_start();
+    wraps_before = wraps;
+    mean_freq = 0.0;
+    samples = 0;
+    for (int k = 0; k < track_cycles; k++) begin
+      @(posedge clk);
+      if (k >= track_cycles - 100000) begin
+        mean_freq += real'(timing_bus.freq);
+        samples++;
+      end
+    end
+    stats_on = 1'b0;
+    mean_freq = mean_freq / real'(samples);
+    expected_wraps = longint'(real'(track_cycles) * (ppm < 0 ? -ppm : ppm) * 1.0e-6);
+    $display("  phase error mean %0.2f codes, peak %0.2f codes over %0d samples",
+             stat_sum / real'(stat_count), stat_peak, stat_count);
+    $display("  freq %0.1f LSB, model %0.1f LSB; wraps %0d, model about %0d", mean_freq,
+             model_freq(), wraps - wraps_before, expected_wraps);
+    if (stat_peak > 8.0)
+      fail($sformatf("slave %0.0f ppm: phase error peak %0.2f codes", ppm, stat_peak));
+    if ((stat_sum / real'(stat_count) > 1.5) || (stat_sum / real'(stat_count) < -1.5))
+      fail($sformatf(
+           "slave %0.0f ppm: phase error mean %0.2f codes", ppm, stat_sum / real'(stat_count)));
+    if ((mean_freq - model_freq() > 0.1e-6 * Steps * FreqScale) ||
+        (model_freq() - mean_freq > 0.1e-6 * Steps * FreqScale))
+      fail($sformatf("slave %0.0f ppm: frequency %0.1f, model %0.1f", ppm, mean_freq, model_freq()
+           ));
+    if ((wraps - wraps_before < expected_wraps - 2) || (wraps - wraps_before > expected_wraps + 2))
+      fail($sformatf(
+           "slave %0.0f ppm: %0d wraps, model %0d", ppm, wraps - wraps_before, expected_wraps));
+  endtask
+
+  // Holdover, integrator clear and cold start, continuing from a locked slave
+  task automatic test_holdover();
+    logic signed [FREQ_W-1:0] frozen;
+    $display("-- holdover, clear and cold start");
+    timing_bus.freeze <= 1'b1;
+    wait_cycles(2);
+    frozen = timing_bus.freq;
+    stats_start();
+    wait_cycles(20000);
+    stats_on = 1'b0;
+    if (timing_bus.freq != frozen) fail("frequency changed in freeze");
+    $display("  freeze: phase error mean %0.2f codes, peak %0.2f codes",
+             stat_sum / real'(stat_count), stat_peak);
+    if (stat_peak > 8.0) fail($sformatf("freeze: phase drifted %0.2f codes", stat_peak));
+    timing_bus.freeze <= 1'b0;
+    timing_bus.mode   <= MODE_HOLD;
+    stats_start();
+    wait_cycles(20000);
+    stats_on = 1'b0;
+    if (timing_bus.freq != frozen) fail("frequency changed in HOLD");
+    $display("  HOLD: phase error peak %0.2f codes", stat_peak);
+    if (stat_peak > 8.0) fail($sformatf("HOLD: phase drifted %0.2f codes", stat_peak));
+    timing_bus.mode <= MODE_TRACK;
+    wait_cycles(2000);
+
+    pulse_clear(1'b0);
+    @(posedge clk);
+    if (timing_bus.freq != '0) fail("clear_int left the frequency");
+    acquire(2000);
+    pulse_clear(1'b1);
+    @(posedge clk);
+    if (timing_bus.freq != '0) fail("cold_start left the frequency");
+    if (dut.u_loop_filter.phase[PHASE_FRAC_W+FREQ_FRAC_W-1:0] != '0)
+      fail("cold_start left the phase fraction");
+    acquire(4096);
+  endtask
+
+  // Soft reset in mid-traffic, a walk interrupted by soft reset, forces at 1, 40, 64, 100
+  task automatic test_resets_and_forces();
+    logic [PI_W-1:0] held;
+    logic [PI_W-1:0] codes[4];
+    codes = '{7'd1, 7'd40, 7'd64, 7'd100};
+
+    $display("-- soft reset and forces at +200 ppm");
+    dsp_rst_n <= 1'b0;
+    wait_cycles(2);
+    held = timing_bus.pi_code;
+    wait_cycles(40);
+    if (timing_bus.pi_code != held) fail("soft reset moved pi_code");
+    if (timing_bus.freq != '0) fail("soft reset left the frequency");
+    dsp_rst_n <= 1'b1;
+    acquire(4096);
+
+    foreach (codes[k]) begin
+      force_code(codes[k], 300);
+      cfg_bus.tr.force_en <= 1'b0;
+      wait_cycles(3000);
+    end
+
+    // Soft reset halfway through a walk, then the walk resumes
+    cfg_bus.tr.force_code <= timing_bus.pi_code + 7'd60;
+    cfg_bus.tr.force_en   <= 1'b1;
+    wait_cycles(20);
+    dsp_rst_n <= 1'b0;
+    wait_cycles(2);
+    held = timing_bus.pi_code;
+    wait_cycles(30);
+    if (timing_bus.pi_code != held) fail("soft reset moved pi_code during a force walk");
+    dsp_rst_n <= 1'b1;
+    wait_cycles(100);
+    if (timing_bus.pi_code != cfg_bus.tr.force_code) fail("force walk did not resume");
+    cfg_bus.tr.force_en <= 1'b0;
+
+    // Block reset in mid-traffic loads the reset code
+    rst_n               <= 1'b0;
+    dsp_rst_n           <= 1'b0;
+    wait_cycles(2);
+    rst_n     <= 1'b1;
+    dsp_rst_n <= 1'b1;
+    @(posedge clk);
+    if (timing_bus.pi_code != '0) fail("rst_n did not load the reset code");
+    acquire(8192);
+    stats_start();
+    wait_cycles(20000);
+    stats_on = 1'b0;
+    $display("  after resets and forces: phase error peak %0.2f codes", stat_peak);
+    if (stat_peak > 8.0) fail("no lock after resets and forces");
+  endtask
+
+  // Master coarse search against the model's energy per phase
+  task automatic test_search();
+    real energy[16];
+    real best;
+    int best_code;
+    int chosen;
+    int waited;
+    longint slips_before;
+
+    $display("-- master search");
+    set_far_end(0.0, 0.7);
+    timing_bus.role_master <= 1'b1;
+    timing_bus.mode <= MODE_HOLD;
+    set_gear(2);
+    cfg_bus.tr.search_dwell <= 16'd4096;
+    block_reset();
+    best = 0.0;
+    best_code = 0;
+    for (int k = 0; k < 16; k++) begin
+      energy[k] = model_energy((real'(8 * k + 4) / Steps - far_phase) -
+                               $floor(real'(8 * k + 4) / Steps - far_phase));
+      if (energy[k] > best) begin
+        best = energy[k];
+        best_code = 8 * k + 4;
+      end
+    end
+    slips_before = slips_fwd + slips_bwd;
+    done_pulses  = 0;
+    timing_bus.mode <= MODE_TRAIN;
+    waited = 0;
+    while (!timing_bus.search_done && waited < 16 * (4096 + 200) + 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!timing_bus.search_done) fail("search_done never pulsed");
+    @(posedge clk);
+    chosen = int'(timing_bus.pi_code);
+    for (int k = 0; k < 16; k++)
+      $display(
+          "  code %3d  model energy %8.1f%s",
+          8 * k + 4,
+          energy[k],
+          (8 * k + 4 == chosen) ? "  <- chosen" : ""
+      );
+    $display("  search chose %0d after %0d cycles, model best %0d", chosen, waited, best_code);
+    if (energy[(chosen-4)/8] < 0.95 * best || (chosen % 8) != 4)
+      fail($sformatf("search chose %0d, model best %0d", chosen, best_code));
+    wait_cycles(500);
+    if (timing_bus.pi_code != PI_W'(chosen)) fail("code left the search result");
+    if (done_pulses != 1) fail($sformatf("search_done pulsed %0d times", done_pulses));
+    if (slips_fwd + slips_bwd != slips_before) fail("search crossed the wrap");
+  endtask
+
+  // Forced crossings: one slip per crossing in the master, none in the slave
+  task automatic test_forced_slips();
+    $display("-- forced crossings");
+    timing_bus.mode <= MODE_TRACK;
+    for (int role = 1; role >= 0; role--) begin
+      longint fwd_before;
+      longint bwd_before;
+      timing_bus.role_master <= role[0];
+      force_code(7'd120, 20);
+      fwd_before = slips_fwd;
+      bwd_before = slips_bwd;
+      force_code(7'd8, 20);
+      force_code(7'd126, 20);
+      force_code(7'd1, 20);
+      cfg_bus.tr.force_en <= 1'b0;
+      @(posedge clk);
+      $display("  role %s: %0d forward and %0d backward slips", role ? "master" : "slave",
+               slips_fwd - fwd_before, slips_bwd - bwd_before);
+      if (role == 1 && (slips_fwd - fwd_before != 2 || slips_bwd - bwd_before != 1))
+        fail("master: wrong slip count on forced crossings");
+      if (role == 0 && (slips_fwd != fwd_before || slips_bwd != bwd_before))
+        fail("slave: slip on a wrap");
+    end
+  endtask
+
+  // Master tracking with its lock point on the wrap: hysteresis against repeated slips
+  task automatic test_hysteresis();
+    longint slips[2];
+    int hysteresis[2];
+    hysteresis = '{0, 8};
+    $display("-- master tracking on the wrap");
+    set_far_end(0.0, $ceil(lock_offset) - lock_offset);
+    foreach (hysteresis[k]) begin
+      timing_bus.role_master <= 1'b1;
+      timing_bus.mode <= MODE_TRACK;
+      cfg_bus.tr.hysteresis <= PI_W'(hysteresis[k]);
+      block_reset();
+      acquire(2000);
+      set_gear(2);
+      slips[k] = slips_fwd + slips_bwd;
+      stats_start();
+      wait_cycles(40000);
+      stats_on = 1'b0;
+      slips[k] = slips_fwd + slips_bwd - slips[k];
+      $display("  hysteresis %0d: %0d slips in 40000 cycles, phase error peak %0.2f codes",
+               hysteresis[k], slips[k], stat_peak);
+      if (stat_peak > 8.0) fail("master lost lock on the wrap");
+    end
+    if (slips[1] != 0) fail($sformatf("%0d slips with hysteresis 8", slips[1]));
+    if (slips[0] < 2) fail("lock point on the wrap did not dither across it without hysteresis");
+    cfg_bus.tr.hysteresis <= TR_HYST_DEF;
+  endtask
+
+  // Master TRACK_FD with a slow drift (2 ppm): the code follows in single steps
+  // without dither, and the phase error stays within the dead band plus the lag
+  task automatic test_dead_band();
+    longint changes[2];
+    real peak[2];
+    real drift;
+    loop_mode_e modes[2];
+    modes = '{MODE_TRACK, MODE_TRACK_FD};
+    $display("-- master dead band with drift");
+    set_far_end(2.0, 0.3);
+    drift = 40000.0 * 2.0e-6 * Steps;
+    timing_bus.role_master <= 1'b1;
+    cfg_bus.tr.dead_band   <= 4'd2;
+    foreach (modes[k]) begin
+      timing_bus.mode <= MODE_TRACK;
+      block_reset();
+      acquire(2000);
+      timing_bus.mode <= modes[k];
+      wait_cycles(5000);
+      changes[k] = code_changes;
+      stats_start();
+      wait_cycles(40000);
+      stats_on = 1'b0;
+      changes[k] = code_changes - changes[k];
+      peak[k] = stat_peak;
+      $display(
+          "  %s: %0d code changes in 40000 cycles (drift %0.1f codes), phase error peak %0.2f codes",
+          modes[k].name(), changes[k], drift, stat_peak);
+    end
+    if (peak[0] > 8.0 || peak[1] > 6.0) fail("master lost lock with the dead band");
+    if (real'(changes[1]) > drift + 2.0) fail("dead band: more code changes than the drift needs");
+    if (real'(changes[1]) < drift - 2.0) fail("dead band: code did not follow the drift");
+    if (changes[1] * 4 > changes[0]) fail("dead band did not reduce code changes");
+    cfg_bus.tr.dead_band <= TR_DEAD_BAND_DEF;
+  endtask
+
+  // Saturation: none in the runs above; kp_shift = ki_shift = 0 saturates both steps
+  task automatic test_saturation();
+    $display("-- saturation");
+    if (sat_events != 0) fail($sformatf("%0d saturation events at the test gears", sat_events));
+    set_far_end(0.0, 0.3);
+    timing_bus.role_master <= 1'b0;
+    timing_bus.mode <= MODE_TRACK;
+    block_reset();
+    acquire(1000);
+    timing_bus.kp_shift <= '0;
+    timing_bus.ki_shift <= '0;
+    wait_cycles(200);
+    set_gear(0);
+    $display("  %0d saturation events with both shifts at 0", sat_events);
+    if (sat_events == 0) fail("no sat_event with both shifts at 0");
+  endtask
+
+  initial begin
+    lock_offset = model_lock_offset();
+    set_far_end(0.0, 0.3);
+    noise_rms = NoiseRms;
+    cycle = 0;
+    unwrapped = 0;
+    code_seen = '0;
+    symbol_seed = 32'h1234_5678;
+    noise_seed = 32'h9E37_79B9;
+    symbol_next = 0;
+    dsp_hist = '0;
+    rst_hist = '0;
+    soft_hist = '0;
+    stats_on = 1'b0;
+    wraps = 0;
+    slips_fwd = 0;
+    slips_bwd = 0;
+    code_changes = 0;
+    step_errors = 0;
+    hold_errors = 0;
+    slip_errors = 0;
+    done_pulses = 0;
+    sat_events = 0;
+    for (int k = 0; k < RingSize; k++) begin
+      fe_valid_ring[k] = 1'b0;
+      fe_data_ring[k] = '0;
+      fe_decision_ring[k] = SYM_ZERO;
+      err_valid_ring[k] = 1'b0;
+      err_decision_ring[k] = SYM_ZERO;
+    end
+    for (int k = 0; k < DecisionHist; k++) decision_hist[k] = SYM_ZERO;
+
+    rst_n = 1'b0;
+    dsp_rst_n = 1'b0;
+    sample_bus.valid = 1'b0;
+    sample_bus.data = '0;
+    sample_bus.bw_slicer = '0;
+    err_bus.valid = 1'b0;
+    err_bus.decision = SYM_ZERO;
+    err_bus.slicer_in = '0;
+    err_bus.error = '0;
+    timing_bus.mode = MODE_HOLD;
+    timing_bus.kp_shift = SHIFT_W'(GearKp[0]);
+    timing_bus.ki_shift = SHIFT_W'(GearKi[0]);
+    timing_bus.clear_int = 1'b0;
+    timing_bus.cold_start = 1'b0;
+    timing_bus.role_master = 1'b0;
+    timing_bus.freeze = 1'b0;
+    cfg_bus.tr.force_en = 1'b0;
+    cfg_bus.tr.force_code = '0;
+    cfg_bus.tr.hysteresis = TR_HYST_DEF;
+    cfg_bus.tr.dead_band = TR_DEAD_BAND_DEF;
+    cfg_bus.tr.search_dwell = TR_SEARCH_DWELL_DEF;
+    cfg_bus.ffe.main_pos = FFE_POS_W'(MainPos);
+    cfg_bus.ffe.main_value = FFE_MAIN_VALUE_DEF;
+    cfg_bus.ffe.leak_shift = '0;
+    cfg_bus.ffe.leak_interval = '0;
+    wait_cycles(3);
+
+    $display("model: lock offset %0.4f UI after the symbol start (%0.2f codes after the peak)",
+             lock_offset, (lock_offset - PulseOrder * PulseTau) * Steps);
+    test_scurve();
+    test_slave(200.0, 600000);
+    test_holdover();
+    test_resets_and_forces();
+    test_slave(-200.0, 600000);
+    test_search();
+    test_forced_slips();
+    test_hysteresis();
+    test_dead_band();
+    test_saturation();
+
+    $display("total: %0d wraps, %0d forward and %0d backward slips, %0d cycles", wraps, slips_fwd,
+             slips_bwd, cycle);
+    if (step_errors != 0) fail($sformatf("%0d pi_code steps larger than one", step_errors));
+    if (hold_errors != 0) fail($sformatf("%0d pi_code moves in soft reset", hold_errors));
+    if (slip_errors != 0) fail($sformatf("%0d slips off a master crossing", slip_errors));
+    $display("TEST tr PASS");
+    $finish;
+  end
+
+endmodule

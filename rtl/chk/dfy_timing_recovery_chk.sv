@@ -1,0 +1,246 @@
+// Assertions for the timing recovery
+module dfy_timing_recovery_chk
+  import dfy_pkg::*;
+#(
+    parameter int unsigned ERROR_W  = X_W + 2,
+    parameter int unsigned PROP_W   = PI_W + PHASE_FRAC_W + FREQ_FRAC_W,
+    parameter int unsigned SQUARE_W = 2 * X_W,
+    parameter int unsigned ENERGY_W = 32
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        dsp_rst_n,
+    input logic                        sample_valid,
+    input logic signed [      X_W-1:0] sample_data,
+    input logic                        err_valid,
+    input logic        [FFE_POS_W-1:0] main_pos,
+    input logic                        role_master,
+    input logic        [     PI_W-1:0] pi_code,
+    input logic                        slip_fwd,
+    input logic                        slip_bwd,
+    input logic signed [      X_W-1:0] cursor,
+    input logic                        det_valid,
+    input logic signed [  ERROR_W-1:0] det_error,
+    input logic                        step_en,
+    input logic        [  SHIFT_W-1:0] kp_shift,
+    input logic        [  SHIFT_W-1:0] ki_shift,
+    input logic signed [   PROP_W-1:0] prop,
+    input logic signed [   FREQ_W-1:0] inc,
+    input logic signed [   FREQ_W-1:0] freq,
+    input logic                        freq_hold,
+    input logic                        freq_clear,
+    input logic                        accumulate,
+    input logic        [ SQUARE_W-1:0] square,
+    input logic        [ ENERGY_W-1:0] energy
+);
+
+  localparam int unsigned ALIGN_LAT = LAT_FFE_PIPE + LAT_DFE;
+  localparam int unsigned RING_W = 5;
+  localparam int unsigned RING_SIZE = 1 << RING_W;
+  localparam int unsigned STEP_FRAC_W = PHASE_FRAC_W + FREQ_FRAC_W;
+  localparam longint PropMax = (64'sd1 <<< (PROP_W - 1)) - 1;
+  localparam longint PropMin = -PropMax - 1;
+  localparam longint FreqMax = (64'sd1 <<< (FREQ_W - 1)) - 1;
+  localparam longint FreqMin = -FreqMax - 1;
+  localparam longint EnergyMax = (64'sd1 <<< ENERGY_W) - 1;
+  localparam logic [PI_W-1:0] CodeMax = PI_W'(PI_STEPS - 1);
+
+  logic                        unit_run;
+  logic signed [      X_W-1:0] ring            [RING_SIZE];
+  logic        [   RING_W-1:0] write_index;
+  logic        [   RING_W-1:0] index_pipe      [ALIGN_LAT];
+  logic        [ALIGN_LAT-1:0] valid_pipe;
+  logic        [          4:0] seen;
+  logic        [          4:0] seen_pipe       [ALIGN_LAT];
+  logic                        history_known;
+  logic signed [      X_W-1:0] expected_cursor;
+
+  function automatic longint clamp(input longint value, input longint low, input longint high);
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+  function automatic longint scaled_step(input logic signed [ERROR_W-1:0] error,
+                                         input logic [SHIFT_W-1:0] shift);
+    longint value;
+    value = longint'(error) <<< STEP_FRAC_W;
+    return value >>> shift;
+  endfunction
+
+  function automatic logic one_step(input logic [PI_W-1:0] now, input logic [PI_W-1:0] previous);
+    logic [PI_W-1:0] delta;
+    delta = now - previous;
+    return (delta == '0) || (delta == PI_W'(1)) || (delta == '1);
+  endfunction
+
+  assign unit_run = rst_n && dsp_rst_n;
+
+  // Reference alignment: ring of valid FE samples, indexed per cycle
+  always_ff @(posedge clk) begin
+    if (!unit_run) begin
+      write_index <= '0;
+      seen        <= '0;
+      valid_pipe  <= '0;
+      for (int k = 0; k < ALIGN_LAT; k++) begin
+        index_pipe[k] <= '0;
+        seen_pipe[k]  <= '0;
+      end
+    end else begin
+      if (sample_valid) begin
+        ring[write_index] <= sample_data;
+        write_index <= write_index + 1'b1;
+        if (seen != '1) seen <= seen + 1'b1;
+      end
+      index_pipe[0] <= write_index;
+      seen_pipe[0]  <= seen;
+      valid_pipe    <= {valid_pipe[ALIGN_LAT-2:0], sample_valid};
+      for (int k = 1; k < ALIGN_LAT; k++) begin
+        index_pipe[k] <= index_pipe[k-1];
+        seen_pipe[k]  <= seen_pipe[k-1];
+      end
+    end
+  end
+
+  assign history_known   = seen_pipe[ALIGN_LAT-1] >= 5'(main_pos);
+  assign expected_cursor = ring[index_pipe[ALIGN_LAT-1]-RING_W'(main_pos)];
+
+  // Slew: one step per clock modulo 128 outside rst_n, held in soft reset
+  a_slew :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> one_step(
+      pi_code, $past(pi_code)
+  ))
+  else $error("pi_code moved from %0d to %0d", $past(pi_code), pi_code);
+
+  a_soft_reset_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      dsp_rst_n
+  ) |-> pi_code == $past(
+      pi_code
+  ));
+
+  // Slips only in the master and only on a 127/0 crossing
+  a_slip_fwd_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) slip_fwd |-> $past(
+      role_master
+  ) && $past(
+      pi_code
+  ) == CodeMax && pi_code == '0);
+
+  a_slip_bwd_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) slip_bwd |-> $past(
+      role_master
+  ) && $past(
+      pi_code
+  ) == '0 && pi_code == CodeMax);
+
+  a_slip_fwd_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      role_master
+  ) && $past(
+      pi_code
+  ) == CodeMax && pi_code == '0 |-> slip_fwd);
+
+  a_slip_bwd_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      role_master
+  ) && $past(
+      pi_code
+  ) == '0 && pi_code == CodeMax |-> slip_bwd);
+
+  a_slip_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(slip_fwd && slip_bwd));
+
+  // Detector alignment: LAT_FFE_PIPE + LAT_DFE cycles, then main_pos valid samples
+  a_align_valid :
+  assert property (@(posedge clk) disable iff (!unit_run) err_valid == valid_pipe[ALIGN_LAT-1])
+  else $error("error bus valid does not follow the FE valid by %0d cycles", ALIGN_LAT);
+
+  a_align_cursor :
+  assert property (@(posedge clk) disable iff (!unit_run)
+                   err_valid && valid_pipe[ALIGN_LAT-1] && history_known |->
+                   cursor == expected_cursor)
+  else $error("detector cursor %0d, expected %0d", cursor, expected_cursor);
+
+  a_det_valid :
+  assert property (@(posedge clk) disable iff (!unit_run)
+                   det_valid == (err_valid && valid_pipe[ALIGN_LAT-1]));
+
+  // Loop filter: shifted steps and frequency saturate instead of wrapping
+  a_prop_step :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run
+  ) |-> longint'(prop) == ($past(
+      step_en
+  ) ? clamp(
+      scaled_step($past(det_error), $past(kp_shift)), PropMin, PropMax
+  ) : 0));
+
+  a_inc_step :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run
+  ) |-> longint'(inc) == ($past(
+      step_en
+  ) ? clamp(
+      scaled_step($past(det_error), $past(ki_shift)), FreqMin, FreqMax
+  ) : 0));
+
+  a_freq_no_wrap :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run
+  ) && !$past(
+      freq_clear
+  ) && !$past(
+      freq_hold
+  ) |-> longint'(freq) == clamp(
+      longint'($past(freq)) + longint'($past(inc)), FreqMin, FreqMax
+  ));
+
+  a_freq_hold :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run
+  ) && !$past(
+      freq_clear
+  ) && $past(
+      freq_hold
+  ) |-> freq == $past(
+      freq
+  ));
+
+  a_freq_clear :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run
+  ) && $past(
+      freq_clear
+  ) |-> freq == '0);
+
+  // Search energy saturates instead of wrapping
+  a_energy_no_wrap :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run
+  ) && $past(
+      accumulate
+  ) |-> longint'(energy) == clamp(
+      longint'($past(energy)) + longint'($past(square)), 0, EnergyMax
+  ));
+
+  c_slip_fwd :
+  cover property (@(posedge clk) disable iff (!rst_n) slip_fwd);
+  c_slip_bwd :
+  cover property (@(posedge clk) disable iff (!rst_n) slip_bwd);
+  c_slave_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) !role_master && $past(
+      pi_code
+  ) == CodeMax && pi_code == '0);
+  c_prop_saturated :
+  cover property (@(posedge clk) disable iff (!unit_run) longint'(prop) == PropMax);
+
+endmodule
