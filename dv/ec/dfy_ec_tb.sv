@@ -1,0 +1,458 @@
+// Unit testbench of the echo canceller: drives its interfaces directly, runs the reference model
+// next to it and compares every output in every cycle. The test is chosen with +test=NAME.
+module dfy_ec_tb;
+  import dfy_pkg::*;
+
+  localparam int unsigned TAPS = EC_TAPS;
+  localparam int Ring = 1024;
+  localparam int ErrRing = 64;
+  localparam int EchoLen = 128;
+  localparam real MaxGain = (16383.0 / 1024.0) * (32767.0 / 16384.0);
+  localparam longint CoefMax = (64'sd1 <<< 23) - 1;
+  localparam longint CoefMin = -(64'sd1 <<< 23);
+
+  // Residual sources
+  typedef enum int {
+    RES_ECHO,
+    RES_ZERO,
+    RES_RANDOM
+  } residual_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  sym_t tx_symbol = SYM_ZERO;
+
+  always #5 clk = ~clk;
+
+  dfy_echo_if echo_bus ();
+  dfy_err_if err_bus ();
+  dfy_loop_if loop_bus ();
+  dfy_timing_if timing_bus ();
+  dfy_cfg_if cfg_bus ();
+
+  dfy_echo_canceller #(
+      .TAPS(TAPS)
+  ) u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tx_symbol(tx_symbol),
+      .echo     (echo_bus.ec),
+      .err      (err_bus.sink),
+      .loop     (loop_bus.unit),
+      .timing   (timing_bus.ec),
+      .cfg      (cfg_bus.ec_unit)
+  );
+
+  // Reference model on the same inputs
+  logic signed [SAMPLE_W-1:0] model_estimate;
+  logic [WORD_W-1:0] model_read_data;
+  logic model_read_known;
+  logic model_sat_event;
+  logic model_tx_illegal;
+  int model_coef[TAPS];
+
+  dfy_ec_model #(
+      .TAPS(TAPS)
+  ) u_model (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tx_symbol    (tx_symbol),
+      .residual     (echo_bus.residual),
+      .err_valid    (err_bus.valid),
+      .err_error    (err_bus.error),
+      .mode         (loop_bus.mode),
+      .shift        (loop_bus.shift),
+      .restart      (loop_bus.restart),
+      .freeze       (loop_bus.freeze),
+      .force_valid  (loop_bus.force_valid),
+      .force_index  (loop_bus.force_index),
+      .force_data   (loop_bus.force_data),
+      .snap_req     (loop_bus.snap_req),
+      .read_index   (loop_bus.read_index),
+      .role_master  (timing_bus.role_master),
+      .slip_fwd     (timing_bus.slip_fwd),
+      .slip_bwd     (timing_bus.slip_bwd),
+      .bulk_delay   (cfg_bus.ec.bulk_delay),
+      .main_pos     (cfg_bus.ffe.main_pos),
+      .leak_shift   (cfg_bus.ec.leak_shift),
+      .leak_interval(cfg_bus.ec.leak_interval),
+      .tx_active    (cfg_bus.tx_active),
+      .estimate     (model_estimate),
+      .read_data    (model_read_data),
+      .read_known   (model_read_known),
+      .sat_event    (model_sat_event),
+      .tx_illegal   (model_tx_illegal),
+      .coef_out     (model_coef)
+  );
+
+  // Test state
+  string test_name = "ec";
+  logic seen_reset = 1'b0;
+  longint now = 0;
+  int sym_hist[Ring];
+  real echo_resp[EchoLen];
+  residual_e residual_source = RES_ECHO;
+  logic tx_on = 1'b0;
+  logic auto_tx_active = 1'b1;
+  logic tx_active_forced = 1'b1;
+  int tx_active_count = 0;
+  int illegal_per_mille = 0;
+  real noise_rms = 0.0;
+  int random_residual = 0;
+  real err_gain = 1.0;
+  real err_noise_rms = 0.0;
+  int err_drop_per_mille = 0;
+  int err_due_val[ErrRing];
+  logic err_due_valid[ErrRing];
+  logic measure = 1'b0;
+  real echo_power = 0.0;
+  real residual_power = 0.0;
+  longint sat_count = 0;
+  longint illegal_sent = 0;
+  longint illegal_seen = 0;
+  longint checked_cycles = 0;
+
+  // Direct-form reference for the slip test: static taps, shifted from each slip's first sample
+  logic direct_check = 1'b0;
+  longint direct_from = 0;
+  longint direct_checked = 0;
+  longint direct_w[TAPS];
+  longint shift_at[$];
+  int shift_dir[$];
+
+  // Echo that moves with the master's slips, as the sampled echo does
+  logic echo_follows_slips = 1'b0;
+  int echo_offset = 0;
+  longint echo_shift_at[$];
+  int echo_shift_dir[$];
+
+  function automatic int hist(input longint t);
+    return sym_hist[int'(((t%Ring)+Ring)%Ring)];
+  endfunction
+
+  function automatic int clip_signed(input longint v, input int bits);
+    longint hi;
+    hi = (64'sd1 <<< (bits - 1)) - 1;
+    if (v > hi) return int'(hi);
+    if (v < -hi - 1) return int'(-hi - 1);
+    return int'(v);
+  endfunction
+
+  function automatic real uniform();
+    return (real'($urandom) + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real gaussian();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(6.283185307179586 * uniform());
+  endfunction
+
+  function automatic longint round_real(input real v);
+    return longint'($floor(v + 0.5));
+  endfunction
+
+  function automatic real echo_at(input longint m);
+    real sum;
+    sum = 0.0;
+    for (int j = 0; j < EchoLen; j++) begin
+      if (echo_resp[j] != 0.0) sum += echo_resp[j] * real'(hist(m - j - echo_offset));
+    end
+    return sum;
+  endfunction
+
+  task automatic fail(input string why);
+    $display("TEST %s FAIL: %s (cycle %0d)", test_name, why, now);
+    $fatal(1, "%s", why);
+  endtask
+
+  // Every cycle: compare with the model, then drive the next cycle
+  always @(posedge clk) begin
+    longint m;
+    real echo_m;
+    real error_m;
+    int code;
+    int value;
+    int slot;
+
+    // Nothing is defined before the first reset edge
+    if (seen_reset && echo_bus.estimate !== model_estimate) begin
+      fail($sformatf("estimate %0d, model %0d", echo_bus.estimate, model_estimate));
+    end
+    if (seen_reset && loop_bus.sat_event !== model_sat_event) begin
+      fail($sformatf("sat_event %0b, model %0b", loop_bus.sat_event, model_sat_event));
+    end
+    if (seen_reset && cfg_bus.tx_illegal !== model_tx_illegal) begin
+      fail($sformatf("tx_illegal %0b, model %0b", cfg_bus.tx_illegal, model_tx_illegal));
+    end
+    if (seen_reset && model_read_known && loop_bus.read_data !== model_read_data) begin
+      fail($sformatf("read_data %0h, model %0h", loop_bus.read_data, model_read_data));
+    end
+    if (!rst_n) seen_reset = 1'b1;
+    if (rst_n) checked_cycles++;
+    if (rst_n && timing_bus.role_master && (timing_bus.slip_fwd != timing_bus.slip_bwd)) begin
+      shift_at.push_back(now + LAT_AFE_NOMINAL);
+      shift_dir.push_back(timing_bus.slip_fwd ? 1 : -1);
+      echo_shift_at.push_back(now + LAT_AFE_NOMINAL);
+      echo_shift_dir.push_back(timing_bus.slip_fwd ? 1 : -1);
+    end
+    if (rst_n && loop_bus.sat_event) sat_count++;
+    if (rst_n && cfg_bus.tx_illegal) illegal_seen++;
+
+    // Direct form with the taps of the slip test, for the sample whose estimate ends now
+    if (rst_n) begin
+      longint target;
+      longint sum;
+      int expected;
+      target = now - LAT_FE_ECHO;
+      while (shift_at.size() > 0 && shift_at[0] <= target) begin
+        if (shift_dir[0] > 0) begin
+          for (int k = TAPS - 1; k > 0; k--) direct_w[k] = direct_w[k-1];
+          direct_w[0] = 0;
+        end else begin
+          for (int k = 0; k < TAPS - 1; k++) direct_w[k] = direct_w[k+1];
+          direct_w[TAPS-1] = 0;
+        end
+        void'(shift_at.pop_front());
+        void'(shift_dir.pop_front());
+      end
+      if (direct_check && target >= direct_from) begin
+        sum = 512;
+        for (int k = 0; k < TAPS; k++) begin
+          sum += direct_w[k] * hist(target - longint'(cfg_bus.ec.bulk_delay) - k);
+        end
+        expected = clip_signed(sum >>> EC_COEF_FRAC, SAMPLE_W);
+        if (int'(echo_bus.estimate) != expected) begin
+          fail($sformatf(
+               "estimate %0d, direct form %0d for sample %0d", echo_bus.estimate, expected, target
+               ));
+        end
+        direct_checked++;
+      end
+    end
+
+    now++;
+
+    // Transmit symbol of the new cycle
+    value = 0;
+    code  = SYM_ZERO;
+    if (tx_on) begin
+      value = int'($urandom_range(2)) - 1;
+      code  = (value > 0) ? SYM_POS : (value < 0) ? SYM_NEG : SYM_ZERO;
+      if (value == 0 && illegal_per_mille > 0 && $urandom_range(999) < illegal_per_mille) begin
+        code = SYM_ILLEGAL;
+        illegal_sent++;
+      end
+    end
+    sym_hist[int'(now%Ring)] = value;
+    tx_symbol <= sym_t'(code);
+
+    // Local transmit activity as the sequencer reports it
+    if (value != 0) tx_active_count = TX_ACTIVE_WINDOW;
+    else if (tx_active_count > 0) tx_active_count--;
+    cfg_bus.tx_active <= auto_tx_active ? (tx_active_count != 0) : tx_active_forced;
+
+    // Residual r[m] in cycle m + 3, from the estimate of the cycle that just ended
+    m = now - LAT_FE_RESIDUAL;
+    while (echo_shift_at.size() > 0 && echo_shift_at[0] <= m) begin
+      if (echo_follows_slips) echo_offset += echo_shift_dir[0];
+      void'(echo_shift_at.pop_front());
+      void'(echo_shift_dir.pop_front());
+    end
+    echo_m  = echo_at(m);
+    error_m = echo_m - real'(model_estimate);
+    case (residual_source)
+      RES_ZERO: echo_bus.residual <= '0;
+      RES_RANDOM: begin
+        echo_bus.residual <= SAMPLE_W'(int'($urandom_range(2 * random_residual)) - random_residual);
+      end
+      default: begin
+        echo_bus.residual <=
+            SAMPLE_W'(clip_signed(round_real(error_m + noise_rms * gaussian()), SAMPLE_W));
+      end
+    endcase
+    if (measure) begin
+      echo_power += echo_m * echo_m;
+      residual_power += error_m * error_m;
+    end
+
+    // Slicer error of the same sample, due after the receive path's latency
+    slot = int'((m + LAT_FE + lat_ffe(int'(cfg_bus.ffe.main_pos)) + LAT_DFE) % ErrRing);
+    err_due_val[slot] =
+        clip_signed(round_real(err_gain * error_m + err_noise_rms * gaussian()), ERR_W);
+    err_due_valid[slot] = 1'b1;
+    slot = int'(now % ErrRing);
+    err_bus.valid <= err_due_valid[slot] && ($urandom_range(999) >= err_drop_per_mille);
+    err_bus.error <= ERR_W'(err_due_val[slot]);
+    err_bus.decision <= SYM_ZERO;
+    err_bus.slicer_in <= '0;
+    err_due_valid[slot] = 1'b0;
+  end
+
+  // Helpers
+  // Tasks drive at the falling edge, so every input is settled for the next rising edge
+  task automatic tick(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic apply_reset(input int cycles);
+    rst_n = 1'b0;
+    tick(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic set_mode(input loop_mode_e mode, input int shift);
+    loop_bus.mode  = mode;
+    loop_bus.shift = SHIFT_W'(shift);
+  endtask
+
+  task automatic set_leak(input int shift, input int interval);
+    cfg_bus.ec.leak_shift = SHIFT_W'(shift);
+    cfg_bus.ec.leak_interval = 16'(interval);
+  endtask
+
+  task automatic force_tap(input int index, input longint value);
+    loop_bus.force_valid = 1'b1;
+    loop_bus.force_index = COEF_IDX_W'(index);
+    loop_bus.force_data  = WORD_W'(value);
+    tick(1);
+    loop_bus.force_valid = 1'b0;
+  endtask
+
+  task automatic restart_pulse();
+    loop_bus.restart = 1'b1;
+    tick(1);
+    loop_bus.restart = 1'b0;
+  endtask
+
+  task automatic slip(input bit forward);
+    if (forward) timing_bus.slip_fwd = 1'b1;
+    else timing_bus.slip_bwd = 1'b1;
+    tick(1);
+    timing_bus.slip_fwd = 1'b0;
+    timing_bus.slip_bwd = 1'b0;
+  endtask
+
+  // Snapshot request, then one read per tap; the model checks every word as it arrives
+  task automatic read_taps(output longint values[TAPS]);
+    loop_bus.snap_req = 1'b1;
+    tick(1);
+    loop_bus.snap_req   = 1'b0;
+    loop_bus.read_index = '0;
+    for (int k = 0; k < TAPS; k++) begin
+      tick(1);
+      values[k] = longint'($signed(loop_bus.read_data));
+      if (k + 1 < TAPS) loop_bus.read_index = COEF_IDX_W'(k + 1);
+    end
+  endtask
+
+  task automatic expect_taps_equal(input longint a[TAPS], input longint b[TAPS], input string what);
+    for (int k = 0; k < TAPS; k++) begin
+      if (a[k] != b[k]) fail($sformatf("%s: tap %0d %0d then %0d", what, k, a[k], b[k]));
+    end
+  endtask
+
+  function automatic real tap_error_db();
+    real err;
+    real ref_power;
+    err = 0.0;
+    ref_power = 0.0;
+    for (int k = 0; k < TAPS; k++) begin
+      real target;
+      target = echo_resp[int'(cfg_bus.ec.bulk_delay)+k];
+      err += (real'(model_coef[k]) / 1024.0 - target) ** 2;
+      ref_power += target * target;
+    end
+    return 10.0 * $log10(err / ref_power);
+  endfunction
+
+  task automatic start_measure();
+    echo_power = 0.0;
+    residual_power = 0.0;
+    measure = 1'b1;
+  endtask
+
+  function automatic real erle_db();
+    return 10.0 * $log10(echo_power / residual_power);
+  endfunction
+
+  // Echo response by delay in cycles from tx_symbol to the adc sample: head at delay 3, a short
+  // main lobe, two reflections and a slow tail that ends inside the 80 taps
+  task automatic load_echo(input real scale);
+    for (int j = 0; j < EchoLen; j++) echo_resp[j] = 0.0;
+    echo_resp[3] = 60.0;
+    echo_resp[4] = 700.0;
+    echo_resp[5] = -300.0;
+    echo_resp[6] = 150.0;
+    echo_resp[7] = -80.0;
+    for (int j = 8; j <= 81; j++) echo_resp[j] = -120.0 * $exp(-real'(j - 8) / 25.0);
+    echo_resp[30] += 90.0;
+    echo_resp[55] -= 60.0;
+    for (int j = 0; j < EchoLen; j++) echo_resp[j] *= scale;
+  endtask
+
+  task automatic init_inputs();
+    loop_bus.mode = MODE_HOLD;
+    loop_bus.shift = '0;
+    loop_bus.restart = 1'b0;
+    loop_bus.freeze = 1'b0;
+    loop_bus.force_valid = 1'b0;
+    loop_bus.force_index = '0;
+    loop_bus.force_data = '0;
+    loop_bus.snap_req = 1'b0;
+    loop_bus.read_index = '0;
+    timing_bus.role_master = 1'b1;
+    timing_bus.slip_fwd = 1'b0;
+    timing_bus.slip_bwd = 1'b0;
+    timing_bus.mode = MODE_HOLD;
+    timing_bus.kp_shift = '0;
+    timing_bus.ki_shift = '0;
+    timing_bus.clear_int = 1'b0;
+    timing_bus.cold_start = 1'b0;
+    timing_bus.freeze = 1'b0;
+    cfg_bus.ec.bulk_delay = EC_BULK_DEF;
+    cfg_bus.ec.leak_shift = LEAK_SHIFT_DEF;
+    cfg_bus.ec.leak_interval = LEAK_INTERVAL_DEF;
+    cfg_bus.ffe.main_pos = FFE_MAIN_POS_DEF;
+    cfg_bus.ffe.main_value = FFE_MAIN_VALUE_DEF;
+    cfg_bus.ffe.leak_shift = '0;
+    cfg_bus.ffe.leak_interval = '0;
+    echo_bus.residual = '0;
+    err_bus.valid = 1'b0;
+    err_bus.error = '0;
+    err_bus.decision = SYM_ZERO;
+    err_bus.slicer_in = '0;
+    for (int i = 0; i < Ring; i++) sym_hist[i] = 0;
+    for (int i = 0; i < ErrRing; i++) begin
+      err_due_val[i]   = 0;
+      err_due_valid[i] = 1'b0;
+    end
+  endtask
+
+  `include "dfy_ec_tests.svh"
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "ec_train";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    load_echo(1.0);
+    init_inputs();
+    tick(1);
+    apply_reset(4);
+    tick(2);
+    case (test_name)
+      "ec_train": test_train();
+      "ec_track": test_track();
+      "ec_slip": test_slip();
+      "ec_leak": test_leak();
+      "ec_freeze": test_freeze();
+      "ec_tx_off": test_tx_off();
+      "ec_force": test_force();
+      "ec_snapshot": test_snapshot();
+      "ec_reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    $display("TEST %s PASS (%0d cycles checked against the model)", test_name, checked_cycles);
+    $finish;
+  end
+
+endmodule

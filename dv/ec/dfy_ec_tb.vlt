@@ -1,0 +1,8 @@
+`verilator_config
+// The testbench and its model compute in 64-bit integers and reals, with blocking assignments
+// in clocked blocks and initialized variables, so width and style rules do not apply here.
+lint_off -rule WIDTHEXPAND -file "*dv/ec/*"
+lint_off -rule WIDTHTRUNC -file "*dv/ec/*"
+lint_off -rule BLKSEQ -file "*dv/ec/*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/ec/*"
+lint_off -rule PROCASSINIT -file "*dv/ec/*"

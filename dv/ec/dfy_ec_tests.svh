@@ -1,0 +1,478 @@
+// Echo canceller unit tests, included in dfy_ec_tb
+
+// Convergence on a known echo through the default training gears, with illegal transmit codes
+task automatic test_train();
+  gear_table_t gears;
+  longint values[TAPS];
+  real erle;
+  real tap_error;
+
+  gears = gear_defaults(SCHED_EC_TRAIN);
+  tx_on = 1'b1;
+  illegal_per_mille = 5;
+  noise_rms = 0.5;
+  residual_source = RES_ECHO;
+  tick(2 * TAPS);
+
+  for (int g = 0; g < GEAR_COUNT; g++) begin
+    int dwell;
+    dwell = int'(gears[g].dwell) << DWELL_UNIT_LOG2;
+    if (dwell == 0) dwell = 8192;
+    set_mode(MODE_TRAIN, int'(gears[g].shift));
+    start_measure();
+    tick(dwell);
+    measure = 1'b0;
+    $display("ec_train: gear %0d shift %0d for %0d cycles: ERLE %0.1f dB, tap error %0.1f dB", g,
+             gears[g].shift, dwell, erle_db(), tap_error_db());
+  end
+
+  erle = erle_db();
+  tap_error = tap_error_db();
+  read_taps(values);
+  tick(4);
+  $display("ec_train: final ERLE %0.1f dB, tap error %0.1f dB, %0d illegal codes sent, %0d flagged",
+           erle, tap_error, illegal_sent, illegal_seen);
+  if (erle < 40.0) fail($sformatf("ERLE %0.1f dB below 40 dB", erle));
+  if (tap_error > -35.0) fail($sformatf("tap error %0.1f dB above -35 dB", tap_error));
+  if (illegal_sent == 0 || illegal_seen != illegal_sent) fail("illegal codes not all flagged");
+  if (sat_count != 0) fail("saturation while training");
+endtask
+
+// DR-6: tracking gears at the largest gain and the longest loop delay (main tap 15)
+task automatic track_run(input int shift, input string label);
+  real erle;
+  restart_pulse();
+  tick(TAPS + 4);
+  sat_count = 0;
+  set_mode(MODE_TRACK_FD, shift);
+  tick(10000);
+  start_measure();
+  tick(4000);
+  measure = 1'b0;
+  erle = erle_db();
+  $display("ec_track: %s shift %0d at gain %0.2f, main tap %0d: ERLE %0.1f dB, %0d saturations",
+           label, shift, err_gain, cfg_bus.ffe.main_pos, erle, sat_count);
+  if (erle < 40.0) fail($sformatf("%s: ERLE %0.1f dB below 40 dB", label, erle));
+  if (sat_count != 0) fail($sformatf("%s: saturation", label));
+  set_mode(MODE_HOLD, 0);
+endtask
+
+task automatic test_track();
+  gear_table_t gears;
+  gear_table_t training;
+  gears = gear_defaults(SCHED_EC_TRACK);
+  training = gear_defaults(SCHED_EC_TRAIN);
+  tx_on = 1'b1;
+  residual_source = RES_ECHO;
+  err_gain = MaxGain;
+  err_noise_rms = 8.0;
+  err_drop_per_mille = 30;
+  cfg_bus.ffe.main_pos = '1;
+  tick(2 * TAPS);
+  track_run(int'(gears[0].shift), "top tracking gear");
+  track_run(11, "smallest allowed shift");
+
+  // Training top gear at its gain of one, for comparison
+  err_gain = 1.0;
+  restart_pulse();
+  sat_count = 0;
+  set_mode(MODE_TRAIN, int'(training[0].shift));
+  tick(4000);
+  start_measure();
+  tick(2000);
+  measure = 1'b0;
+  $display("ec_track: training top gear shift %0d: ERLE %0.1f dB, %0d saturations",
+           training[0].shift, erle_db(), sat_count);
+  if (erle_db() < 40.0 || sat_count != 0) fail("training top gear");
+endtask
+
+// DR-4: estimate against the direct form with shifted taps across forward and backward slips
+task automatic slip_static(input int bulk);
+  int gaps[8] = '{1, 2, 3, 5, 17, 60, 90, 150};
+  longint checked_before;
+  int slips;
+
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_W'(bulk);
+  set_mode(MODE_HOLD, 0);
+  timing_bus.role_master = 1'b1;
+  tx_on = 1'b1;
+  illegal_per_mille = 20;
+  tick(2);
+  for (int k = 0; k < TAPS; k++) begin
+    direct_w[k] = longint'($urandom_range(1 << 18)) - (1 << 17);
+    force_tap(k, direct_w[k]);
+  end
+  tick(TAPS + 4);
+  checked_before = direct_checked;
+  direct_from = now;
+  direct_check = 1'b1;
+
+  slips = 0;
+  for (int i = 0; i < 60; i++) begin
+    slip($urandom_range(1) == 1);
+    slips++;
+    tick(gaps[$urandom_range(7)]);
+  end
+  // Slips in the slave role change nothing
+  timing_bus.role_master = 1'b0;
+  tick(1);
+  for (int i = 0; i < 6; i++) begin
+    slip($urandom_range(1) == 1);
+    tick(gaps[$urandom_range(7)]);
+  end
+  timing_bus.role_master = 1'b1;
+  // Back-to-back pairs
+  slip(1'b1);
+  slip(1'b0);
+  slip(1'b0);
+  slip(1'b1);
+  slips += 4;
+  tick(TAPS + 8);
+  direct_check = 1'b0;
+  $display("ec_slip: bulk %0d: %0d master slips, %0d estimates equal to the direct form", bulk,
+           slips, direct_checked - checked_before);
+  // Every sample from the start of the check on must have been compared
+  if (direct_checked - checked_before < now - direct_from - LAT_FE_ECHO - 2) begin
+    fail("direct-form check skipped samples");
+  end
+endtask
+
+task automatic test_slip();
+  real   erle;
+  string direction;
+  slip_static(int'(EC_BULK_DEF));
+  slip_static(0);
+  slip_static((1 << EC_BULK_W) - 1);
+
+  // Slips while adapting, with the echo moving as the sampled echo does
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_DEF;
+  for (int j = 62; j < EchoLen; j++) echo_resp[j] = 0.0;
+  illegal_per_mille = 0;
+  noise_rms = 0.25;
+  residual_source = RES_ECHO;
+  tick(TAPS);
+  set_mode(MODE_TRAIN, 7);
+  tick(3000);
+  set_mode(MODE_TRAIN, 10);
+  tick(3000);
+  echo_follows_slips = 1'b1;
+  for (int i = 0; i < 8; i++) begin
+    // Net position stays within one tap of the start, so the echo head stays inside
+    slip(i % 2 == 0);
+    tick(5);
+    start_measure();
+    tick(600);
+    measure = 1'b0;
+    erle = erle_db();
+    direction = (i % 2 == 0) ? "forward" : "backward";
+    $display("ec_slip: adapting, %s slip %0d: ERLE %0.1f dB over the next 600 samples", direction,
+             i, erle);
+    if (erle < 40.0) fail($sformatf("ERLE %0.1f dB after a slip", erle));
+  end
+  echo_follows_slips = 1'b0;
+  load_echo(1.0);
+endtask
+
+// Leakage drift: zero error decays every tap toward zero; random error stays bounded
+task automatic test_leak();
+  longint values[TAPS];
+  longint previous[TAPS];
+  longint peak;
+  longint block_peak[6];
+  longint bound;
+  int leak_shift;
+
+  tx_on = 1'b1;
+  residual_source = RES_ZERO;
+  set_mode(MODE_TRAIN, 7);
+  for (int k = 0; k < TAPS; k++) begin
+    force_tap(k, longint'($urandom_range(1 << 23)) - (1 << 22));
+  end
+  set_leak(3, 1);
+  read_taps(previous);
+  peak = 0;
+  for (int k = 0; k < TAPS; k++) begin
+    longint magnitude;
+    magnitude = previous[k] < 0 ? -previous[k] : previous[k];
+    if (magnitude > peak) peak = magnitude;
+  end
+  for (int round = 0; round < 16; round++) begin
+    tick(800);
+    read_taps(values);
+    for (int k = 0; k < TAPS; k++) begin
+      longint now_abs;
+      longint was_abs;
+      now_abs = values[k] < 0 ? -values[k] : values[k];
+      was_abs = previous[k] < 0 ? -previous[k] : previous[k];
+      if (now_abs > was_abs) fail($sformatf("tap %0d grew under leakage alone", k));
+      if ((values[k] < 0) != (previous[k] < 0) && values[k] != 0) fail("leakage changed a sign");
+      previous[k] = values[k];
+    end
+  end
+  for (int k = 0; k < TAPS; k++) begin
+    if (values[k] < 0 || values[k] > 7) fail($sformatf("tap %0d left at %0d", k, values[k]));
+  end
+  $display("ec_leak: zero error, leak shift 3 every cycle: largest tap %0d decayed to %0d..%0d",
+           peak, 0, 7);
+
+  // Random error: random walk of every tap against leakage
+  restart_pulse();
+  leak_shift = 4;
+  set_leak(leak_shift, 1);
+  set_mode(MODE_TRAIN, 8);
+  residual_source = RES_RANDOM;
+  random_residual = 127;
+  bound = (longint'(1) << leak_shift) * (longint'(TAPS) * 127 * 4 + 1);
+  for (int b = 0; b < 6; b++) begin
+    block_peak[b] = 0;
+    for (int c = 0; c < 5000; c++) begin
+      tick(1);
+      for (int k = 0; k < TAPS; k++) begin
+        longint v;
+        v = model_coef[k] < 0 ? -model_coef[k] : model_coef[k];
+        if (v > block_peak[b]) block_peak[b] = v;
+      end
+    end
+  end
+  read_taps(values);
+  $display(
+      "ec_leak: random error, leak shift %0d every cycle: block peaks %0d %0d %0d %0d %0d %0d, bound %0d",
+      leak_shift, block_peak[0], block_peak[1], block_peak[2], block_peak[3], block_peak[4],
+      block_peak[5], bound);
+  for (int b = 0; b < 6; b++) if (block_peak[b] > bound) fail("drift beyond the leakage bound");
+  if (block_peak[5] > 2 * block_peak[1]) fail("drift keeps growing under leakage");
+  set_leak(0, 256);
+endtask
+
+// Freeze and HOLD keep every tap and stop leakage; adaptation resumes afterwards
+task automatic test_freeze();
+  longint taps_before[TAPS];
+  longint taps_after[TAPS];
+  real erle;
+
+  tx_on = 1'b1;
+  residual_source = RES_ECHO;
+  noise_rms = 0.5;
+  set_leak(10, 1);
+  set_mode(MODE_TRAIN, 8);
+  tick(3000);
+  loop_bus.freeze = 1'b1;
+  tick(1);
+  read_taps(taps_before);
+  tick(4000);
+  read_taps(taps_after);
+  expect_taps_equal(taps_before, taps_after, "freeze");
+  loop_bus.freeze = 1'b0;
+  set_mode(MODE_HOLD, 8);
+  tick(1);
+  read_taps(taps_before);
+  tick(3000);
+  read_taps(taps_after);
+  expect_taps_equal(taps_before, taps_after, "HOLD");
+  set_mode(MODE_TRAIN, 8);
+  tick(3000);
+  start_measure();
+  tick(2000);
+  measure = 1'b0;
+  erle = erle_db();
+  read_taps(taps_after);
+  $display(
+      "ec_freeze: taps held over 4000 frozen and 3000 HOLD cycles, ERLE %0.1f dB after release",
+      erle);
+  if (erle < 40.0) fail("no convergence after release");
+  set_leak(0, 256);
+endtask
+
+// DR-8: a long transmitter-off window leaves the taps unchanged, leakage included
+task automatic test_tx_off();
+  longint taps_before[TAPS];
+  longint taps_after[TAPS];
+  int changed;
+
+  tx_on = 1'b1;
+  residual_source = RES_ECHO;
+  set_leak(6, 1);
+  set_mode(MODE_TRAIN, 8);
+  tick(4000);
+  tx_on = 1'b0;
+  residual_source = RES_RANDOM;
+  random_residual = 64;
+  tick(TX_ACTIVE_WINDOW + 8);
+  if (cfg_bus.tx_active) fail("transmit activity did not drop");
+  read_taps(taps_before);
+  tick(30000);
+  read_taps(taps_after);
+  expect_taps_equal(taps_before, taps_after, "transmitter off");
+  tx_on = 1'b1;
+  tick(200);
+  read_taps(taps_after);
+  changed = 0;
+  for (int k = 0; k < TAPS; k++) if (taps_after[k] != taps_before[k]) changed++;
+  $display(
+      "ec_tx_off: taps unchanged over 30000 cycles with the transmitter off, %0d taps moved after it resumed",
+      changed);
+  if (changed == 0) fail("adaptation did not resume");
+  set_leak(0, 256);
+endtask
+
+// A force wins over the update, the leak step, the slip shift and the restart of its tap
+task automatic expect_tap(input int index, input longint value, input string what);
+  longint values[TAPS];
+  read_taps(values);
+  if (values[index] != value) begin
+    fail($sformatf("%s: tap %0d reads %0d, expected %0d", what, index, values[index], value));
+  end
+endtask
+
+task automatic test_force();
+  int index;
+  longint value;
+  longint expected;
+
+  tx_on = 1'b1;
+  residual_source = RES_ECHO;
+  set_leak(5, 1);
+  set_mode(MODE_TRAIN, 9);
+  tick(1000);
+  for (int i = 0; i < 40; i++) begin
+    index = int'($urandom_range(TAPS - 1));
+    case (i % 4)
+      0: value = longint'($signed($urandom));
+      1: value = longint'($urandom_range(1 << 20)) - (1 << 19);
+      2: value = CoefMax + 5;
+      default: value = -longint'($urandom_range(1 << 22));
+    endcase
+    expected = (value > CoefMax) ? CoefMax : (value < CoefMin) ? CoefMin : value;
+    force_tap(index, value);
+    // The snapshot of the next cycle holds the forced value
+    expect_tap(index, expected, "force against update");
+  end
+
+  // Force in the cycle of a restart
+  loop_bus.restart = 1'b1;
+  force_tap(5, 4242);
+  loop_bus.restart = 1'b0;
+  expect_tap(5, 4242, "force against restart");
+
+  // Force in the cycle the slip shifts the taps
+  timing_bus.role_master = 1'b1;
+  tick(200);
+  slip(1'b1);
+  tick(LAT_AFE_NOMINAL + LAT_FE_ECHO - 3);
+  force_tap(20, -777);
+  expect_tap(20, -777, "force against forward slip shift");
+  slip(1'b0);
+  tick(LAT_AFE_NOMINAL + LAT_FE_ECHO - 3);
+  force_tap(TAPS - 1, 999);
+  expect_tap(TAPS - 1, 999, "force against backward slip shift");
+
+  // An index beyond the last tap is ignored
+  force_tap(TAPS + 3, 1234);
+  tick(5);
+  $display("ec_force: 44 forces against update, leak, restart and slip shift");
+  set_leak(0, 256);
+
+  // Saturation: full-scale random error at shift 0 drives every tap into both limits
+  sat_count = 0;
+  residual_source = RES_RANDOM;
+  random_residual = 8191;
+  set_mode(MODE_TRAIN, 0);
+  tick(2000);
+  set_mode(MODE_HOLD, 0);
+  tick(4);
+  $display("ec_force: %0d saturation events at shift 0 with full-scale error, none wrapped",
+           sat_count);
+  if (sat_count == 0) fail("no saturation at full-scale error");
+endtask
+
+// A snapshot in the cycle of a force holds the value before the force
+task automatic test_snapshot();
+  longint values[TAPS];
+  longint held;
+  int index;
+
+  tx_on = 1'b1;
+  residual_source = RES_ECHO;
+  set_mode(MODE_TRAIN, 9);
+  tick(1500);
+  for (int i = 0; i < 10; i++) begin
+    index = int'($urandom_range(TAPS - 1));
+    loop_bus.snap_req = 1'b1;
+    loop_bus.force_valid = 1'b1;
+    loop_bus.force_index = COEF_IDX_W'(index);
+    loop_bus.force_data = WORD_W'(3000000 + i);
+    tick(1);
+    // model_coef now shows the forced value; the shadow must not
+    held = longint'(model_coef[index]);
+    loop_bus.snap_req = 1'b0;
+    loop_bus.force_valid = 1'b0;
+    loop_bus.read_index = COEF_IDX_W'(index);
+    tick(1);
+    if (longint'($signed(loop_bus.read_data)) == held) begin
+      fail($sformatf("snapshot of tap %0d holds the forced value", index));
+    end
+    if (held != 3000000 + i) fail("force in the snapshot cycle was lost");
+    tick(20);
+  end
+
+  // Snapshot during adaptation: every word as the model saw it
+  for (int i = 0; i < 5; i++) begin
+    read_taps(values);
+    tick(37);
+  end
+
+  // Reads beyond the last tap return zero
+  loop_bus.read_index = COEF_IDX_W'(TAPS + 10);
+  tick(2);
+  if (loop_bus.read_data != '0) fail("read beyond the last tap");
+  $display("ec_snapshot: 10 snapshots in the cycle of a force, 5 during adaptation");
+endtask
+
+// Reset in mid-traffic with an access in the first cycle after it, and a cold-start restart
+task automatic test_reset();
+  longint values[TAPS];
+
+  tx_on = 1'b1;
+  illegal_per_mille = 10;
+  residual_source = RES_ECHO;
+  set_mode(MODE_TRAIN, 8);
+  tick(2000);
+  read_taps(values);
+  tick(100);
+
+  // Reset while traffic and adaptation go on
+  rst_n = 1'b0;
+  tick(3);
+  rst_n = 1'b1;
+  set_mode(MODE_HOLD, 8);
+  loop_bus.force_valid = 1'b1;
+  loop_bus.force_index = 7;
+  loop_bus.force_data = 12345;
+  loop_bus.snap_req = 1'b1;
+  loop_bus.read_index = 7;
+  tick(1);
+  loop_bus.force_valid = 1'b0;
+  loop_bus.snap_req = 1'b0;
+  tick(2);
+  if (loop_bus.read_data != '0) fail("snapshot in the first cycle after reset");
+  read_taps(values);
+  for (int k = 0; k < TAPS; k++) begin
+    if (values[k] != ((k == 7) ? 12345 : 0)) fail($sformatf("tap %0d after reset", k));
+  end
+
+  // Restart clears the taps; the estimate drains within the filter length
+  set_mode(MODE_TRAIN, 8);
+  tick(2000);
+  restart_pulse();
+  set_mode(MODE_HOLD, 8);
+  tick(TAPS + LAT_FE_ECHO);
+  for (int i = 0; i < 50; i++) begin
+    tick(1);
+    if (echo_bus.estimate != '0) fail("estimate after restart");
+  end
+  read_taps(values);
+  for (int k = 0; k < TAPS; k++) if (values[k] != 0) fail("tap after restart");
+  $display("ec_reset: reset in traffic, first-cycle force and snapshot, restart");
+endtask

@@ -1,0 +1,25 @@
+# Echo canceller unit testbench
+
+EC_BUILD := $(BUILD)/ec
+EC_BIN := $(EC_BUILD)/obj/Vdfy_ec_tb
+EC_RTL := $(RTL_PKG) rtl/dfy_ec_chain.sv rtl/dfy_ec_coef_bank.sv rtl/dfy_echo_canceller.sv
+EC_CHK := rtl/chk/dfy_echo_canceller_chk.sv rtl/chk/dfy_echo_canceller_bind.sv
+EC_TB := dv/ec/dfy_ec_model.sv dv/ec/dfy_ec_tb.sv
+EC_TESTS := ec_train ec_track ec_slip ec_leak ec_freeze ec_tx_off ec_force ec_snapshot ec_reset
+EC_SEED ?= 7
+
+$(EC_BIN): $(EC_RTL) $(EC_CHK) $(EC_TB) dv/ec/dfy_ec_tests.svh dv/ec/dfy_ec_tb.vlt dv/ec/unit.mk
+	@mkdir -p $(EC_BUILD)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module dfy_ec_tb --timescale 1ns/1ps -Idv/ec \
+		$(LINT_WAIVERS) dv/ec/dfy_ec_tb.vlt $(EC_RTL) $(EC_CHK) $(EC_TB) \
+		--Mdir $(EC_BUILD)/obj -o Vdfy_ec_tb > $(EC_BUILD)/build.log 2>&1 \
+		|| { tail -40 $(EC_BUILD)/build.log; exit 1; }
+
+# One run per test, random initial state, fixed seed
+.PHONY: test-ec $(addprefix run-,$(EC_TESTS))
+$(addprefix run-,$(EC_TESTS)): run-%: $(EC_BIN)
+	$(RUN_TEST) $* -- $(EC_BIN) +test=$* +seed=$(EC_SEED) +verilator+rand+reset+2 +verilator+seed+$(EC_SEED)
+
+test-ec: $(addprefix run-,$(EC_TESTS))
+
+UNIT_TESTS += test-ec

@@ -1,0 +1,38 @@
+// Checker binding for the echo canceller
+bind dfy_echo_canceller dfy_echo_canceller_chk #(
+    .TAPS(TAPS)
+) u_echo_canceller_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .tx_symbol  (tx_symbol),
+    .estimate   (echo.estimate),
+    .mode       (loop.mode),
+    .freeze     (loop.freeze),
+    .restart    (loop.restart),
+    .force_valid(loop.force_valid),
+    .force_index(loop.force_index),
+    .force_data (loop.force_data),
+    .snap_req   (loop.snap_req),
+    .read_index (loop.read_index),
+    .read_data  (loop.read_data),
+    .sat_event  (loop.sat_event),
+    .tx_active  (cfg.tx_active),
+    .tx_illegal (cfg.tx_illegal),
+    .bulk_delay (cfg.ec.bulk_delay),
+    .main_pos   (cfg.ffe.main_pos),
+    .leak_shift (cfg.ec.leak_shift),
+    .role_master(timing.role_master),
+    .slip_fwd   (timing.slip_fwd),
+    .slip_bwd   (timing.slip_bwd),
+    .coef       (coef),
+    .partial    (u_chain.partial_q),
+    .step       (step_q),
+    .step_train (step_train_q),
+    .regressor  (regressor),
+    .update_en  (update_en),
+    .leak_step  (leak_step),
+    .leak_ptr   (u_coef_bank.leak_ptr_q),
+    .leak_amount(u_coef_bank.leak_amount_q),
+    .shift_fwd  (shift_fwd),
+    .shift_bwd  (shift_bwd)
+);

@@ -1,0 +1,252 @@
+// Echo canceller: an 80-tap transposed filter on the transmit symbols behind a fixed bulk delay,
+// adapted by delayed LMS on every tap from the echo residual (training) or the slicer error
+// (tracking). Here we keep the symbol history that feeds the filter and both regressor windows,
+// scale the error by the gear's power-of-two step, time the leakage, gate adaptation on freeze,
+// mode and local transmit activity, and delay the master slips to the first sample taken at the
+// new code, where the filter chain and the coefficients shift by one tap together.
+module dfy_echo_canceller
+  import dfy_pkg::*;
+#(
+    parameter int unsigned TAPS = EC_TAPS
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input sym_t              tx_symbol,
+          dfy_echo_if.ec     echo,
+          dfy_err_if.sink    err,
+          dfy_loop_if.unit   loop,
+          dfy_timing_if.ec   timing,
+          dfy_cfg_if.ec_unit cfg
+);
+
+  localparam int unsigned BULK_LINE = (1 << EC_BULK_W) - 1;
+  localparam int unsigned LEAK_CNT_W = LEAK_INTERVAL_W;
+
+  // Error arrival after the adc sample, training and tracking (plus the FFE main-tap position)
+  localparam int unsigned TRAIN_DELAY = LAT_FE_RESIDUAL;
+  localparam int unsigned TRACK_DELAY_BASE = LAT_FE + LAT_FFE_PIPE + LAT_DFE;
+  localparam int unsigned MAIN_POS_MAX = (1 << FFE_POS_W) - 1;
+
+  // history_q[i] holds s[c-1-bulk-i]; it feeds the filter (i = 0), the training regressors
+  // (i = k + TRAIN_DELAY) and the tracking window (i = TRACK_DELAY_BASE + main_pos - 1)
+  localparam int unsigned HISTORY_LEN = (TAPS + TRAIN_DELAY > TRACK_DELAY_BASE + MAIN_POS_MAX) ?
+      TAPS + TRAIN_DELAY : TRACK_DELAY_BASE + MAIN_POS_MAX;
+
+  // A slip acts on the estimate of the first sample taken at the new code
+  localparam int unsigned SLIP_DELAY = LAT_AFE_NOMINAL + LAT_FE_ECHO - 2;
+
+  localparam int unsigned STEP_W = 32;
+  localparam int unsigned ERROR_W = (ERR_W > SAMPLE_W) ? ERR_W : SAMPLE_W;
+
+  if (SLIP_DELAY < 1) begin : g_slip_check
+    $error("dfy_echo_canceller expects the slip to reach it at least one cycle early");
+  end
+
+  // Transmit symbol: illegal code counts as zero
+  sym_t tx_clean;
+  logic tx_illegal_q;
+
+  assign tx_clean = (tx_symbol == SYM_ILLEGAL) ? SYM_ZERO : tx_symbol;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_illegal_q <= 1'b0;
+    end else begin
+      tx_illegal_q <= tx_symbol == SYM_ILLEGAL;
+    end
+  end
+
+  assign cfg.tx_illegal = tx_illegal_q;
+
+  // Bulk delay line and the delayed symbol history
+  sym_t tx_line_q[BULK_LINE];
+  sym_t history_q[HISTORY_LEN];
+  sym_t bulk_symbol;
+
+  assign bulk_symbol = (cfg.ec.bulk_delay == '0) ? tx_clean : tx_line_q[cfg.ec.bulk_delay-1'b1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < BULK_LINE; i++) tx_line_q[i] <= SYM_ZERO;
+      for (int i = 0; i < HISTORY_LEN; i++) history_q[i] <= SYM_ZERO;
+    end else begin
+      tx_line_q[0] <= tx_clean;
+      for (int i = 1; i < BULK_LINE; i++) tx_line_q[i] <= tx_line_q[i-1];
+      history_q[0] <= bulk_symbol;
+      for (int i = 1; i < HISTORY_LEN; i++) history_q[i] <= history_q[i-1];
+    end
+  end
+
+  // Tracking regressor window, aligned to the FFE main-tap cursor
+  sym_t track_q[TAPS];
+  localparam int unsigned HISTORY_IDX_W = $clog2(HISTORY_LEN);
+  logic [HISTORY_IDX_W-1:0] track_tap;
+
+  assign track_tap = HISTORY_IDX_W'(TRACK_DELAY_BASE - 1) + HISTORY_IDX_W'(cfg.ffe.main_pos);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < TAPS; k++) track_q[k] <= SYM_ZERO;
+    end else begin
+      track_q[0] <= history_q[track_tap];
+      for (int k = 1; k < TAPS; k++) track_q[k] <= track_q[k-1];
+    end
+  end
+
+  // Error selection and step scaling: round(e * 2^(EC_COEF_FRAC - shift)), half up
+  logic train_mode;
+  logic track_mode;
+  logic signed [ERROR_W-1:0] error_in;
+  logic signed [STEP_W-1:0] error_wide;
+  logic signed [STEP_W-1:0] error_rounded;
+  logic signed [EC_COEF_W-1:0] step_q;
+  logic step_valid_q;
+  logic step_train_q;
+
+  assign train_mode = loop.mode == MODE_TRAIN;
+  assign track_mode = (loop.mode == MODE_TRACK) || (loop.mode == MODE_TRACK_FD);
+  assign error_in = train_mode ? ERROR_W'(echo.residual) : ERROR_W'(err.error);
+  assign error_wide = STEP_W'(error_in) <<< EC_COEF_FRAC;
+  assign error_rounded = (loop.shift == '0) ? error_wide :
+      error_wide + (STEP_W'(1) <<< (loop.shift - 1'b1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_q       <= '0;
+      step_valid_q <= 1'b0;
+      step_train_q <= 1'b0;
+    end else begin
+      step_q       <= EC_COEF_W'(error_rounded >>> loop.shift);
+      step_valid_q <= train_mode || (track_mode && err.valid);
+      step_train_q <= train_mode;
+    end
+  end
+
+  // Adaptation gate: a mode other than HOLD, no freeze, local transmitter active
+  logic adapt_en;
+  logic update_en;
+
+  assign adapt_en  = (loop.mode != MODE_HOLD) && !loop.freeze && cfg.tx_active;
+  assign update_en = adapt_en && step_valid_q;
+
+  // Leakage timer: counts adaptation cycles down to zero, a leak step at zero leaks one tap.
+  // A down-counter keeps the step decision to a zero test ahead of every tap's adder.
+  logic [LEAK_CNT_W-1:0] leak_count_q;
+  logic leak_due;
+  logic leak_step;
+
+  assign leak_due  = leak_count_q == '0;
+  assign leak_step = adapt_en && leak_due && (cfg.ec.leak_shift != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || loop.restart) begin
+      leak_count_q <= '0;
+    end else if (adapt_en) begin
+      if (!leak_due) begin
+        leak_count_q <= leak_count_q - 1'b1;
+      end else if (cfg.ec.leak_interval != '0) begin
+        leak_count_q <= cfg.ec.leak_interval - 1'b1;
+      end
+    end
+  end
+
+  // Slip delay, master only; opposite slips in one cycle cancel
+  logic slip_fwd_q[SLIP_DELAY];
+  logic slip_bwd_q[SLIP_DELAY];
+  logic shift_fwd;
+  logic shift_bwd;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < SLIP_DELAY; i++) begin
+        slip_fwd_q[i] <= 1'b0;
+        slip_bwd_q[i] <= 1'b0;
+      end
+    end else begin
+      slip_fwd_q[0] <= timing.role_master && timing.slip_fwd && !timing.slip_bwd;
+      slip_bwd_q[0] <= timing.role_master && timing.slip_bwd && !timing.slip_fwd;
+      for (int i = 1; i < SLIP_DELAY; i++) begin
+        slip_fwd_q[i] <= slip_fwd_q[i-1];
+        slip_bwd_q[i] <= slip_bwd_q[i-1];
+      end
+    end
+  end
+
+  assign shift_fwd = slip_fwd_q[SLIP_DELAY-1];
+  assign shift_bwd = slip_bwd_q[SLIP_DELAY-1];
+
+  // Regressors: training from the history, tracking from its own window
+  sym_t regressor[TAPS];
+
+  for (genvar k = 0; k < TAPS; k++) begin : g_regressor
+    assign regressor[k] = step_train_q ? history_q[k+TRAIN_DELAY] : track_q[k];
+  end
+
+  // Force value, saturated to the accumulator
+  localparam logic signed [WORD_W-1:0] ForceMax = WORD_W'((1 <<< (EC_COEF_W - 1)) - 1);
+  localparam logic signed [WORD_W-1:0] ForceMin = -ForceMax - 1;
+  logic signed [WORD_W-1:0] force_word;
+  logic signed [EC_COEF_W-1:0] force_value;
+
+  assign force_word = loop.force_data;
+
+  always_comb begin
+    if (force_word > ForceMax) begin
+      force_value = EC_COEF_W'(ForceMax);
+    end else if (force_word < ForceMin) begin
+      force_value = EC_COEF_W'(ForceMin);
+    end else begin
+      force_value = EC_COEF_W'(force_word);
+    end
+  end
+
+  // Coefficients and filter
+  logic signed [EC_COEF_W-1:0] coef[TAPS];
+  sym_t chain_history[TAPS];
+  logic coef_sat_q;
+  logic estimate_sat_q;
+
+  for (genvar k = 0; k < TAPS; k++) begin : g_chain_history
+    assign chain_history[k] = history_q[k];
+  end
+
+  dfy_ec_coef_bank #(
+      .TAPS(TAPS)
+  ) u_coef_bank (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .step       (step_q),
+      .regressor  (regressor),
+      .update_en  (update_en),
+      .leak_step  (leak_step),
+      .leak_shift (cfg.ec.leak_shift),
+      .restart    (loop.restart),
+      .shift_fwd  (shift_fwd),
+      .shift_bwd  (shift_bwd),
+      .force_valid(loop.force_valid),
+      .force_index(loop.force_index),
+      .force_value(force_value),
+      .snap_req   (loop.snap_req),
+      .read_index (loop.read_index),
+      .coef       (coef),
+      .read_data  (loop.read_data),
+      .coef_sat_q (coef_sat_q)
+  );
+
+  dfy_ec_chain #(
+      .TAPS(TAPS)
+  ) u_chain (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .history       (chain_history),
+      .coef          (coef),
+      .shift_fwd     (shift_fwd),
+      .shift_bwd     (shift_bwd),
+      .estimate      (echo.estimate),
+      .estimate_sat_q(estimate_sat_q)
+  );
+
+  // Saturation event, in the cycle after the saturating add; both flags come from flops
+  assign loop.sat_event = coef_sat_q || estimate_sat_q;
+
+endmodule
