@@ -445,8 +445,8 @@ sequencer's state numbers (``SEQ_IDLE`` = 0 to ``SEQ_LOSS`` = 10, ``SEQ_MANUAL``
 sign-extended to 32 bits (the AGC gain is unsigned). During soft reset these registers show the units' reset
 values.
 
-Writing ``AGC_GAIN``, ``OFFSET`` or ``BW`` forces that loop state to the written word (the front end takes the
-bits of its own width), at the same edge as the write and with the same rules as a coefficient force. This is
+Writing ``AGC_GAIN``, ``OFFSET`` or ``BW`` forces that loop state to the written word (saturated to the state's
+range), at the same edge as the write and with the same rules as a coefficient force. This is
 a one-time load, unlike ``FORCE_AGC``, which holds the gain.
 
 Counters
@@ -571,8 +571,8 @@ snapshot with ``CMD.SNAPSHOT``, reads ``SNAP_STATUS.SEQ``, reads the words it ne
 ``CTRL.SOFT_RESET`` is set, and set by the next snapshot. A read that directly follows the ``CMD`` write
 already sees the new snapshot.
 
-A write forces the live coefficient: the unit loads the written word (it takes the bits of its own width) at
-the edge that ends the access phase, and adaptation continues from there unless the loop is frozen. The shadow
+A write forces the live coefficient: the unit loads the written word, read as a signed number and saturated to
+the accumulator's range, at the edge that ends the access phase, and adaptation continues from there unless the loop is frozen. The shadow
 is not changed by a force.
 
 Soft reset

@@ -98,9 +98,15 @@ module dfy_dfe_adapt
     end
   end
 
-  // The force word is the accumulator sign-extended, so only its low bits are loaded
+  // Force word saturated to the accumulator range
+  localparam logic signed [WORD_W-1:0] ForceMax = WORD_W'((1 <<< (ACC_W - 1)) - 1);
+  localparam logic signed [WORD_W-1:0] ForceMin = -ForceMax - 1;
   logic signed [ACC_W-1:0] force_value;
-  assign force_value = force_data[ACC_W-1:0];
+  always_comb begin
+    if ($signed(force_data) > ForceMax) force_value = ACC_W'(ForceMax);
+    else if ($signed(force_data) < ForceMin) force_value = ACC_W'(ForceMin);
+    else force_value = ACC_W'(force_data);
+  end
 
   // Tap sums before saturation
   logic signed [SUM_W-1:0] sum[TAPS];

@@ -209,7 +209,9 @@ module tb_dfe;
         if (leak) next_acc[k] -= acc[k] >>> cfg_bus.dfe.leak_shift;
       end
       if (loop_bus.force_valid && loop_bus.force_index == COEF_IDX_W'(k)) begin
-        next_acc[k] = longint'($signed(loop_bus.force_data[DFE_ACC_W-1:0]));
+        next_acc[k] = longint'($signed(loop_bus.force_data));
+        if (next_acc[k] > AccMax) next_acc[k] = AccMax;
+        if (next_acc[k] < AccMin) next_acc[k] = AccMin;
       end else if (update && (next_acc[k] > AccMax || next_acc[k] < AccMin)) begin
         clipped = 1'b1;
         next_acc[k] = clamp(next_acc[k], AccMin, AccMax);

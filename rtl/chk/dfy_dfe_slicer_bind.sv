@@ -24,6 +24,6 @@ bind dfy_dfe_slicer dfy_dfe_slicer_chk #(
     .restart         (loop.restart),
     .force_valid     (loop.force_valid),
     .force_index     (loop.force_index),
-    .force_data      (loop.force_data[dfy_pkg::DFE_ACC_W-1:0]),
+    .force_data      (loop.force_data),
     .sat_event       (loop.sat_event)
 );

@@ -26,7 +26,7 @@ module dfy_dfe_slicer_chk
     input logic                                           restart,
     input logic                                           force_valid,
     input logic        [         COEF_IDX_W-1:0]          force_index,
-    input logic        [          DFE_ACC_W-1:0]          force_data,
+    input logic        [             WORD_W-1:0]          force_data,
     input logic                                           sat_event
 );
 
@@ -164,7 +164,7 @@ module dfy_dfe_slicer_chk
       exact_q[k] <= exact[k];
       acc_q[k]   <= acc[k];
     end
-    force_q <= longint'($signed(force_data));
+    force_q <= clamp(longint'($signed(force_data)), AccMin, AccMax);
   end
 
   for (genvar k = 0; k < TAPS; k++) begin : g_tap
