@@ -14,3 +14,9 @@ rtl/chk/dfy_sequencer_chk.sv
 rtl/chk/dfy_sequencer_bind.sv
 rtl/chk/dfy_apb_regs_chk.sv
 rtl/chk/dfy_apb_regs_bind.sv
+rtl/chk/dfy_seq_output_formal_chk.sv
+rtl/chk/dfy_seq_output_formal_bind.sv
+rtl/chk/dfy_tr_slew_formal_chk.sv
+rtl/chk/dfy_tr_slew_formal_bind.sv
+rtl/chk/dfy_regs_formal_chk.sv
+rtl/chk/dfy_regs_formal_bind.sv

@@ -1,0 +1,54 @@
+// Force and counter checker binding for the register bank
+bind dfy_apb_regs dfy_regs_formal_chk #(
+    .EC_TAP_COUNT (EC_TAP_COUNT),
+    .FFE_TAP_COUNT(FFE_TAP_COUNT),
+    .DFE_TAP_COUNT(DFE_TAP_COUNT)
+) u_regs_formal_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pwdata(pwdata),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .dsp_rst_n(dsp_rst_n),
+    .force_valid({
+      ofs_loop.force_valid,
+      bw_loop.force_valid,
+      agc_loop.force_valid,
+      dfe_loop.force_valid,
+      ffe_loop.force_valid,
+      ec_loop.force_valid
+    }),
+    .force_index(ec_loop.force_index),
+    .force_data({
+      ofs_loop.force_data,
+      bw_loop.force_data,
+      agc_loop.force_data,
+      dfe_loop.force_data,
+      ffe_loop.force_data,
+      ec_loop.force_data
+    }),
+    .snap_req(ec_loop.snap_req),
+    .retrain(cfg.ctrl.retrain),
+    .link_loss_event(cfg.status.link_loss_event),
+    .retrain_event(cfg.status.retrain_event),
+    .adc_clip(cfg.adc_clip),
+    .sat_events({
+      ofs_loop.sat_event,
+      bw_loop.sat_event,
+      agc_loop.sat_event,
+      dfe_loop.sat_event,
+      ffe_loop.sat_event,
+      ec_loop.sat_event
+    }),
+    .tr_sat_event(timing.sat_event),
+    .tx_illegal(cfg.tx_illegal),
+    .large_err(cfg.large_err),
+    .slip_fwd(timing.slip_fwd),
+    .slip_bwd(timing.slip_bwd),
+    .counts(u_counters.counts)
+);
