@@ -30,7 +30,7 @@ FORMAL_TARGETS :=
 
 -include $(sort $(wildcard dv/*/unit.mk))
 -include $(sort $(wildcard dv/formal/*/formal.mk))
--include dv/tb/tb.mk
+-include $(sort $(wildcard dv/tb/*.mk))
 
 .PHONY: all lint test elab formal synth pnr model help clean
 
@@ -52,7 +52,10 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_slang --top dfy_top $(RTL_SRC); \
 		hierarchy -check -top dfy_top; proc; flatten; opt_clean; \
-		check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+		check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+		write_verilog -noattr $(BUILD)/elab/dfy_top_flat.v"
+	@# The slang frontend ties an undriven variable to x, so an x constant marks an undriven net
+	@! grep -m 20 -nE "^\s*assign [^=]+ = [0-9]+'[bh]x+;" $(BUILD)/elab/dfy_top_flat.v
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 test:
