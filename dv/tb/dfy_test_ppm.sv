@@ -1,0 +1,53 @@
+// Slave against a far-end crystal offset: fixed equalizer, timing loop tracking
+task automatic test_ppm();
+  loop_mode_e modes[NUM_LOOPS];
+  longint code_moves = 0;
+  logic [PI_W-1:0] last_code;
+
+  if (profile_path.len() == 0 || scenario_path.len() == 0)
+    fail("ppm needs +profile= and +scenario=");
+  read_scenario(scenario_path);
+  u_line.load_profile(profile_path);
+  role_master = scenario_master;
+  u_line.fe_offset_ui = scenario_fe_offset_ui;
+  u_line.ppm = scenario_ppm;
+  u_phy.free_run(1'b1, 1'b1);
+
+  apply_reset();
+  configure_manual(scenario_ofs_mode != 0);
+  wait_code(scenario_pi_code);
+
+  // Release the code to the loop
+  foreach (modes[k]) modes[k] = MODE_HOLD;
+  if (scenario_ofs_mode != 0) modes[LOOP_OFS] = MODE_TRACK;
+  modes[LOOP_TR] = MODE_TRACK;
+  apb_write(REG_FORCE_PI, force_pi_word(1'b0, scenario_pi_code));
+  apb_write(REG_MANUAL_MODE, manual_word(modes, scenario_gear));
+  wait_cycles(settle_cycles);
+
+  u_recorder.start(out_folder, scenario_level);
+  u_monitor.start();
+  u_line.clear_phase();
+  last_code = pi_code;
+  repeat (symbols) begin
+    @(posedge clk);
+    if (pi_code != last_code) code_moves++;
+    last_code = pi_code;
+  end
+  u_recorder.stop();
+  u_monitor.stop();
+  u_monitor.write_files(out_folder);
+
+  note_link_figures();
+  u_recorder.note("ppm", $sformatf("%.1f", scenario_ppm));
+  u_recorder.note("code_moves", $sformatf("%0d", code_moves));
+  u_recorder.note("phase_mean", $sformatf("%.1f", u_line.phase_mean()));
+  u_recorder.note("phase_spread", $sformatf("%.1f", u_line.phase_spread()));
+  $display("ppm %.1f: %0d symbols, %0d errors, SNR %.2f dB, %0d wraps up, %0d down, %0d code moves",
+           scenario_ppm, u_monitor.checked, u_monitor.errors, u_recorder.snr_db(), cover_wrap_up,
+           cover_wrap_down, code_moves);
+  $display("sampling phase %.1f ticks (spread %.1f), scenario far phase %0d", u_line.phase_mean(),
+           u_line.phase_spread(), (scenario_pi_code - int'($floor
+           (scenario_fe_offset_ui * PI_STEPS + 0.5)) + 2 * PI_STEPS) % PI_STEPS);
+  check_link_figures();
+endtask

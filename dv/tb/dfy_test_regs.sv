@@ -1,0 +1,418 @@
+// Register bank at the top level: expected values from the register specification
+
+localparam logic [31:0] RegsCtrlManual = 32'((1 << CTRL_ENABLE) | (1 << CTRL_MANUAL));
+localparam logic [31:0] RegsCtrlSoft = 32'((1 << CTRL_ENABLE) | (1 << CTRL_SOFT_RESET));
+localparam logic [31:0] RegsSnapValid = 32'h0001_0000;
+localparam int RegsIllegalCounter = int'(CNT_ILLEGAL_TX);
+
+typedef struct {
+  logic [APB_ADDR_W-1:0] addr;
+  logic [31:0] reset_value;
+  logic [31:0] mask;
+} regs_rw_t;
+
+// Read-write registers other than CTRL and the gear tables
+function automatic void regs_rw_table(ref regs_rw_t entries[$]);
+  entries.delete();
+  entries.push_back('{REG_IRQ_ENABLE, 32'h0000_0000, 32'h0000_003F});
+  entries.push_back('{REG_FREEZE, 32'h0000_0000, 32'h0000_007F});
+  entries.push_back('{REG_FORCE_PI, 32'h0000_0000, 32'h8000_007F});
+  entries.push_back('{REG_FORCE_AGC, 32'h0000_0400, 32'h8000_3FFF});
+  entries.push_back('{REG_MANUAL_MODE, 32'h0000_0000, 32'h0003_3FFF});
+  entries.push_back('{REG_EC_CFG, 32'h0000_0002, 32'h0000_001F});
+  entries.push_back('{REG_EC_LEAK, 32'h0100_0000, 32'hFFFF_001F});
+  entries.push_back('{REG_FFE_CFG, 32'h0003_4000, 32'h000F_FFFF});
+  entries.push_back('{REG_FFE_LEAK, 32'h0100_0000, 32'hFFFF_001F});
+  entries.push_back('{REG_DFE_CFG, 32'h00C0_0200, 32'h1FFF_0FFF});
+  entries.push_back('{REG_DFE_LEAK, 32'h0100_0000, 32'hFFFF_001F});
+  entries.push_back('{REG_AGC_CFG, 32'h0400_0064, 32'h3FFF_01FF});
+  entries.push_back('{REG_TR_CFG, 32'h0200_0208, 32'hFFFF_0F7F});
+  entries.push_back('{REG_SEQ_TIMEOUT_ECHO, 32'd2500, 32'h0000_FFFF});
+  entries.push_back('{REG_SEQ_TIMEOUT_ACQ, 32'd2500, 32'h0000_FFFF});
+  entries.push_back('{REG_SEQ_TIMEOUT_QUALIFY, 32'd2500, 32'h0000_FFFF});
+  entries.push_back('{REG_MSE_CFG, 32'd7, 32'h0000_000F});
+  entries.push_back('{REG_DD_THRESH, 32'd20000, 32'h000F_FFFF});
+  entries.push_back('{REG_QUAL_THRESH, 32'd1388, 32'h000F_FFFF});
+  entries.push_back('{REG_QUAL_TIME, 32'd64, 32'h0000_FFFF});
+  entries.push_back('{REG_LOSS_THRESH, 32'd8000, 32'h000F_FFFF});
+  entries.push_back('{REG_LOSS_TIME, 32'd32, 32'h0000_FFFF});
+  entries.push_back('{REG_LEVEL_MIN, 32'd128, 32'h0000_1FFF});
+  entries.push_back('{REG_FAR_END_THRESH, 32'd400, 32'h000F_FFFF});
+endfunction
+
+// Gear words by schedule, gear 0 to gear 3
+function automatic logic [31:0] regs_gear_reset(input int schedule, input int gear_index);
+  logic [31:0] words[NUM_SCHED][GEAR_COUNT] = '{
+      '{32'h0100_000B, 32'h0100_000C, 32'h0100_000E, 32'h0000_0010},
+      '{32'h0100_000F, 32'h0100_0010, 32'h0100_0011, 32'h0000_0012},
+      '{32'h0080_000A, 32'h0100_000B, 32'h0100_000C, 32'h0000_000E},
+      '{32'h0080_000A, 32'h0100_000B, 32'h0100_000C, 32'h0000_000E},
+      '{32'h0040_0008, 32'h0080_0009, 32'h0100_000A, 32'h0000_000C},
+      '{32'h0040_0007, 32'h0080_0008, 32'h0100_0009, 32'h0000_000A},
+      '{32'h0040_0009, 32'h0080_000A, 32'h0100_000C, 32'h0000_000E},
+      '{32'h0080_0A04, 32'h0100_0B05, 32'h0100_0D06, 32'h0000_1008}
+  };
+  return words[schedule][gear_index];
+endfunction
+
+function automatic logic [APB_ADDR_W-1:0] regs_gear_addr(input int schedule, input int gear_index);
+  return REG_GEAR_BASE + APB_ADDR_W'(16 * schedule + 4 * gear_index);
+endfunction
+
+function automatic logic [APB_ADDR_W-1:0] regs_cnt_addr(input int index);
+  return REG_CNT_BASE + APB_ADDR_W'(4 * index);
+endfunction
+
+task automatic regs_snapshot();
+  apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT));
+endtask
+
+task automatic regs_expect_reset_values();
+  regs_rw_t entries[$];
+
+  apb_read_expect(REG_CTRL, 32'h0000_0001);
+  apb_read_expect(REG_CMD, '0);
+  apb_read_expect(REG_IRQ_STATUS, '0);
+  apb_read_expect(REG_TRAIN_FAIL, '0);
+  apb_read_expect(REG_STATUS, '0, 32'h0000_0030);
+  apb_read_expect(REG_PI_CODE, '0);
+  apb_read_expect(REG_FREQ, '0);
+  apb_read_expect(REG_SNAP_STATUS, '0);
+  apb_read_expect(REG_CNT_CLEAR, '0);
+  regs_rw_table(entries);
+  foreach (entries[i]) apb_read_expect(entries[i].addr, entries[i].reset_value);
+  for (int s = 0; s < NUM_SCHED; s++)
+    for (int g = 0; g < GEAR_COUNT; g++)
+      apb_read_expect(regs_gear_addr(s, g), regs_gear_reset(s, g));
+  for (int k = 0; k < NUM_CNT; k++) apb_read_expect(regs_cnt_addr(k), '0);
+
+  // No snapshot yet, so the whole window reads 0
+  for (int k = 0; k < EC_TAPS; k++) apb_read_expect(REG_EC_COEF_BASE + APB_ADDR_W'(4 * k), '0);
+  for (int k = 0; k < FFE_TAPS; k++) apb_read_expect(REG_FFE_COEF_BASE + APB_ADDR_W'(4 * k), '0);
+  for (int k = 0; k < DFE_TAPS; k++) apb_read_expect(REG_DFE_COEF_BASE + APB_ADDR_W'(4 * k), '0);
+endtask
+
+task automatic regs_read_write();
+  regs_rw_t entries[$];
+  logic [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5A5_A5A5, 32'h5A5A_5A5A};
+  logic [31:0] value;
+
+  // Sequencer idle, so no pattern starts training
+  apb_write(REG_CTRL, '0);
+  apb_read_expect(REG_STATUS, 32'(SEQ_IDLE), 32'h0000_007F);
+
+  regs_rw_table(entries);
+  foreach (entries[i]) begin
+    foreach (patterns[p]) begin
+      value = patterns[p];
+      // A forced code would walk pi_code, which this test leaves alone
+      if (entries[i].addr == REG_FORCE_PI) value[31] = 1'b0;
+      apb_write(entries[i].addr, value);
+      apb_read_expect(entries[i].addr, value & entries[i].mask);
+    end
+    apb_write(entries[i].addr, entries[i].reset_value);
+  end
+
+  for (int s = 0; s < NUM_SCHED; s++)
+    for (int g = 0; g < GEAR_COUNT; g++) begin
+      foreach (patterns[p]) begin
+        apb_write(regs_gear_addr(s, g), patterns[p]);
+        apb_read_expect(regs_gear_addr(s, g), patterns[p] & 32'hFFFF_1F1F);
+      end
+      apb_write(regs_gear_addr(s, g), regs_gear_reset(s, g));
+    end
+
+  // CTRL without SOFT_RESET
+  apb_write(REG_CTRL, 32'hFFFF_FFFD);
+  apb_read_expect(REG_CTRL, RegsCtrlManual);
+  apb_write(REG_CTRL, '0);
+  apb_read_expect(REG_CTRL, '0);
+endtask
+
+task automatic regs_errors();
+  logic [APB_ADDR_W-1:0] read_only[7] = '{
+      REG_ID,
+      REG_STATUS,
+      REG_MSE,
+      REG_LEVEL,
+      REG_PI_CODE,
+      REG_FREQ,
+      REG_SNAP_STATUS
+  };
+  logic [APB_ADDR_W-1:0] unmapped[17] = '{
+      12'h02C,
+      12'h03C,
+      12'h08C,
+      12'h0FC,
+      12'h180,
+      12'h1FC,
+      12'h220,
+      12'h2FC,
+      12'h330,
+      12'h378,
+      12'h380,
+      12'h7FC,
+      REG_EC_COEF_BASE + 12'(4 * EC_TAPS),
+      12'h9FC,
+      REG_FFE_COEF_BASE + 12'(4 * FFE_TAPS),
+      REG_DFE_COEF_BASE + 12'(4 * DFE_TAPS),
+      12'hFFC
+  };
+  logic [31:0] old_value;
+  logic [31:0] new_value;
+
+  foreach (read_only[i]) begin
+    apb_read(read_only[i], old_value);
+    apb_write(read_only[i], ~old_value, 1'b1);
+    apb_read(read_only[i], new_value);
+    if ((read_only[i] == REG_ID || read_only[i] == REG_STATUS || read_only[i] == REG_SNAP_STATUS) &&
+        new_value !== old_value)
+      fail($sformatf(
+           "write to read-only 0x%03h changed it from 0x%08h to 0x%08h",
+           read_only[i],
+           old_value,
+           new_value
+           ));
+  end
+  for (int k = 0; k < NUM_CNT; k++) apb_write(regs_cnt_addr(k), 32'hFFFF, 1'b1);
+
+  // The BFM fails on nonzero prdata in an errored read
+  foreach (unmapped[i]) begin
+    apb_read(unmapped[i], new_value, 1'b1);
+    apb_write(unmapped[i], 32'hFFFF_FFFF, 1'b1);
+  end
+  apb_read_expect(REG_EC_CFG, 32'h0000_0002);
+
+  // Write-only registers read as 0 without an error
+  apb_read_expect(REG_CMD, '0);
+  apb_read_expect(REG_CNT_CLEAR, '0);
+endtask
+
+task automatic regs_counter_clear();
+  logic [APB_ADDR_W-1:0] counter = regs_cnt_addr(RegsIllegalCounter);
+  logic [31:0] first;
+  logic [31:0] second;
+
+  // An illegal transmit code in every clock increments the counter in every clock
+  u_phy.illegal_every = 1;
+  u_phy.free_run(1'b1, 1'b0);
+  wait_cycles(20);
+  apb_read(counter, first);
+  apb.back_to_back();
+  apb_read(counter, second);
+  if (first == 0 || second != first + 2)
+    fail($sformatf("CNT_ILLEGAL_TX read %0d then %0d two clocks later", first, second));
+
+  // The clear wins over the event of its own cycle, so one clock later it reads 1
+  apb_write(REG_CNT_CLEAR, 32'(1 << RegsIllegalCounter));
+  apb.back_to_back();
+  apb_read_expect(counter, 32'd1);
+
+  // Saturation at 0xFFFF sets CNT_SAT once
+  wait_cycles(70000);
+  apb_read_expect(counter, 32'h0000_FFFF);
+  apb_read_expect(REG_IRQ_STATUS, 32'(1 << IRQ_CNT_SAT), 32'(1 << IRQ_CNT_SAT));
+  @(negedge clk);
+  if (irq !== 1'b0) fail("irq high with IRQ_ENABLE clear");
+  apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_CNT_SAT));
+  @(negedge clk);
+  if (irq !== 1'b1) fail("irq low with CNT_SAT set and enabled");
+
+  // W1C: writing 0 leaves the bit, writing 1 clears it, and no new event arrives at 0xFFFF
+  apb_write(REG_IRQ_STATUS, '0);
+  apb_read_expect(REG_IRQ_STATUS, 32'(1 << IRQ_CNT_SAT), 32'(1 << IRQ_CNT_SAT));
+  apb_write(REG_IRQ_STATUS, 32'(1 << IRQ_CNT_SAT));
+  @(negedge clk);
+  if (irq !== 1'b0) fail("irq high after CNT_SAT was cleared");
+  wait_cycles(10);
+  apb_read_expect(REG_IRQ_STATUS, '0, 32'(1 << IRQ_CNT_SAT));
+  apb_read_expect(counter, 32'h0000_FFFF);
+  apb_write(REG_IRQ_ENABLE, '0);
+
+  // No event, no count
+  u_phy.illegal_every = 0;
+  u_phy.free_run(1'b0, 1'b0);
+  apb_write(REG_CNT_CLEAR, 32'hFFFF_FFFF);
+  wait_cycles(10);
+  apb_read(counter, first);
+  wait_cycles(10);
+  apb_read_expect(counter, first);
+  if (first > 4) fail($sformatf("CNT_ILLEGAL_TX %0d with no illegal code after the clear", first));
+  apb_write(REG_TRAIN_FAIL, 32'h1F);
+  apb_read_expect(REG_TRAIN_FAIL, '0);
+endtask
+
+task automatic regs_snapshot_window();
+  logic [31:0] status;
+  logic [31:0] shadow_echo;
+  logic [31:0] shadow_dfe;
+
+  apb_read_expect(REG_SNAP_STATUS, '0);
+  regs_snapshot();
+  apb.back_to_back();
+  apb_read_expect(REG_SNAP_STATUS, RegsSnapValid | 32'd1);
+  apb_read_expect(REG_IRQ_STATUS, 32'(1 << IRQ_SNAP_DONE), 32'(1 << IRQ_SNAP_DONE));
+  apb_write(REG_IRQ_STATUS, 32'(1 << IRQ_SNAP_DONE));
+  apb_read_expect(REG_IRQ_STATUS, '0, 32'(1 << IRQ_SNAP_DONE));
+  regs_snapshot();
+  regs_snapshot();
+  apb_read_expect(REG_SNAP_STATUS, RegsSnapValid | 32'd3);
+
+  // The anchored main tap reads as its full accumulator
+  apb_read_expect(REG_FFE_COEF_BASE + APB_ADDR_W'(4 * FFE_MAIN_POS_DEF),
+                  32'(FFE_MAIN_VALUE_DEF) << (FFE_ACC_W - FFE_COEF_W));
+
+  // A force goes to the live tap, the shadow keeps the earlier snapshot
+  apb_read(REG_EC_COEF_BASE + 12'd20, shadow_echo);
+  apb_read(REG_DFE_COEF_BASE, shadow_dfe);
+  apb_write(REG_EC_COEF_BASE + 12'd20, 32'h0012_3456);
+  apb_write(REG_EC_COEF_BASE + 12'd24, 32'h0080_0000);
+  apb_write(REG_EC_COEF_BASE + 12'(4 * (EC_TAPS - 1)), 32'hABCD_EF01);
+  apb_write(REG_FFE_COEF_BASE + 12'd4, 32'h00FF_FF00);
+  apb_write(REG_DFE_COEF_BASE, 32'h000F_FFFF);
+  apb_write(REG_DFE_COEF_BASE + 12'(4 * (DFE_TAPS - 1)), 32'hFFF8_0000);
+  apb_read_expect(REG_EC_COEF_BASE + 12'd20, shadow_echo);
+  apb_read_expect(REG_DFE_COEF_BASE, shadow_dfe);
+
+  // A force reads the word as signed and saturates it to the accumulator, readback sign-extends
+  regs_snapshot();
+  apb_read_expect(REG_EC_COEF_BASE + 12'd20, 32'h0012_3456);
+  apb_read_expect(REG_EC_COEF_BASE + 12'd24, 32'h007F_FFFF);
+  apb_read_expect(REG_EC_COEF_BASE + 12'(4 * (EC_TAPS - 1)), 32'hFF80_0000);
+  apb_read_expect(REG_FFE_COEF_BASE + 12'd4, 32'h007F_FFFF);
+  apb_read_expect(REG_DFE_COEF_BASE, 32'h0007_FFFF);
+  apb_read_expect(REG_DFE_COEF_BASE + 12'(4 * (DFE_TAPS - 1)), 32'hFFF8_0000);
+  apb_read(REG_SNAP_STATUS, status);
+  if (status !== (RegsSnapValid | 32'd4))
+    fail($sformatf("SNAP_STATUS 0x%08h after four snapshots", status));
+
+  // Clean up the taps for the next steps
+  for (int k = 0; k < EC_TAPS; k++) apb_write(REG_EC_COEF_BASE + APB_ADDR_W'(4 * k), '0);
+  apb_write(REG_FFE_COEF_BASE + 12'd4, '0);
+  apb_write(REG_DFE_COEF_BASE, '0);
+  apb_write(REG_DFE_COEF_BASE + 12'(4 * (DFE_TAPS - 1)), '0);
+endtask
+
+task automatic regs_readback_during_adaptation();
+  logic [31:0] first_pass[EC_TAPS];
+  logic [31:0] word;
+  logic [31:0] sequence_before;
+  logic [31:0] sequence_after;
+  loop_mode_e modes[NUM_LOOPS];
+  int changed = 0;
+
+  // Echo canceller training on a zero input with nonzero taps, so every tap keeps moving
+  foreach (modes[k]) modes[k] = MODE_HOLD;
+  modes[LOOP_EC] = MODE_TRAIN;
+  u_phy.free_run(1'b1, 1'b0);
+  apb_write(REG_MANUAL_MODE, manual_word(modes, 0));
+  for (int k = 0; k < EC_TAPS; k++) apb_write(REG_EC_COEF_BASE + APB_ADDR_W'(4 * k), 32'h0004_0000);
+  apb_write(REG_CTRL, RegsCtrlManual);
+  wait_cycles(200);
+
+  regs_snapshot();
+  apb_read(REG_SNAP_STATUS, sequence_before);
+  for (int k = 0; k < EC_TAPS; k++) apb_read(REG_EC_COEF_BASE + APB_ADDR_W'(4 * k), first_pass[k]);
+  for (int k = 0; k < EC_TAPS; k++)
+    apb_read_expect(REG_EC_COEF_BASE + APB_ADDR_W'(4 * k), first_pass[k]);
+  apb_read(REG_SNAP_STATUS, sequence_after);
+  if (sequence_after !== sequence_before) fail("SNAP_STATUS changed with no snapshot request");
+
+  regs_snapshot();
+  apb_read_expect(REG_SNAP_STATUS, sequence_before + 1);
+  for (int k = 0; k < EC_TAPS; k++) begin
+    apb_read(REG_EC_COEF_BASE + APB_ADDR_W'(4 * k), word);
+    if (word !== first_pass[k]) changed++;
+  end
+  if (changed == 0) fail("no echo tap moved between two snapshots taken during adaptation");
+
+  apb_write(REG_CTRL, '0);
+  apb_write(REG_MANUAL_MODE, '0);
+  u_phy.free_run(1'b0, 1'b0);
+endtask
+
+task automatic regs_soft_reset();
+  logic [31:0] sequence_before;
+  logic [31:0] count_before;
+  logic [31:0] data;
+
+  apb_read(REG_SNAP_STATUS, sequence_before);
+  u_phy.illegal_every = 1;
+  u_phy.free_run(1'b1, 1'b0);
+  apb_write(REG_CTRL, RegsCtrlSoft);
+
+  // First cycle of soft reset: the units are already in reset
+  apb.back_to_back();
+  apb_read(REG_EC_COEF_BASE, data, 1'b1);
+  apb_read(REG_CNT_BASE + 12'(4 * RegsIllegalCounter), count_before);
+
+  apb_read_expect(REG_SNAP_STATUS, sequence_before & 32'h0000_FFFF);
+  apb_read(REG_FFE_COEF_BASE, data, 1'b1);
+  apb_read(REG_DFE_COEF_BASE, data, 1'b1);
+  apb_write(REG_EC_COEF_BASE, 32'h0000_1000, 1'b1);
+  apb_write(REG_FFE_COEF_BASE, 32'h0000_1000, 1'b1);
+  apb_write(REG_DFE_COEF_BASE, 32'h0000_1000, 1'b1);
+  apb_write(REG_AGC_GAIN, 32'd2048, 1'b1);
+  apb_write(REG_OFFSET, 32'd16, 1'b1);
+  apb_write(REG_BW, 32'd16, 1'b1);
+  apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT), 1'b1);
+  apb_write(REG_CMD, 32'(1 << CMD_RETRAIN), 1'b1);
+  apb_write(REG_CMD, 32'((1 << CMD_RETRAIN) | (1 << CMD_SNAPSHOT)), 1'b1);
+
+  // The bank's own registers answer normally
+  apb_write(REG_CMD, '0);
+  apb_read(REG_AGC_GAIN, data);
+  apb_read(REG_OFFSET, data);
+  apb_read(REG_BW, data);
+  apb_read_expect(REG_ID, ID_VALUE);
+  apb_read_expect(REG_CTRL, RegsCtrlSoft);
+  apb_read_expect(REG_STATUS, 32'(SEQ_IDLE), 32'h0000_007F);
+  apb_write(REG_MSE_CFG, 32'd5);
+  apb_read_expect(REG_MSE_CFG, 32'd5);
+  apb_write(REG_MSE_CFG, 32'd7);
+  apb_read_expect(REG_SNAP_STATUS, sequence_before & 32'h0000_FFFF);
+  apb_read_expect(REG_CNT_BASE + 12'(4 * RegsIllegalCounter), count_before);
+  if (rx_valid !== 1'b0 || link_ok !== 1'b0) fail("rx_valid or link_ok high in soft reset");
+
+  // First transfer after the clear reaches the units
+  u_phy.illegal_every = 0;
+  u_phy.free_run(1'b0, 1'b0);
+  apb_write(REG_CTRL, '0);
+  apb.back_to_back();
+  apb_write(REG_EC_COEF_BASE + 12'd8, 32'h0000_5A5A);
+  cover_apb_first_cycle++;
+  apb_read_expect(REG_EC_COEF_BASE + 12'd8, '0);
+  regs_snapshot();
+  apb_read_expect(REG_SNAP_STATUS, RegsSnapValid | ((sequence_before + 1) & 32'h0000_FFFF));
+  apb_read_expect(REG_EC_COEF_BASE + 12'd8, 32'h0000_5A5A);
+  apb_read_expect(REG_EC_COEF_BASE, '0);
+endtask
+
+task automatic test_regs();
+  u_phy.illegal_every = 0;
+  u_phy.free_run(1'b0, 1'b0);
+  role_master = 1'b0;
+
+  // Access in the first cycle after rst_n
+  apply_reset();
+  apb.back_to_back();
+  apb_read_expect(REG_ID, ID_VALUE);
+  cover_apb_first_cycle++;
+
+  regs_expect_reset_values();
+  regs_read_write();
+  regs_errors();
+  regs_counter_clear();
+  regs_snapshot_window();
+  regs_readback_during_adaptation();
+  regs_soft_reset();
+
+  // rst_n brings back every reset value, and the first access after it is served
+  apb_write(REG_MSE_CFG, 32'd3);
+  apb_write(REG_IRQ_ENABLE, 32'h3F);
+  apply_reset(4);
+  apb.back_to_back();
+  apb_read_expect(REG_SNAP_STATUS, '0);
+  cover_apb_first_cycle++;
+  regs_expect_reset_values();
+endtask
