@@ -1,45 +1,37 @@
 #!/usr/bin/env bash
 # Full-size synthesis for IHP SG13G2 and static timing at the slow and fast corners
 set -euo pipefail
-out=${1:-build/synth}
 root=$(cd "$(dirname "$0")/.." && pwd)
+out=$(mkdir -p "${1:-$root/build/synth}" && cd "${1:-$root/build/synth}" && pwd)
 lib_dir=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib
-slow_lib=$lib_dir/sg13g2_stdcell_slow_1p08V_125C.lib
-fast_lib=$lib_dir/sg13g2_stdcell_fast_1p32V_m40C.lib
+export SLOW_LIB=$lib_dir/sg13g2_stdcell_slow_1p08V_125C.lib
+export FAST_LIB=$lib_dir/sg13g2_stdcell_fast_1p32V_m40C.lib
+export SYNTH_OUT=$out TMPDIR=/tmp TERM=${TERM:-xterm}
+[[ $TERM == dumb ]] && TERM=xterm
 sources=$(sed -e 's/#.*//' "$root/rtl/dfy.f" | sed -e "s|^rtl/|$root/rtl/|" | tr '\n' ' ')
-mkdir -p "$out"
-export TMPDIR=/tmp TERM=${TERM:-xterm}
+rm -f "$out"/*.json "$out"/*.rpt "$out"/*.v
 
+# Synthesis, unit statistics taken before flattening
 yosys -q -l "$out/synth.log" -p "
-  read_slang --top dfy_top $sources
-  synth -top dfy_top
-  dfflibmap -liberty $slow_lib
-  abc -liberty $slow_lib -D 14880
-  opt_clean
-  tee -o $out/cells_by_unit.txt stat -liberty $slow_lib
-  flatten
-  opt_clean -purge
+  read_liberty -lib $SLOW_LIB
+  read_slang --keep-hierarchy --top dfy_top $sources
+  synth -top dfy_top -noabc
+  dfflibmap -liberty $SLOW_LIB
+  abc -liberty $SLOW_LIB -D 14880
   hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
-  tee -o $out/cells.txt stat -liberty $slow_lib
+  opt_clean -purge
+  tee -q -o $out/cells_by_unit.json stat -liberty $SLOW_LIB -hierarchy -json
+  flatten
+  delete t:\$scopeinfo
+  opt_clean
+  rename -wire -suffix _reg t:sg13g2_df*
+  check -assert
+  select -assert-none t:\$*
+  tee -q -o $out/cells.json stat -liberty $SLOW_LIB -json
   write_verilog -noattr $out/dfy_top_netlist.v
 "
 
-sta -no_init -exit <(cat <<TCL
-define_corners slow fast
-read_liberty -corner slow $slow_lib
-read_liberty -corner fast $fast_lib
-read_verilog $out/dfy_top_netlist.v
-link_design dfy_top
-read_sdc $root/syn/constraint.sdc
-# Reset nets are unbuffered before placement; make pnr times them after buffering
-set_false_path -from [get_ports rst_n]
-report_checks -path_delay max -corner slow -group_path_count 5 > $out/setup_slow.rpt
-report_checks -path_delay min -corner fast -group_path_count 5 > $out/hold_fast.rpt
-puts -nonewline "setup, slow corner: "
-report_worst_slack -max -corner slow
-puts -nonewline "hold, fast corner: "
-report_worst_slack -min -corner fast
-report_tns
-TCL
-) | tee "$out/sta.log"
-grep -E "Chip area|Number of cells" "$out/cells.txt" | tail -2
+openroad -no_init -no_splash -exit "$root/syn/repair.tcl" > "$out/repair.log" 2>&1
+sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1
+if grep -E "^(Error|Warning)" "$out/sta.log"; then exit 1; fi
+python3 "$root/syn/synth_summary.py" "$out"

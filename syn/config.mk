@@ -1,0 +1,30 @@
+# Reduced Dobsonfly-EQ top for the stock OpenROAD flow on IHP SG13G2
+DFY_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+export DESIGN_NAME = dfy_top
+export DESIGN_NICKNAME = dfy
+export PLATFORM = ihp-sg13g2
+
+export VERILOG_FILES = $(addprefix $(DFY_ROOT)/,$(shell sed -e 's/\#.*//' $(DFY_ROOT)/rtl/dfy.f))
+export SDC_FILE = $(DFY_ROOT)/syn/constraint.sdc
+
+# Reduced size, same sources and constraints as make synth
+export VERILOG_TOP_PARAMS = EC_TAP_COUNT 16 FFE_TAP_COUNT 8
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ABC_CLOCK_PERIOD_IN_PS = 14880
+export CORNERS = slow fast
+
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
+export HOLD_SLACK_MARGIN = 0.2
+export TNS_END_PERCENT = 100
+
+# Floorplan repair would size gates against fanout nets that only placement buffers, so we
+# drop the synthesis buffers there instead and leave timing repair to placement
+export REMOVE_ABC_BUFFERS = 1
+
+# Reset exclusion before placement
+export PRE_FLOORPLAN_TCL = $(DFY_ROOT)/syn/reset_paths_off.tcl
+export POST_FLOORPLAN_TCL = $(DFY_ROOT)/syn/reset_paths_on.tcl
