@@ -35,17 +35,17 @@ def gear_shifts(schedule, package=PACKAGE):
     raise ValueError(f"no {schedule} row in {package}")
 
 
-def offset_estimate(samples, mode, gear):
-    """Offset loop in SAMPLE units: ofs[m+1] = ofs[m] + 2^-shift (sample[m] - ofs[m]), from 0."""
+def offset_estimate(samples, mode, gear, start=0.0):
+    """Offset loop in SAMPLE units: ofs[m+1] = ofs[m] + 2^-shift (sample[m] - ofs[m]), from start."""
     if mode == 0:
         return np.zeros(len(samples))
     step = 2.0 ** -gear_shifts("SCHED_OFS")[gear]
-    return signal.lfilter([0.0, step], [1.0, -(1.0 - step)], samples)
+    return start + signal.lfilter([0.0, step], [1.0, -(1.0 - step)], samples - start)
 
 
 def front_end(scenario, adc, tx_symbols):
     samples = SAMPLE_PER_CODE * np.asarray(adc, float)
-    offset = offset_estimate(samples, scenario.ofs_mode, scenario.gear)
+    offset = offset_estimate(samples, scenario.ofs_mode, scenario.gear, scenario.offset)
     residual = np.clip(samples - offset - echo_estimate(scenario, tx_symbols), -SAMPLE_LIMIT, SAMPLE_LIMIT)
     x = np.clip(round_half_up(residual * scenario.gain() / SAMPLE_PER_CODE), -X_LIMIT, X_LIMIT - 1)
     return x, residual, offset

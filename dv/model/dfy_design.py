@@ -38,6 +38,9 @@ class Scenario:
     bulk_delay: int = EC_BULK
     ofs_mode: int = 1
     gear: int = 3
+    lock_phase: float = 0.0
+    offset: float = 0.0
+    detector_slope: float = 0.0
     ec: list = field(default_factory=lambda: [0] * EC_TAPS)
     ffe: list = field(default_factory=lambda: [0] * FFE_TAPS)
     dfe: list = field(default_factory=lambda: [0] * DFE_TAPS)
@@ -59,7 +62,7 @@ class Scenario:
     def write(self, path, header):
         lines = [header]
         for key in ("role", "pi_code", "fe_offset_ui", "ppm", "agc_gain", "ffe_main_pos", "ffe_main_value",
-                    "slicer_level", "bulk_delay", "ofs_mode", "gear"):
+                    "slicer_level", "bulk_delay", "ofs_mode", "gear", "offset", "lock_phase", "detector_slope"):
             value = getattr(self, key)
             lines.append(f"{key} {value:.6f}" if isinstance(value, float) else f"{key} {value}")
         for key in ("ec", "ffe", "dfe"):
@@ -79,7 +82,7 @@ class Scenario:
                     setattr(scenario, key, [int(value) for value in values])
                 elif key == "role":
                     scenario.role = values[0]
-                elif key in ("fe_offset_ui", "ppm"):
+                elif key in ("fe_offset_ui", "ppm", "offset", "lock_phase", "detector_slope"):
                     setattr(scenario, key, float(values[0]))
                 elif hasattr(scenario, key):
                     setattr(scenario, key, int(values[0]))
@@ -89,6 +92,29 @@ class Scenario:
 def wiener_taps(symbol_autocorr, cross, taps):
     """Wiener FIR for a Toeplitz regressor: symbol autocorrelation and symbol-to-target correlation."""
     return linalg.solve_toeplitz(symbol_autocorr[:taps], cross[:taps])
+
+
+def mm_lock_tick(profile, span=40):
+    """Stable zero of the Mueller-Muller S-curve nearest the far-end peak, in ticks after launch.
+
+    With correct decisions the detector mean at a sampling instant t is 2/3 (h(t + T) - h(t - T)) on the
+    front-end output, so the loop settles where the first pre- and postcursor are equal and the curve falls.
+    """
+    full = np.zeros(TICKS_PER_UI * span)
+    for phase in range(TICKS_PER_UI):
+        full[phase::TICKS_PER_UI] = profile.far_taps(phase, length=span)
+    curve = np.zeros_like(full)
+    curve[TICKS_PER_UI:-TICKS_PER_UI] = full[2 * TICKS_PER_UI:] - full[: -2 * TICKS_PER_UI]
+    peak = int(np.argmax(np.abs(profile.fe)))
+    zeros = []
+    for tick in range(max(TICKS_PER_UI, peak - TICKS_PER_UI), min(len(full) - TICKS_PER_UI - 1, peak + TICKS_PER_UI)):
+        if curve[tick] > 0 >= curve[tick + 1]:
+            zeros.append(tick + curve[tick] / (curve[tick] - curve[tick + 1]))
+    if not zeros:
+        raise ValueError(f"{profile.name}: no stable Mueller-Muller zero within one UI of the peak")
+    lock = min(zeros, key=lambda tick: abs(tick - peak))
+    slope = (curve[int(lock) - 2] - curve[int(lock) + 3]) / 5 * SYMBOL_VARIANCE
+    return lock, slope
 
 
 def master_pi_code(seed):
@@ -103,6 +129,8 @@ class Design:
     cursor_index: int
     echo_phase: int
     echo_sample: np.ndarray
+    lock_tick: float
+    detector_slope: float
     predicted_snr_db: float
     unquantized_snr_db: float
     residual_echo_db: float
@@ -143,14 +171,20 @@ def mse_of(theta, matrix, cross, target_power):
     return float(theta @ matrix @ theta - 2 * theta @ cross + target_power)
 
 
-def solve_ideal(profile, role, ppm=0.0, seed=None):
+def solve_ideal(profile, role, ppm=0.0, seed=None, phase_rule="peak"):
     scenario = Scenario(role=role, ppm=ppm)
     notes = []
     level = scenario.slicer_level
     main_pos = scenario.ffe_main_pos
 
-    # Sampling phase at the far-end cursor
+    # Sampling phase at the far-end peak, or where the timing loop will settle
     far_phase, cursor_index = profile.cursor()
+    lock_tick, detector_slope = mm_lock_tick(profile)
+    if phase_rule == "mm":
+        far_phase = int(round(lock_tick)) % TICKS_PER_UI
+        cursor_index = int(round(lock_tick)) // TICKS_PER_UI
+    scenario.lock_phase = lock_tick % TICKS_PER_UI
+    scenario.offset = profile.adc_offset * 512 * SAMPLE_PER_CODE
     if role == "master":
         scenario.pi_code = master_pi_code(int(profile.keys.get("seed", seed or 0)))
         echo_phase = scenario.pi_code
@@ -217,5 +251,6 @@ def solve_ideal(profile, role, ppm=0.0, seed=None):
     if x_peak > X_MAX:
         notes.append(f"AGC output can reach {x_peak:.0f} LSB on a worst-case pattern")
 
-    return Design(scenario, far_phase, cursor_index, echo_phase, echo_taps, predicted, unquantized_snr,
+    scenario.detector_slope = detector_slope * gain_q
+    return Design(scenario, far_phase, cursor_index, echo_phase, echo_taps, lock_tick, detector_slope * gain_q, predicted, unquantized_snr,
                   residual_echo_db, x_peak, notes)

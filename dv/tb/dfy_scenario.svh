@@ -10,6 +10,7 @@ int scenario_level = SLICER_LEVEL_DEF;
 int scenario_bulk = EC_BULK_DEF;
 int scenario_ofs_mode = 0;
 int scenario_gear = GEAR_COUNT - 1;
+real scenario_lock_phase = -1.0;
 logic [31:0] scenario_ec[EC_TAPS];
 logic [31:0] scenario_ffe[FFE_TAPS];
 logic [31:0] scenario_dfe[DFE_TAPS];
@@ -60,6 +61,7 @@ task automatic read_scenario(input string path);
       "bulk_delay": scenario_bulk = value.atoi();
       "ofs_mode": scenario_ofs_mode = value.atoi();
       "gear": scenario_gear = value.atoi();
+      "lock_phase": scenario_lock_phase = value.atoreal();
       "ec": begin
         read_words(line, EC_TAPS, words);
         foreach (scenario_ec[k]) scenario_ec[k] = words[k];
@@ -91,6 +93,11 @@ task automatic configure_manual(input bit offset_adapts, input loop_mode_e timin
   // ENABLE stays set: with it low the sequencer sits in IDLE instead of MANUAL
   apb_write(REG_CTRL, 32'((1 << CTRL_MANUAL) | (1 << CTRL_ENABLE)));
   apb_write(REG_MANUAL_MODE, manual_word(modes, scenario_gear));
+
+  // The sequencer trained in automatic mode from the end of reset until here (a master trains its
+  // baseline wander on the echo residual), so a soft reset clears every loop state before loading.
+  apb_write(REG_CTRL, 32'((1 << CTRL_MANUAL) | (1 << CTRL_ENABLE) | (1 << CTRL_SOFT_RESET)));
+  apb_write(REG_CTRL, 32'((1 << CTRL_MANUAL) | (1 << CTRL_ENABLE)));
   apb_write(REG_FORCE_AGC, force_agc_word(1'b1, scenario_agc_gain));
   // Forced in the slave too: the walk from the reset code shifts the rotated clock by the
   // same phase that the scenario gives the master's sampling instant.
@@ -105,4 +112,15 @@ task automatic configure_manual(input bit offset_adapts, input loop_mode_e timin
   for (int k = 0; k < EC_TAPS; k++) apb_write(REG_EC_COEF_BASE + 12'(4 * k), scenario_ec[k]);
   for (int k = 0; k < FFE_TAPS; k++) apb_write(REG_FFE_COEF_BASE + 12'(4 * k), scenario_ffe[k]);
   for (int k = 0; k < DFE_TAPS; k++) apb_write(REG_DFE_COEF_BASE + 12'(4 * k), scenario_dfe[k]);
+endtask
+
+// Manual gears 0 up to the scenario's gear, as the sequencer would step them
+// The first gears pull the loops in quickly. A low-gain gear started cold can slip cycles on fixed
+// coefficients and let the timing integrator run away.
+task automatic step_gears(input loop_mode_e modes[NUM_LOOPS], input int dwell[GEAR_COUNT]);
+  for (int gear_index = 0; gear_index < scenario_gear; gear_index++) begin
+    apb_write(REG_MANUAL_MODE, manual_word(modes, gear_index));
+    wait_cycles(dwell[gear_index]);
+  end
+  apb_write(REG_MANUAL_MODE, manual_word(modes, scenario_gear));
 endtask

@@ -59,6 +59,7 @@ task automatic test_echo_train();
   apb_write(REG_CTRL, 32'((1 << CTRL_MANUAL) | (1 << CTRL_ENABLE)));
   apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 1024));
   erle_on = 1'b1;
+  u_recorder.start(out_folder, SLICER_LEVEL_DEF);
 
   // Manual gear schedule, the last gear runs to the end
   for (int gear_index = 0; gear_index < GEAR_COUNT; gear_index++) begin
@@ -67,8 +68,9 @@ task automatic test_echo_train();
   end
   wait_cycles(symbols);
   erle_on = 1'b0;
+  u_recorder.stop();
 
-  last = erle_adc.size() - 32;
+  last  = erle_adc.size() - 32;
   first = last - ((symbols < 80000) ? int'(symbols) / 4 : 20000);
   for (int c = first; c < last; c++) echo_mean += erle_echo[c];
   echo_mean /= real'(last - first);

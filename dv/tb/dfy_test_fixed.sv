@@ -1,5 +1,9 @@
 // Fixed ideal coefficients from the scenario, zero symbol errors
 task automatic test_fixed();
+  loop_mode_e modes[NUM_LOOPS];
+  logic [31:0] word;
+  int offset_dwell[GEAR_COUNT] = '{16384, 8192, 16384, 0};
+
   if (profile_path.len() == 0 || scenario_path.len() == 0)
     fail("fixed needs +profile= and +scenario=");
   read_scenario(scenario_path);
@@ -15,6 +19,15 @@ task automatic test_fixed();
   wait_code(scenario_pi_code);
   wait_cycles(4 * EC_TAPS);
 
+  // Offset settling
+  // The model starts its offset loop from the ideal offset, so the RTL loop must be there too. The
+  // record gear alone would need about 2^15 symbols per time constant.
+  if (scenario_ofs_mode != 0) begin
+    foreach (modes[k]) modes[k] = MODE_HOLD;
+    modes[LOOP_OFS] = MODE_TRACK;
+    step_gears(modes, offset_dwell);
+  end
+
   u_recorder.start(out_folder, scenario_level);
   u_monitor.start();
   u_line.clear_phase();
@@ -22,6 +35,12 @@ task automatic test_fixed();
   u_recorder.stop();
   u_monitor.stop();
   u_monitor.write_files(out_folder);
+
+  // Front-end loop states for the model comparison
+  apb_read(REG_OFFSET, word);
+  u_recorder.note("offset_word", $sformatf("%0d", $signed(word)));
+  apb_read(REG_BW, word);
+  u_recorder.note("bw_word", $sformatf("%0d", $signed(word)));
 
   note_link_figures();
   $display("fixed: %s %s, %0d symbols, %0d errors, slicer SNR %.2f dB, lag %0d",

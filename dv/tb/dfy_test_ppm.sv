@@ -1,7 +1,13 @@
 // Slave against a far-end crystal offset: fixed equalizer, timing loop tracking
+// The code moves in whole steps and dithers by about one code around the lock point, so the mean
+// phase of a locked loop lies within one code of the detector zero.
+localparam real LockTolerance = 1.0;
+
 task automatic test_ppm();
   loop_mode_e modes[NUM_LOOPS];
   longint code_moves = 0;
+  int pull_in_dwell[GEAR_COUNT] = '{2048, 4096, 4096, 0};
+  real phase_error;
   logic [PI_W-1:0] last_code;
 
   if (profile_path.len() == 0 || scenario_path.len() == 0)
@@ -17,12 +23,12 @@ task automatic test_ppm();
   configure_manual(scenario_ofs_mode != 0);
   wait_code(scenario_pi_code);
 
-  // Release the code to the loop
+  // Release the code to the loop and pull in on the gear schedule
   foreach (modes[k]) modes[k] = MODE_HOLD;
   if (scenario_ofs_mode != 0) modes[LOOP_OFS] = MODE_TRACK;
   modes[LOOP_TR] = MODE_TRACK;
   apb_write(REG_FORCE_PI, force_pi_word(1'b0, scenario_pi_code));
-  apb_write(REG_MANUAL_MODE, manual_word(modes, scenario_gear));
+  step_gears(modes, pull_in_dwell);
   wait_cycles(settle_cycles);
 
   u_recorder.start(out_folder, scenario_level);
@@ -50,4 +56,20 @@ task automatic test_ppm();
            u_line.phase_spread(), (scenario_pi_code - int'($floor
            (scenario_fe_offset_ui * PI_STEPS + 0.5)) + 2 * PI_STEPS) % PI_STEPS);
   check_link_figures();
+
+  // Lock point against the model's Mueller-Muller zero
+  if (scenario_lock_phase >= 0.0) begin
+    phase_error = u_line.phase_mean() - scenario_lock_phase;
+    if (phase_error > real'(PI_STEPS) / 2.0) phase_error -= real'(PI_STEPS);
+    if (phase_error < -real'(PI_STEPS) / 2.0) phase_error += real'(PI_STEPS);
+    u_recorder.note("lock_phase_model", $sformatf("%.2f", scenario_lock_phase));
+    u_recorder.note("lock_phase_error", $sformatf("%.2f", phase_error));
+    $display("lock point %.2f ticks, model %.2f, difference %.2f (tolerance %.1f)",
+             u_line.phase_mean(), scenario_lock_phase, phase_error, LockTolerance);
+    if (phase_error > LockTolerance || phase_error < -LockTolerance)
+      fail($sformatf("lock point %.2f ticks, model %.2f", u_line.phase_mean(), scenario_lock_phase
+           ));
+  end
+  if (u_recorder.snr_db() < 21.0)
+    fail($sformatf("slicer SNR %.2f dB, target 21 dB", u_recorder.snr_db()));
 endtask
