@@ -32,7 +32,7 @@ FORMAL_TARGETS :=
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 -include $(sort $(wildcard dv/tb/*.mk))
 
-.PHONY: all lint test elab formal synth pnr model help clean
+.PHONY: all lint test elab formal coverage mutants synth pnr help clean
 
 all: lint elab test
 
@@ -65,6 +65,19 @@ test:
 	@$(PYTHON) dv/scripts/summary.py $(BUILD)/logs/test.log $$(cat $(BUILD)/logs/test.status)
 
 formal: $(FORMAL_TARGETS)
+
+# Coverage: every test once more on coverage builds with shorter runs, then lines and branches of rtl/
+COV_BUILD := $(BUILD)/cov
+COV_SHORT := TB_FIXED_SYMBOLS=20000 TB_PPM_SYMBOLS=100000
+
+coverage:
+	@rm -rf $(COV_BUILD)/run && mkdir -p $(COV_BUILD)
+	-DFY_COVERAGE_DIR=$(abspath $(COV_BUILD))/run $(MAKE) --no-print-directory -k -j$(JOBS) \
+		BUILD=$(COV_BUILD) $(COV_SHORT) \
+		VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS) --coverage-line --coverage-user" \
+		$(UNIT_TESTS) $(TOP_TESTS) > $(COV_BUILD)/tests.log 2>&1
+	verilator_coverage --write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/run/*/coverage.dat
+	$(PYTHON) dv/scripts/coverage.py $(COV_BUILD)/coverage.info
 
 synth:
 	@mkdir -p $(BUILD)/synth

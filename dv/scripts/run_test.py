@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Run one test command, keep its log and decide pass, fail or known failure."""
+import os
 import pathlib
 import re
 import subprocess
@@ -28,7 +29,19 @@ def main():
     log_dir = ROOT / "build" / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     known = known_failures()
-    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    run_dir = ROOT
+    coverage_dir = os.environ.get("DFY_COVERAGE_DIR")
+    if coverage_dir:
+        # Verilator writes coverage.dat into the working folder, so every run gets its own
+        # folder whose entries link back to the tree
+        run_dir = pathlib.Path(coverage_dir) / name
+        run_dir.mkdir(parents=True, exist_ok=True)
+        for entry in ROOT.iterdir():
+            link = run_dir / entry.name
+            if not link.exists():
+                link.symlink_to(entry)
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            cwd=run_dir)
     (log_dir / f"{name}.log").write_text(result.stdout)
     sys.stdout.write(result.stdout)
     verdicts = re.findall(r"^TEST (\S+) (PASS|FAIL)", result.stdout, re.M)

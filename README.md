@@ -1,0 +1,70 @@
+# Dobsonfly-EQ
+
+Dobsonfly-EQ is the receive DSP of a 100 Mb/s single-pair automotive Ethernet PHY: full-duplex PAM3 at
+66.67 MBd over up to 15 m of unshielded pair. It takes one 10-bit ADC sample and the local transmit symbol per
+clock, cancels the local echo, equalizes the far-end signal, recovers its timing through a 7-bit
+phase-interpolator code and hands ternary decisions with a valid flag and a link-quality flag to the PCS. It is
+written in SystemVerilog for IHP SG13G2 and runs on one 66.67 MHz clock, the symbol clock.
+
+```
+             +---------------------------------------------------------------------------+
+adc_data --->| front end: offset, - echo, AGC --> FFE 16 taps --> DFE 12 taps + slicer --->|--> rx_symbol, rx_valid
+             |        ^        ^   wander  |            |            |   (look-ahead tap 1)  |--> link_ok
+tx_symbol -->| echo canceller  |           +-> timing recovery (MM) -+--> pi_code          |--> pi_code
+             | 80 taps, transposed <-------------- error bus <------------------------------|
+             | sequencer (training, gears, MSE, quality, loss)    APB register bank <------>|<-> APB3, irq
+             +---------------------------------------------------------------------------+
+```
+
+## Features
+
+- Echo canceller with 80 taps behind a programmable bulk delay, transposed ternary add/subtract, 24-bit
+  saturating delayed-LMS coefficients, gear-shifted steps, leakage, freeze, transmit-activity gating, and a
+  one-tap shift with chain realignment at every master slip.
+- Front end with ADC clip detection, offset loop, echo subtraction, baseline-wander loop in two modes (echo
+  residual during training, slicer error while tracking) and a digital AGC with blind and decision-directed
+  modes.
+- FFE with 16 taps, 10-bit data by 16-bit coefficients, registered multipliers and an anchored main tap.
+- DFE with 12 taps, tap 1 by look-ahead over three precomputed candidates, taps 2 to 12 pipelined.
+- Timing recovery with a Mueller-Muller detector on the FFE input, a second-order loop, a modular phase
+  register, a one-step-per-clock slew limiter, master coarse phase search, dead band, wrap hysteresis and slips.
+- Start-up sequencer for both roles through the four training windows, gear schedules, MSE, quality and loss
+  detection, retrain without reset, and a four-entry output elastic buffer for master slips.
+- APB3 register bank with configuration, status, saturating counters, interrupt, per-loop freeze and force, and
+  a coefficient snapshot that never mixes two instants. `include/dfy_regs.h` is the C view of the same map.
+
+## Repository
+
+| Path | Contents |
+|---|---|
+| `rtl/` | The design (`rtl/dfy.f`), interfaces in `rtl/if/`, bound checkers in `rtl/chk/` (`rtl/chk/dfy_chk.f`), lint waivers in `rtl/lint/` |
+| `dv/` | Top-level testbench (`dv/tb/`), unit testbenches (`dv/ec/`, `dv/dfe/`, `dv/tr/`), NumPy reference model (`dv/model/`), proofs (`dv/formal/`), mutants (`dv/mutants/`), channel profiles and their generator (`dv/tests/cases/`, `dv/scripts/`) |
+| `doc/` | Interface specification, microarchitecture and unit documents, test plan, design review, known issues |
+| `syn/` | Synthesis, timing and layout scripts and constraints |
+| `include/` | C register header |
+
+## Running
+
+The checks need Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3 with NumPy and SciPy, and
+for `make synth` and `make pnr` OpenSTA, OpenROAD-flow-scripts and the IHP SG13G2 PDK in `$PDK_ROOT`.
+
+The test command, which CI runs through `.ci/run`, is:
+
+```
+make lint elab formal mutants test
+```
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the full and the reduced build, with and without checkers |
+| `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
+| `make test` | Unit and top-level tests, with the closing line `N passed, N failed` |
+| `make formal` | SymbiYosys proofs (look-ahead DFE, output buffer, slew limiter, register bank) |
+| `make mutants` | Planted one-line faults (deliberate test bugs) applied to copies, each against its test |
+| `make synth` | Full-size synthesis and static timing at the slow and fast corners |
+| `make pnr` | OpenROAD flow on the reduced top (16 echo taps, 8 FFE taps) |
+
+## Measured results
+
+Figures below were measured by the named make target on this repository. Open items are in
+`doc/known_issues.rst`.
