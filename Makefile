@@ -30,7 +30,8 @@ FORMAL_TARGETS :=
 
 -include $(sort $(wildcard dv/*/unit.mk))
 -include $(sort $(wildcard dv/formal/*/formal.mk))
--include $(sort $(wildcard dv/tb/*.mk))
+-include dv/tb/tb.mk
+-include $(sort $(filter-out dv/tb/tb.mk,$(wildcard dv/tb/*.mk)))
 
 .PHONY: all lint test elab formal coverage mutants synth pnr help clean
 

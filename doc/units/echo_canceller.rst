@@ -234,7 +234,8 @@ switches leakage off.
 
 Because A(c) includes ``tx_active``, updates and leakage stop while the local transmitter has been silent
 for 32 symbols, and the trained taps survive any window in which it is off. Freeze and HOLD keep every tap,
-the leak counter, pointer and amount.
+the leak counter, pointer and amount. A master slip still shifts the taps in HOLD and while frozen, because
+the shift follows the sampling phase rather than adaptation.
 
 ``loop.sat_event`` is high in cycle c+1 when, in cycle c, any raw_k was outside the 24-bit range (whatever
 steps 3 to 5 then did with it) or S_0(c) >> 10 was outside the SAMPLE range. Both flags are registered

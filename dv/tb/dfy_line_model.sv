@@ -43,6 +43,16 @@ module dfy_line_model
   int run_left = 0;
   int run_symbol = 1;
 
+  // Far end that follows the master's code, as a drifting round trip would, so that its
+  // sampling phase stays where the scenario put it while the code moves
+  bit far_follows_code = 1'b0;
+  longint far_drift_ticks = 0;
+  logic [PI_W-1:0] drift_code = '0;
+
+  // Far-end symbol at the cursor of each sample, by sample index
+  int fe_peak_tick = 0;
+  longint cursor_far[TxRing];
+
   // Disturbances
   longint open_until = -1;
   longint burst_until = -1;
@@ -75,6 +85,10 @@ module dfy_line_model
 
   logic signed [ADC_W-1:0] pending_code = '0;
   real pending_echo = 0.0;
+
+  function automatic real magnitude(input real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
 
   task automatic load_profile(input string path);
     int fd;
@@ -135,6 +149,8 @@ module dfy_line_model
     end
     $fclose(fd);
     if (fe_points == 0 || echo_points == 0) fail($sformatf("profile %s has no responses", path));
+    foreach (fe_resp[i])
+      if (magnitude(fe_resp[i]) > magnitude(fe_resp[fe_peak_tick])) fe_peak_tick = i;
     hp_alpha = 1.0 - $exp(-TwoPi * hp_corner_hz * 15.0e-9);
   endtask
 
@@ -163,6 +179,15 @@ module dfy_line_model
     length = $sqrt(phase_cos * phase_cos + phase_sin * phase_sin) / real'(phase_count);
     if (length >= 1.0) return 0.0;
     return $sqrt(-2.0 * $ln(length)) * TICKS_PER_UI / TwoPi;
+  endfunction
+
+  task automatic follow_code(input bit enable);
+    far_follows_code = enable;
+    drift_code = pi_code;
+  endtask
+
+  function automatic longint far_at_cursor(input longint sample);
+    return cursor_far[int'(sample%longint'(TxRing))];
   endfunction
 
   task automatic open_cable(input longint symbols);
@@ -211,8 +236,9 @@ module dfy_line_model
   function automatic real far_signal(input longint instant);
     real sum = 0.0;
     real period = far_period();
-    real theta = fe_offset_ui * TICKS_PER_UI;
+    real theta = fe_offset_ui * TICKS_PER_UI + real'(far_drift_ticks);
     real age;
+    real nearest = real'(TICKS_PER_UI);
     int  slot;
     int  whole;
     real fraction;
@@ -235,6 +261,10 @@ module dfy_line_model
     for (longint k = far_count - 1; k >= 0 && k > far_count - longint'(FarRing); k--) begin
       slot = int'(k % longint'(FarRing));
       age  = real'(instant) - far_launch[slot];
+      if (magnitude(age - real'(fe_peak_tick)) < nearest) begin
+        nearest = magnitude(age - real'(fe_peak_tick));
+        cursor_far[int'((cycle-1)%longint'(TxRing))] = k;
+      end
       if (age >= real'(fe_points)) break;
       if (far_history[slot] == 0) continue;
       whole = int'($floor(age));
@@ -268,6 +298,7 @@ module dfy_line_model
     real line;
     real volts;
     int code;
+    int code_step;
     int slot;
 
     adc_data <= pending_code;
@@ -278,6 +309,13 @@ module dfy_line_model
       tx_history[slot] = from_sym(tx_symbol);
       tx_launch[slot] = edge_tick;
     end
+
+    if (far_follows_code && role_master) begin
+      code_step = int'(PI_W'(pi_code - drift_code));
+      if (code_step >= TICKS_PER_UI / 2) code_step -= TICKS_PER_UI;
+      far_drift_ticks += longint'(code_step);
+    end
+    drift_code = pi_code;
 
     if (fe_points > 0 && cycle > 0) begin
       instant  = previous_edge + (role_master ? longint'(pi_code) : 0);
