@@ -387,28 +387,28 @@ sequencer document says how the gears are stepped. The reset values are:
      - Gear 3
    * - Echo training
      - 0
+     - 0x00400007
+     - 0x00800009
      - 0x0100000B
-     - 0x0100000C
-     - 0x0100000E
-     - 0x00000010
+     - 0x0000000D
    * - Echo tracking
      - 1
-     - 0x0100000F
-     - 0x01000010
-     - 0x01000011
-     - 0x00000012
+     - 0x0080000C
+     - 0x0100000D
+     - 0x0100000E
+     - 0x00000010
    * - FFE
      - 2
-     - 0x0080000A
+     - 0x00800008
+     - 0x0100000A
      - 0x0100000B
-     - 0x0100000C
-     - 0x0000000E
+     - 0x0000000D
    * - DFE
      - 3
-     - 0x0080000A
+     - 0x00800009
+     - 0x0100000A
      - 0x0100000B
-     - 0x0100000C
-     - 0x0000000E
+     - 0x0000000C
    * - AGC
      - 4
      - 0x00400008
@@ -417,24 +417,24 @@ sequencer document says how the gears are stepped. The reset values are:
      - 0x0000000C
    * - Baseline wander
      - 5
-     - 0x00400007
-     - 0x00800008
-     - 0x01000009
-     - 0x0000000A
+     - 0x00400003
+     - 0x00800003
+     - 0x01000004
+     - 0x00000004
    * - Offset
      - 6
-     - 0x00400009
-     - 0x0080000A
+     - 0x0080000B
      - 0x0100000C
-     - 0x0000000E
+     - 0x0100000D
+     - 0x0000000F
    * - Timing
      - 7
-     - 0x00800A04
-     - 0x01000B05
-     - 0x01000D06
-     - 0x00001008
+     - 0x00800D06
+     - 0x01001008
+     - 0x0100140A
+     - 0x0000180C
 
-For example, the echo-training gear 0 word 0x0100000B is a step of 2^-11 for 256 x 16 symbols.
+For example, the echo-training gear 0 word 0x00400007 is a step of 2^-7 for 64 x 16 symbols.
 
 Status
 ~~~~~~

@@ -82,6 +82,9 @@ Disturbances
      - White Gaussian burst of the given rms (full-scale units) added to the line for n symbols
    * - ``echo_path_step(gain, shift)``
      - Echo response scaled by ``gain`` and moved by ``shift`` ticks from then on
+   * - ``follow_code(1)``
+     - Master only. Every later far-end symbol is launched one tick later for each code step up and one tick
+       earlier for each step down, so the far-end sampling phase stays where the scenario put it
 
 Tests
 -----
@@ -101,9 +104,11 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
    * - ``fixed``
      - ``test-top-fixed``
      - Manual mode, every loop held except the offset loop as the scenario says, AGC gain and PI code forced,
-       the model's ideal echo, FFE and DFE coefficients loaded through the coefficient window. Over 1e5
-       symbols on two profiles per role: zero symbol errors, RTL slicer SNR at least 21 dB and within
-       0.5 dB of the model fed the same ADC samples (``dfy_model.py check-fixed``).
+       the model's ideal echo, FFE and DFE coefficients loaded through the coefficient window. The offset
+       loop settles on gears 0 to 2 (16,384, 8,192 and 16,384 symbols) before the record, because the model
+       starts its own loop at the profile's ADC offset. Over 1e5 symbols on two profiles per role: zero
+       symbol errors, RTL slicer SNR at least 21 dB and within 0.5 dB of the model fed the same ADC samples
+       (``dfy_model.py check-fixed``).
      - Use case 1, build order step 1
      - DR-12 (latency seen as alignment)
    * - ``rand_reset``
@@ -112,7 +117,8 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        phase is the first cycle after ``rst_n`` rises and an ADC sample in the same cycle. ``rx_valid`` and
        ``link_ok`` are low after the first reset edge, ``pready`` is low in reset, ``pi_code`` is 0, ``CTRL``
        reads 1, ``IRQ_ENABLE`` and ``PI_CODE`` read 0, and the outputs for 64 cycles after reset are identical
-       for both seeds.
+       for both seeds. Then every register, counter and window word reads its reset value from the register
+       tables (the ADC input is held at 0).
      - Resets, random initial state
      - DR-10 (first cycle after reset)
    * - ``fixed`` (smoke)
@@ -122,11 +128,19 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      -
    * - ``soft_reset``
      - ``test-top-reset``
-     - Slave on the fixed chain. Soft reset in mid-traffic: ``rx_valid`` and ``link_ok`` low from the first
-       edge after the write, ``pi_code`` held, coefficient window read and write, ``CMD.SNAPSHOT`` and
-       ``CMD.RETRAIN`` complete with ``pslverr``, ``ID`` and ``CTRL`` answer normally, a read whose setup phase
-       is the first cycle after the soft reset ends. Then ``rst_n`` in mid-traffic with a read in the first
-       cycle after it and ``pi_code`` = 0. Zero symbol errors before, between and after (3,000 symbols each).
+     - Slave on the fixed chain with an illegal transmit code every 97 symbols. Soft reset in mid-traffic:
+       ``rx_valid`` and ``link_ok`` low from the first edge after the write, ``pi_code`` held for 200 cycles.
+       Coefficient window reads and writes, writes to ``AGC_GAIN``, ``OFFSET`` and ``BW``, and ``CMD`` with
+       ``SNAPSHOT``, ``RETRAIN`` or both complete with ``pslverr`` and change neither ``SNAP_STATUS``,
+       ``IRQ_STATUS.SNAP_DONE`` nor ``CNT_RETRAIN``. ``CMD`` = 0, reads of ``AGC_GAIN``, ``OFFSET``, ``BW``,
+       ``ID`` and ``CTRL`` and writes of ``MANUAL_MODE`` and ``FORCE_AGC`` answer normally. A read has its setup
+       phase and an ADC sample is taken in the first cycle after the soft reset ends. That sample and the next
+       15 reach the error bus 11 + p cycles later as the main tap times the ADC code (every loop held, AGC
+       forced to 1.0, units just out of reset), and ``rx_symbol`` one cycle later. ``CNT_ILLEGAL_TX`` holds in soft reset and afterwards equals its earlier value plus
+       the illegal codes the testbench sent outside the soft reset. Then ``rst_n`` in mid-traffic with a write
+       of ``FORCE_AGC`` and a sample in the first cycle after it: ``pi_code`` = 0, the counter reads 0, and the
+       first four samples reach the error bus as above. Zero symbol errors before, between and after (3,000
+       symbols each).
      - Resets
      - DR-3, DR-10
    * - ``pi_force``
@@ -137,27 +151,126 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      - DR-3
    * - ``ppm``
      - ``test-top-ppm``
-     - Slave at +200 and -200 ppm, 1e6 symbols each, ideal coefficients, timing loop in TRACK at gear 1 in
-       manual mode. Zero symbol errors. The run reports the wraps in each direction (about 200 net), the code
-       moves, the slicer SNR and the mean sampling phase against the far-end symbol grid.
+     - Slave at +200 and -200 ppm, 1e6 symbols each, timing loop in TRACK in manual mode, pulled in on gear
+       0 for 2,048 symbols and then held at gear 1. The coefficients are the model's ideal ones for the
+       Mueller-Muller lock point (``dfy_model.py ideal --phase mm``), not for the pulse peak. Zero symbol
+       errors, slicer SNR at least 21 dB, and the mean sampling phase against the far-end symbol grid within
+       one code of the model's lock point. The run also reports the wraps in each direction (about 200 net)
+       and the code moves.
      - Use case 1, phase wrap at +/-200 ppm
      - DR-1, DR-2
    * - ``echo_train``
      - ``test-top-echo``
      - Slave, far end silent, local transmitter on, manual mode with the echo canceller and baseline wander in
-       TRAIN and the offset loop in TRACK, AGC forced to 1.0, FFE main tap only. Gears 0, 1 and 2 for 1,024,
-       2,048 and 4,096 cycles, then gear 3 for 60,000. ERLE at least 40 dB over the last 15,000 symbols, on
-       the widest coupling corner (``len15_con3``, 400 kHz) and on ``len05_con2``. The residual is the slicer
-       input over four minus the non-echo part of each ADC sample, at the lag that minimizes it, so it counts
-       the canceller and the wander correction against the whole applied echo, tail included.
+       TRAIN and the offset loop in TRACK, AGC forced to 1.0, FFE main tap only, noise and crosstalk off in
+       the line model. Gears 0, 1 and 2 for 1,024, 2,048 and 4,096 cycles, then gear 3 for 200,000. ERLE at
+       least 40 dB over the last 20,000 symbols, on the widest coupling corner (``len15_con3``, 400 kHz) and
+       on ``len05_con2``. The residual is the slicer input over four minus the non-echo part of each ADC
+       sample, at the lag that minimizes it, so it counts the canceller and the wander correction against the
+       whole applied echo, tail included. The rounding of the AGC output (1/12 LSB\ :sup:`2`) stays in the
+       residual and limits the figure to 43 dB on ``len05_con2``.
      - Use case 2
      - DR-5, DR-6
    * - ``regs``
      - ``test-top-regs``
-     - Register map, reset values, read-only and unmapped accesses, requests that meet (written with the
-       reference model).
+     - Every reset value of the register tables (gear tables included), read and write masks, ``pslverr`` on
+       read-only and unmapped addresses, write-only registers reading 0, ``CNT_CLEAR`` against an increment in
+       the same cycle (the counter reads 1 one clock later), a write of 1 to ``IRQ_STATUS.CNT_SAT`` whose
+       access phase ends at the edge where ``CNT_ILLEGAL_TX`` reaches 0xFFFF (the bit stays set), W1C and
+       ``irq``, the snapshot window with its sequence count, forces saturated and sign-extended, the error
+       responses in soft reset, and the reset values again after ``rst_n``. The ADC input is held at 0 so that
+       only the illegal transmit codes move a counter.
      - Register bank
      - DR-10
+   * - ``snapshot``
+     - ``test-top-regs``
+     - Slave on the fixed chain (``len07_con4``) with the echo canceller, FFE and DFE tracking at gear 1
+       (shifts 12, 11 and 11), zero symbol errors over 3,000 symbols while they adapt. Frozen snapshots
+       agree in all 108 words, and snapshots taken while adapting equal the live echo taps of their edge, with
+       forces in between, as described below.
+     - Coefficient readback during adaptation
+     - DR-10
+   * - ``slip_fwd``
+     - ``test-top-slip``
+     - Master, code forced from 120 to 8 in single steps (300 symbols each) across 127 to 0, on ``len07_con4``
+       and ``len15_con4``. The error bus drops exactly the sample of cycle t0 + 13 (t0 = first cycle at code
+       0), ``rx_valid`` is low for that one cycle, the snapshot after the slip equals the loaded echo taps
+       moved one tap toward the tail with tap 0 cleared, ``CNT_SLIP_FWD`` = 1 and ``CNT_SLIP_BWD`` = 0, the
+       PCS monitor never realigns and there are zero symbol errors. The per-code slicer SNR is at least
+       21 dB.
+     - Use case 3, master slips
+     - DR-4, R2-2
+   * - ``slip_bwd``
+     - ``test-top-slip``
+     - Master, code forced from 8 down to 120 across 0 to 127, then back up across the wrap, same profiles.
+       A placeholder 0 with ``rx_valid`` high leaves in cycle t0 + 14 + p, exactly where the far-end symbol
+       that no sample saw belongs (the line model reports it). The snapshot shows the taps moved toward the
+       head with tap 79 cleared, ``CNT_SLIP_BWD`` = 1 and the monitor keeps its lag. The forward slip then
+       drains the buffer: no cycle with ``rx_valid`` low. Errors besides the placeholder are allowed only
+       from p symbols before it to 16 after it, at most 8 per slip (see below). None were seen.
+     - Use case 3, master slips
+     - DR-4, R2-1
+   * - ``slip_revolutions``
+     - ``test-top-slip``
+     - Two revolutions down (two placeholders), four up (two drains, then two bubbles) and two down again, 40
+       symbols per code, same profiles. Eight slips counted at the port and in ``CNT_SLIP_*``, every echo
+       snapshot after a slip as expected, no realignment, no error outside the backward-slip windows, per-code
+       slicer SNR at least 21 dB.
+     - Use case 3
+     - DR-4, R2-1
+   * - ``code_sweep``
+     - ``test-top-sweep``
+     - One revolution up and one down, 400 symbols per code, same profiles. Every code has at least 200
+       measured symbols, the per-code slicer SNR is at least 21 dB (written to ``snr_by_code.txt``), zero
+       symbol errors apart from the placeholder, and the slip checks above hold.
+     - AFE contract, every code
+     - R2-2
+
+Coefficient readback during adaptation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The live coefficients cannot be read, so the ``snapshot`` test compares each snapshot with a second view of
+the same instant. Everything it needs is seen at the ports or on the error bus, and the testbench logs the
+access phase of every request by cycle.
+
+First we freeze every loop and take a snapshot in the very next transfer. No update lands after the edge that
+ends the ``FREEZE`` write, so this snapshot already holds the frozen state, and a second snapshot 1,000 cycles
+later must match it in every EC, FFE and DFE word.
+
+While the loops adapt, we take a snapshot and freeze in the next transfer. The echo taps then move in exactly
+three cycles, from the access phase of the ``CMD`` write to that of the ``FREEZE`` write. The echo canceller
+document gives each of those updates from the ports: the step comes from the error bus one cycle earlier
+(rounded, shift 12) and the regressor is ``tx_symbol`` of cycle c - 12 - p - B - k. A later snapshot of the
+frozen taps must equal the first snapshot plus these three updates for all 80 taps, so the first snapshot is
+exactly the state at its edge and no tap comes from another cycle.
+
+Then, five times, we take a snapshot, force one echo tap to 0 and freeze, each in the next transfer. The
+shadow must still hold the old value of the forced tap. After the freeze the forced tap must read 0 plus
+the updates that follow the force, which shows that the force replaced the update of its own cycle, and
+every other tap must read as in the case before. The test fails if no force met a nonzero update. A snapshot
+and a force can never meet in one cycle from APB, so the unit testbenches cover that case.
+
+Slip tests
+~~~~~~~~~~
+
+The slip tests run the fixed chain from the model's ``ideal`` master scenario with every loop held except
+the offset loop, and walk the code with ``FORCE_PI``. A real slip comes from a round trip that drifts, so the
+far end drifts with the code (``follow_code``) and its sampling phase stays at the scenario's cursor, where
+the ideal FFE and DFE fit. The echo is sampled at the code itself, so its phase changes with every step. On
+``len15_con4`` a single code of echo phase error costs 8 dB of slicer SNR, and four codes cost 19 dB, so the
+testbench reloads all 80 echo taps at each code from the profile's echo response, with the arithmetic of
+the model's scenario (the two agree within 2 LSB at the scenario code). Before a wrap it loads the taps for
+the code just beyond it. The crossing then runs on exact taps that only the canceller's own shift can keep
+exact, and a snapshot is compared with the documented shift before the taps are loaded again.
+
+The checks come from the interface and unit documents. A model of the elastic buffer is fed with the error
+bus and with the backward slips seen at ``pi_code``, and ``rx_valid`` and ``rx_symbol`` must match it in every
+cycle. A forward slip costs nothing but the bubble, because the stream of valid samples keeps one sample per
+far-end symbol and the sampling phase moves by one tick, so any error near it fails the test. After a
+backward slip the FFE and DFE see one symbol missing from their spans. The decisions from p before the
+placeholder to 12 after it have the gap inside the FFE or the DFE, and we allow four more for error
+propagation. Within that window we allow at most 8 errors per slip. With the ideal coefficients no
+error was seen after any backward slip on either profile.
 
 Tests not written yet
 ~~~~~~~~~~~~~~~~~~~~~
@@ -180,19 +293,17 @@ figures are fixed before the first run.
        during adaptation never tears.
      - Use case 2, coefficient readback during adaptation
      - DR-6
-   * - ``ppm`` (lock point)
+   * - ``ppm`` (adaptive)
      - ``test-top-ppm``
-     - The lock point of the timing loop compared with the model's on the same samples (within one code),
-       code wander bounded, and slicer SNR at least 21 dB once the FFE and DFE adapt at the lock point.
+     - Code wander bounded and slicer SNR at least 21 dB once the FFE and DFE adapt at the lock point.
      - Use case 1
      - DR-1
-   * - ``master_slip``
+   * - ``master_slip`` (adaptive)
      - ``test-top-slip``
-     - Master with two net code revolutions in each direction (far-end drift), ERLE back above 40 dB after
-       each slip, a forward slip costs no symbol, a backward slip costs exactly one (the placeholder), slip
-       counters match the wraps the testbench counted, four net backward slips give a link loss.
+     - The slips of ``slip_revolutions`` with the echo canceller tracking instead of reloaded: ERLE back above
+       40 dB after each slip. Four net backward slips give a link loss.
      - Use case 3
-     - DR-4
+     - DR-4, R2-1
    * - ``cold_start``
      - ``test-top-cold``
      - Full start-up through the four windows from random state. Slave at 0, +200 and -200 ppm reaches

@@ -265,6 +265,8 @@ module dfy_tb
   `include "dfy_test_reset.sv"
   `include "dfy_test_ppm.sv"
   `include "dfy_test_echo.sv"
+  `include "dfy_test_snapshot.sv"
+  `include "dfy_test_slip.sv"
 `ifdef DFY_HAVE_TEST_REGS
   `include "dfy_test_regs.sv"
 `endif
@@ -304,6 +306,8 @@ module dfy_tb
       "ppm": test_ppm();
       "echo_train": test_echo_train();
       "regs": run_regs();
+      "snapshot": test_snapshot();
+      "slip_fwd", "slip_bwd", "slip_revolutions", "code_sweep": test_slip(test);
       default: fail($sformatf("unknown test %s", test));
     endcase
 

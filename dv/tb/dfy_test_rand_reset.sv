@@ -6,6 +6,8 @@ task automatic test_rand_reset();
   fd = $fopen({out_folder, "outputs.txt"}, "w");
   role_master = 1'b1;
   u_phy.free_run(1'b1, 1'b0);
+  // A quiet line, so that every counter must read 0 after the reset
+  force adc_data = '0;
 
   // The bench starts in reset, and a code jump at power-up is absorbed like any reset edge
   wait_cycles(6);
@@ -31,4 +33,9 @@ task automatic test_rand_reset();
       fail("unknown output after reset");
   end
   if (fd != 0) $fclose(fd);
+
+  // Every register back at its documented reset value, whatever the initial state
+`ifdef DFY_HAVE_TEST_REGS
+  regs_expect_reset_values();
+`endif
 endtask

@@ -43,14 +43,14 @@ endfunction
 // Gear words by schedule, gear 0 to gear 3
 function automatic logic [31:0] regs_gear_reset(input int schedule, input int gear_index);
   logic [31:0] words[NUM_SCHED][GEAR_COUNT] = '{
-      '{32'h0100_000B, 32'h0100_000C, 32'h0100_000E, 32'h0000_0010},
-      '{32'h0100_000F, 32'h0100_0010, 32'h0100_0011, 32'h0000_0012},
-      '{32'h0080_000A, 32'h0100_000B, 32'h0100_000C, 32'h0000_000E},
-      '{32'h0080_000A, 32'h0100_000B, 32'h0100_000C, 32'h0000_000E},
+      '{32'h0040_0007, 32'h0080_0009, 32'h0100_000B, 32'h0000_000D},
+      '{32'h0080_000C, 32'h0100_000D, 32'h0100_000E, 32'h0000_0010},
+      '{32'h0080_0008, 32'h0100_000A, 32'h0100_000B, 32'h0000_000D},
+      '{32'h0080_0009, 32'h0100_000A, 32'h0100_000B, 32'h0000_000C},
       '{32'h0040_0008, 32'h0080_0009, 32'h0100_000A, 32'h0000_000C},
-      '{32'h0040_0007, 32'h0080_0008, 32'h0100_0009, 32'h0000_000A},
-      '{32'h0040_0009, 32'h0080_000A, 32'h0100_000C, 32'h0000_000E},
-      '{32'h0080_0A04, 32'h0100_0B05, 32'h0100_0D06, 32'h0000_1008}
+      '{32'h0040_0003, 32'h0080_0003, 32'h0100_0004, 32'h0000_0004},
+      '{32'h0080_000B, 32'h0100_000C, 32'h0100_000D, 32'h0000_000F},
+      '{32'h0080_0D06, 32'h0100_1008, 32'h0100_140A, 32'h0000_180C}
   };
   return words[schedule][gear_index];
 endfunction
@@ -63,6 +63,19 @@ function automatic logic [APB_ADDR_W-1:0] regs_cnt_addr(input int index);
   return REG_CNT_BASE + APB_ADDR_W'(4 * index);
 endfunction
 
+// Access phases of the counter clear and of the interrupt W1C, by cycle
+longint regs_cycle = 0;
+longint regs_clear_access = -1;
+longint regs_w1c_access = -1;
+
+always @(posedge clk) begin
+  if (psel && penable && pready && pwrite) begin
+    if (paddr == REG_CNT_CLEAR) regs_clear_access = regs_cycle;
+    if (paddr == REG_IRQ_STATUS) regs_w1c_access = regs_cycle;
+  end
+  regs_cycle++;
+end
+
 task automatic regs_snapshot();
   apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT));
 endtask
@@ -74,7 +87,7 @@ task automatic regs_expect_reset_values();
   apb_read_expect(REG_CMD, '0);
   apb_read_expect(REG_IRQ_STATUS, '0);
   apb_read_expect(REG_TRAIN_FAIL, '0);
-  apb_read_expect(REG_STATUS, '0, 32'h0000_0030);
+  apb_read_expect(REG_STATUS, '0, 32'h0000_0010);
   apb_read_expect(REG_PI_CODE, '0);
   apb_read_expect(REG_FREQ, '0);
   apb_read_expect(REG_SNAP_STATUS, '0);
@@ -190,6 +203,7 @@ endtask
 
 task automatic regs_counter_clear();
   logic [APB_ADDR_W-1:0] counter = regs_cnt_addr(RegsIllegalCounter);
+  longint saturate_access;
   logic [31:0] first;
   logic [31:0] second;
 
@@ -208,8 +222,19 @@ task automatic regs_counter_clear();
   apb.back_to_back();
   apb_read_expect(counter, 32'd1);
 
+  // With one event per clock the counter reaches 0xFFFF at the edge that ends cycle
+  // clear + 0xFFFF, which sets CNT_SAT. A write of 1 to CNT_SAT whose access phase ends at that
+  // same edge loses against the event.
+  saturate_access = regs_clear_access + 32'hFFFF;
+  while (regs_cycle < saturate_access - 2) @(negedge clk);
+  apb_write(REG_IRQ_STATUS, 32'(1 << IRQ_CNT_SAT));
+  wait_cycles(1);
+  if (regs_w1c_access != saturate_access)
+    fail($sformatf("W1C access phase in cycle %0d, wanted %0d", regs_w1c_access, saturate_access));
+  apb_read_expect(REG_IRQ_STATUS, 32'(1 << IRQ_CNT_SAT), 32'(1 << IRQ_CNT_SAT));
+
   // Saturation at 0xFFFF sets CNT_SAT once
-  wait_cycles(70000);
+  wait_cycles(100);
   apb_read_expect(counter, 32'h0000_FFFF);
   apb_read_expect(REG_IRQ_STATUS, 32'(1 << IRQ_CNT_SAT), 32'(1 << IRQ_CNT_SAT));
   @(negedge clk);
@@ -389,6 +414,8 @@ task automatic regs_soft_reset();
 endtask
 
 task automatic test_regs();
+  // A quiet line: random ADC codes would raise slicer errors and clips that the counters count
+  force adc_data = '0;
   u_phy.illegal_every = 0;
   u_phy.free_run(1'b0, 1'b0);
   role_master = 1'b0;

@@ -13,6 +13,93 @@ task automatic setup_fixed_link();
   wait_cycles(4 * EC_TAPS);
 endtask
 
+// Cycle log of the ports for the first-sample and counter checks
+localparam int ResetRing = 4096;
+longint reset_cycle = 0;
+int reset_adc[ResetRing];
+bit reset_err_valid[ResetRing];
+int reset_slicer_in[ResetRing];
+bit reset_rx_valid[ResetRing];
+int reset_rx_symbol[ResetRing];
+longint reset_illegal_sent = 0;
+longint reset_illegal_upto[ResetRing];
+longint ctrl_access = -1;
+longint counter_access = -1;
+longint reset_release = -1;
+bit reset_before = 1'b0;
+
+always @(posedge clk) begin
+  int slot;
+  slot = int'(reset_cycle % ResetRing);
+  reset_adc[slot] = int'($signed(adc_data));
+  reset_err_valid[slot] = u_dut.err_bus.valid;
+  reset_slicer_in[slot] = int'($signed(u_dut.err_bus.slicer_in));
+  reset_rx_valid[slot] = rx_valid;
+  reset_rx_symbol[slot] = from_sym(rx_symbol);
+  if (tx_symbol == SYM_ILLEGAL) reset_illegal_sent++;
+  reset_illegal_upto[slot] = reset_illegal_sent;
+  if (rst_n && !reset_before) reset_release = reset_cycle;
+  reset_before = rst_n;
+  if (psel && penable && pready) begin
+    if (pwrite && paddr == REG_CTRL) ctrl_access = reset_cycle;
+    if (!pwrite && paddr == REG_CNT_BASE + APB_ADDR_W'(4 * CNT_ILLEGAL_TX))
+      counter_access = reset_cycle;
+  end
+  reset_cycle++;
+end
+
+function automatic int reset_ring(input longint cycle);
+  return int'(cycle % ResetRing);
+endfunction
+
+// Illegal codes sent in cycles first to last
+function automatic longint illegal_between(input longint first, input longint last);
+  if (last < first) return 0;
+  return reset_illegal_upto[reset_ring(last)] - reset_illegal_upto[reset_ring(first-1)];
+endfunction
+
+// The sample on adc_data in the first cycle after a reset must reach the error bus 11 + p cycles
+// later and rx_symbol one cycle after that. With the units just out of reset, the AGC gain forced
+// to 1.0 and every loop held, the slicer input is the anchored main tap times the ADC code.
+task automatic expect_first_samples(input longint first_cycle, input int samples,
+                                    input int main_value, input int main_pos, input int level,
+                                    input bit check_rx);
+  longint lag = longint'(LAT_FE + LAT_FFE_PIPE + LAT_DFE) + longint'(main_pos);
+  int slot;
+  int expected;
+  int decision;
+
+  wait_cycles(lag + samples + 4);
+  for (int j = 0; j < samples; j++) begin
+    slot = reset_ring(first_cycle + lag + j);
+    expected = int'(sat_z(32'(((main_value * reset_adc[reset_ring(first_cycle+j)]) >>> 12))));
+    if (!reset_err_valid[slot])
+      fail($sformatf("sample %0d after the reset missing on the error bus %0d cycles later", j, lag
+           ));
+    if (reset_slicer_in[slot] != expected)
+      fail($sformatf(
+           "sample %0d after the reset: ADC %0d, slicer input %0d, expected %0d",
+           j,
+           reset_adc[reset_ring(
+               first_cycle+j
+           )],
+           reset_slicer_in[slot],
+           expected
+           ));
+    if (!check_rx) continue;
+    decision = (2 * expected > level) ? 1 : ((2 * expected < -level) ? -1 : 0);
+    slot = reset_ring(first_cycle + lag + j + LAT_RX_OUT);
+    if (!reset_rx_valid[slot]) fail($sformatf("rx_valid low for sample %0d after the reset", j));
+    if (2 * expected != level && 2 * expected != -level && reset_rx_symbol[slot] != decision)
+      fail($sformatf(
+           "rx_symbol %0d for sample %0d after the reset, expected %0d",
+           reset_rx_symbol[slot],
+           j,
+           decision
+           ));
+  end
+endtask
+
 task automatic wait_code(input int code);
   int cycles = 0;
   while (pi_code != PI_W'(code)) begin
@@ -31,54 +118,117 @@ task automatic expect_clean_run(input longint count, input string phase);
 endtask
 
 task automatic test_soft_reset();
+  loop_mode_e modes[NUM_LOOPS];
   logic [PI_W-1:0] held_code;
   logic [31:0] ctrl_run;
   logic [31:0] data;
+  logic [31:0] count_before;
+  logic [31:0] count_held;
+  logic [31:0] count_after;
+  logic [31:0] retrains;
+  longint read_before;
+  longint soft_set;
+  longint soft_clear;
+  longint first_cycle;
+  longint expected_count;
 
   setup_fixed_link();
+  u_phy.illegal_every = 97;
   expect_clean_run(symbols, "before soft reset");
-  ctrl_run  = 32'((1 << CTRL_MANUAL) | (1 << CTRL_ENABLE));
+  ctrl_run = 32'((1 << CTRL_MANUAL) | (1 << CTRL_ENABLE));
+  apb_read(REG_CNT_BASE + 4 * CNT_RETRAIN, retrains);
+  apb_read(REG_CNT_BASE + 4 * CNT_ILLEGAL_TX, count_before);
+  wait_cycles(1);
+  read_before = counter_access;
+  if (count_before == 0) fail("CNT_ILLEGAL_TX 0 with illegal codes on tx_symbol");
 
-  // During soft reset
-  held_code = pi_code;
   // Outputs are low from the first edge that sees the reset, one cycle after the write
+  held_code = pi_code;
   apb_write(REG_CTRL, ctrl_run | 32'(1 << CTRL_SOFT_RESET));
   repeat (2) @(posedge clk);
+  soft_set = ctrl_access;
   if (rx_valid !== 1'b0 || link_ok !== 1'b0) fail("rx_valid or link_ok high in soft reset");
+
+  // Requests to units in reset fail and have no effect, the bank answers normally
   apb_read_expect(REG_ID, ID_VALUE);
   apb_read_expect(REG_CTRL, ctrl_run | 32'(1 << CTRL_SOFT_RESET), 32'h7);
   apb_read(REG_EC_COEF_BASE, data, 1'b1);
+  apb_read(REG_FFE_COEF_BASE + 4 * (FFE_TAPS - 1), data, 1'b1);
+  apb_read(REG_DFE_COEF_BASE, data, 1'b1);
+  apb_write(REG_EC_COEF_BASE + 4 * 5, 32'h0001_0000, 1'b1);
   apb_write(REG_FFE_COEF_BASE, 32'd0, 1'b1);
+  apb_write(REG_DFE_COEF_BASE + 4, 32'h0000_1000, 1'b1);
+  apb_write(REG_AGC_GAIN, 32'd2048, 1'b1);
+  apb_write(REG_OFFSET, 32'd64, 1'b1);
+  apb_write(REG_BW, 32'd64, 1'b1);
   apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT), 1'b1);
   apb_write(REG_CMD, 32'(1 << CMD_RETRAIN), 1'b1);
+  apb_write(REG_CMD, 32'((1 << CMD_RETRAIN) | (1 << CMD_SNAPSHOT)), 1'b1);
+  apb_write(REG_CMD, '0);
+  apb_read(REG_AGC_GAIN, data);
+  apb_read(REG_OFFSET, data);
+  apb_read(REG_BW, data);
+  apb_read_expect(REG_SNAP_STATUS, '0, 32'h0001_0000);
+  apb_read_expect(REG_IRQ_STATUS, '0, 32'(1 << IRQ_SNAP_DONE));
+  apb_read_expect(REG_CNT_BASE + 4 * CNT_RETRAIN, retrains);
+  apb_read(REG_CNT_BASE + 4 * CNT_ILLEGAL_TX, count_held);
+
+  // Every loop held and the AGC gain forced to 1.0, so the first samples are checked exactly
+  foreach (modes[k]) modes[k] = MODE_HOLD;
+  apb_write(REG_MANUAL_MODE, manual_word(modes, scenario_gear));
+  apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 1024));
   repeat (200) begin
     @(posedge clk);
     if (pi_code !== held_code)
       fail($sformatf("pi_code moved from %0d to %0d in soft reset", held_code, pi_code));
     if (rx_valid !== 1'b0) fail("rx_valid high in soft reset");
   end
+  apb_read_expect(REG_CNT_BASE + 4 * CNT_ILLEGAL_TX, count_held);
 
-  // Access in the first cycle after soft reset
+  // An access and a sample in the first cycle after soft reset
   apb_write(REG_CTRL, ctrl_run);
   apb.back_to_back();
   apb_read_expect(REG_CTRL, ctrl_run, 32'h7);
   cover_apb_first_cycle++;
   if (pi_code !== held_code) fail("pi_code moved when soft reset ended");
+  soft_clear  = ctrl_access;
+  first_cycle = soft_clear + 1;
+  expect_first_samples(first_cycle, 16, scenario_main_value, scenario_main_pos, scenario_level,
+                       1'b1);
+
+  // Counters kept: an illegal code in cycle c is counted from cycle c + 2, and none sent
+  // from the cycle of the soft-reset write to the cycle of the write that ends it is counted.
+  u_phy.illegal_every = 0;
+  wait_cycles(8);
+  apb_read(REG_CNT_BASE + 4 * CNT_ILLEGAL_TX, count_after);
+  wait_cycles(1);
+  expected_count = longint'(count_before) + illegal_between(read_before - 1, soft_set - 1) +
+      illegal_between(soft_clear + 1, counter_access - 2);
+  if (longint'(count_after) != expected_count)
+    fail($sformatf(
+         "CNT_ILLEGAL_TX %0d across soft reset, expected %0d (%0d before, %0d held)",
+         count_after,
+         expected_count,
+         count_before,
+         count_held
+         ));
 
   configure_manual(scenario_ofs_mode != 0);
   wait_cycles(4 * EC_TAPS);
   expect_clean_run(symbols, "after soft reset");
 
-  // rst_n in mid-traffic, access in the first cycle after it
-  fork
-    apply_reset(5);
-    begin
-      repeat (5) @(posedge clk);
-      apb_read_expect(REG_ID, ID_VALUE);
-    end
-  join
+  // rst_n in mid-traffic, an access and a sample in the first cycle after it
+  apply_reset(5);
+  apb.back_to_back();
+  apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 1024));
   cover_apb_first_cycle++;
+  first_cycle = reset_release;
   if (pi_code !== '0) fail($sformatf("pi_code %0d after rst_n, expected 0", pi_code));
+  apb_read_expect(REG_CNT_BASE + 4 * CNT_ILLEGAL_TX, '0);
+  apb_read_expect(REG_CTRL, 32'(1 << CTRL_ENABLE));
+  expect_first_samples(first_cycle, 4, FFE_MAIN_VALUE_DEF, FFE_MAIN_POS_DEF, SLICER_LEVEL_DEF,
+                       1'b0);
+
   configure_manual(scenario_ofs_mode != 0);
   wait_code(scenario_pi_code);
   wait_cycles(4 * EC_TAPS);

@@ -79,7 +79,7 @@ tb_ppm = $(subst p,,$(subst m,-,$(1)))
 $(TB_BUILD)/ppm-%/done: $(TB_BIN)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(TB_MODEL) ideal --profile $(TB_CASES_DIR)/profile_len05_con2.txt --role slave \
-		--ppm $(call tb_ppm,$*) --out $(@D)/scenario.txt
+		--ppm $(call tb_ppm,$*) --phase mm --out $(@D)/scenario.txt
 	$(RUN_TEST) ppm-$* -- $(TB_BIN) +test=ppm +name=ppm-$* +profile=$(TB_CASES_DIR)/profile_len05_con2.txt \
 		+scenario=$(@D)/scenario.txt +gear=1 +symbols=$(TB_PPM_SYMBOLS) +seed=4 +out=$(@D)/
 	@touch $@
@@ -87,20 +87,29 @@ $(TB_BUILD)/ppm-%/done: $(TB_BIN)
 test-top-ppm: $(addprefix $(TB_BUILD)/ppm-,$(addsuffix /done,$(TB_PPM_CASES)))
 
 # Echo training with the far end silent: ERLE at the widest coupling corner and on a short cable
-TB_ECHO_SYMBOLS ?= 60000
+# Noise and crosstalk are off, because the fast wander loop follows their low-frequency part and the
+# ERLE would count it as echo. The canceller's slow modes need about 2e5 symbols at the last gear.
+TB_ECHO_SYMBOLS ?= 200000
 TB_ECHO_PROFILES := len15_con3 len05_con2
 
 $(TB_BUILD)/echo-%/done: $(TB_BIN)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(RUN_TEST) echo-$* -- $(TB_BIN) +test=echo_train +name=echo-$* +profile=$(TB_CASES_DIR)/profile_$*.txt \
-		+symbols=$(TB_ECHO_SYMBOLS) +seed=5 +out=$(@D)/
+		+symbols=$(TB_ECHO_SYMBOLS) +seed=5 +quiet +out=$(@D)/
 	@touch $@
 
 test-top-echo: $(addprefix $(TB_BUILD)/echo-,$(addsuffix /done,$(TB_ECHO_PROFILES)))
 
-# Register map, written against the reference model
+# Register map from the register specification, and snapshots while the loops adapt
+TB_SNAPSHOT_SYMBOLS ?= 3000
+
 test-top-regs: $(TB_BIN)
-	@mkdir -p $(TB_BUILD)/regs
+	@rm -rf $(TB_BUILD)/regs $(TB_BUILD)/snapshot && mkdir -p $(TB_BUILD)/regs $(TB_BUILD)/snapshot
 	$(RUN_TEST) regs -- $(TB_BIN) +test=regs +seed=1 +out=$(TB_BUILD)/regs/
+	$(TB_MODEL) ideal --profile $(TB_CASES_DIR)/profile_len07_con4.txt --role slave \
+		--out $(TB_BUILD)/snapshot/scenario.txt
+	$(RUN_TEST) snapshot -- $(TB_BIN) +test=snapshot +profile=$(TB_CASES_DIR)/profile_len07_con4.txt \
+		+scenario=$(TB_BUILD)/snapshot/scenario.txt +symbols=$(TB_SNAPSHOT_SYMBOLS) +seed=9 \
+		+out=$(TB_BUILD)/snapshot/
 
 TOP_TESTS += test-top-smoke test-top-fixed test-top-reset test-top-regs test-top-ppm test-top-echo
