@@ -196,8 +196,8 @@ Requests that meet
    * - force while frozen or in HOLD
      - the force is applied
 
-A force loads bits 19:0 of ``force_data`` into accumulator ``force_index`` (0 is tap 1). An index of 12 or
-more is ignored. ``restart`` clears all accumulators and the leak count and keeps the decision history and
+A force loads ``force_data``, read as a signed word and saturated to the 20-bit range, into accumulator
+``force_index`` (0 is tap 1). An index of 12 or more is ignored. ``restart`` clears all accumulators and the leak count and keeps the decision history and
 the datapath state, so the transposed chain drains the old taps over the next 11 symbols as the equation
 above says.
 
