@@ -21,34 +21,37 @@ the case, and says so plainly where that test is not written yet.
      - high
      - The detector runs on the front-end output (the FFE input) and is correlated with the final decisions,
        delayed through the FFE main tap and pipeline.
-     - ``test-tr`` (S-curve on a known pulse). Top-level lock at +/-200 ppm against the model: not written yet.
+     - ``test-tr`` (S-curve on a known pulse). ``test-top-ppm`` (slave at +/-200 ppm for 1e6 symbols, lock
+       point within one code of the model's Mueller-Muller prediction).
    * - DR-2
      - An integer-UI phase accumulator saturates or wraps after enough slave wraps at +200 ppm.
      - high
      - Modular phase register (7-bit code plus fraction). The checker allows one code step per clock modulo 128.
-     - ``test-tr`` (hundreds of wraps with the slew assertion). Top-level 1e6-symbol runs: not written yet.
+     - ``test-tr`` (hundreds of wraps with the slew assertion). ``test-top-ppm`` (about 200 wraps in each
+       direction, zero symbol errors). ``formal-tr_slew`` (one step per clock modulo 128).
    * - DR-3
      - A soft reset or a PI force loads ``pi_code`` in one cycle. In the slave a 40-code jump makes one clock
        period about 10.3 ns.
      - high
      - Soft reset holds the code and forces walk one step per clock. Only ``rst_n`` loads the code.
-     - ``test-tr`` (soft reset and forces at codes 1, 40, 64 and 100). Top-level slave clock check in every
-       slave test.
+     - ``test-tr`` (soft reset and forces at codes 1, 40, 64 and 100). ``test-top-reset`` (``pi_force`` and
+       soft reset with the slave clock generator failing on any short period). ``formal-tr_slew``.
    * - DR-4
      - A bulk-delay step per master wrap is wrong one revolution later, and the in-flight partial sums keep the
        old alignment.
      - high
      - Fixed bulk delay with one tap of margin. Every slip shifts the taps by one and realigns the transposed
        chain in the slip cycle.
-     - ``test-ec`` (estimate equals a direct-form reference across forward and backward slips). Top-level
-       revolutions: not written yet.
+     - ``test-ec`` (estimate equals a direct-form reference across forward and backward slips).
+       ``test-top-slip`` (two net revolutions each way, taps shifted as specified, no symbol lost).
    * - DR-5
      - The coupling high-pass leaves echo energy beyond tap 80 at 29 to 35 dB below the echo, which caps ERLE
        below 40 dB, and a wander loop driven from the slicer before the FFE is too slow to remove it.
      - high
      - Baseline-wander loop with a training mode on the echo residual and a tracking mode at the slicer input.
        ERLE counts canceller plus wander correction against all of the applied echo.
-     - Top-level ERLE at the worst coupling corner: not written yet.
+     - ``test-top-echo`` (ERLE of canceller plus wander correction against the whole applied echo, with
+       noise and crosstalk off). The worst coupling corner and long same-symbol runs: ``test-top-corner``.
    * - DR-6
      - In transposed form a coefficient change at tap k reaches the output k clocks later, so the echo loop
        delay is about 83 (training) or 95 (tracking) and large steps diverge.
@@ -62,7 +65,7 @@ the case, and says so plainly where that test is not written yet.
      - medium
      - The slave steps its timing gear down before holdover. The master clears its integrator at window 3,
        applies a dead band in full duplex and starts the echo canceller on a re-convergence gear.
-     - Top-level master run with the partner's holdover error at its limit: not written yet.
+     - Top-level master start-up with the partner's holdover error at its limit (``test-top-startup``).
    * - DR-8
      - Echo leakage keeps running while the local transmitter is off and decays trained taps by up to 26 % over
        a 30k-symbol window.
@@ -73,21 +76,23 @@ the case, and says so plainly where that test is not written yet.
      - A slave locked at +200 ppm retrains as master with its integrator kept, and the retrain loops forever.
      - medium
      - A role change at retrain is a cold start of the timing integrator, phase, slip state and echo taps.
-     - Top-level role change after a loss: not written yet.
+     - Top-level role change after a loss: not written yet. The cold start itself is covered by the
+       sequencer's rules and ``test-top-startup``.
    * - DR-10
      - During soft reset a force, snapshot or retrain request is accepted and silently lost, and holding
        ``pready`` low instead would deadlock software.
      - medium
      - Accesses whose target is in soft reset complete with ``pslverr``. The bank's own registers answer
        normally.
-     - Top-level register test ``regs``: not written yet.
+     - ``test-top-reset`` (every pslverr case during soft reset and an access in the first cycle after it).
+       ``formal-regs`` (nothing leaves the bank in soft reset).
    * - DR-11
      - One echo tap is 530 to 740 cells, so the block is 60k to 90k cells and no reduced build exists for
        layout.
      - medium
      - Tap counts are top-level parameters with defaults from ``dfy_pkg``. ``make synth`` times the full size
        and ``make pnr`` lays out a reduced top from the same sources and constraints.
-     - ``make lint`` (reduced build), ``make synth``: not run yet.
+     - ``make lint`` (reduced build). ``make synth`` (cells per unit, listed in the known issues).
    * - DR-12
      - The latency budget left out the FFE main-tap position p, understating four loop delays by 4 to 8 clocks.
      - low
@@ -99,11 +104,12 @@ the case, and says so plainly where that test is not written yet.
      - high
      - A backward slip inserts one placeholder symbol through a four-entry elastic buffer at the output. A
        forward slip drains the buffer, and a full buffer is a link loss.
-     - Top-level master slip test: not written yet.
+     - ``test-top-slip`` (``slip_bwd``: one placeholder exactly at the skipped symbol, no realignment).
+       ``formal-seq_output`` (nothing lost, duplicated or reordered in the buffer).
    * - R2-2
      - In the master the ADC sampling instant moves through the whole clock period, so some code puts the ADC
        output change on the capturing clock edge.
      - high
      - The interface requires ``adc_data`` to be launched by ``clk`` two cycles after the sampled period for
        every code. The bubble and the echo tap shift are delayed by the same two cycles.
-     - Top-level line model samples with that contract in every test. Master slip test: not written yet.
+     - ``test-top-sweep`` (all 128 codes with the line model obeying the contract) and ``test-top-slip``.

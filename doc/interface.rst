@@ -235,7 +235,7 @@ Resets
    * - ``CTRL.SOFT_RESET`` = 1
      - Every DSP unit and the sequencer are held in reset. The register bank keeps its configuration and
        counters and answers its own registers normally. ``pi_code`` holds its value. Accesses whose target is
-       in reset (coefficient window reads and writes, writes to ``AGC_GAIN``, ``OFFSET`` and ``BW``,
+       in reset (coefficient window reads and writes, writes to ``AGC_GAIN``, ``OFFSET``, ``BW`` and ``BW_TRAIN``,
        ``CMD.SNAPSHOT``, ``CMD.RETRAIN``) complete with ``pslverr`` and have no effect. ``rx_valid`` and
        ``link_ok`` are low.
 

@@ -35,11 +35,11 @@ requires. ``paddr[1:0]`` are ignored and every access is a whole word.
      - ``pslverr``, no effect
    * - Read of a write-only register (``CMD``, ``CNT_CLEAR``)
      - Reads 0, no error
-   * - During soft reset: coefficient window read or write, write to ``AGC_GAIN``, ``OFFSET`` or ``BW``, write
-       to ``CMD`` with ``RETRAIN`` or ``SNAPSHOT`` set
+   * - During soft reset: coefficient window read or write, write to ``AGC_GAIN``, ``OFFSET``, ``BW`` or
+       ``BW_TRAIN``, write to ``CMD`` with ``RETRAIN`` or ``SNAPSHOT`` set
      - ``pslverr``, no effect (no force, snapshot, retrain or sequence count change)
    * - During soft reset: every other access, including a write of 0 to ``CMD`` and reads of ``AGC_GAIN``,
-       ``OFFSET`` and ``BW``
+       ``OFFSET``, ``BW`` and ``BW_TRAIN``
      - Normal
 
 Access types: RW is read and write, RO read only, WO write only, W1C write one to clear (writing 0 leaves a bit
@@ -235,8 +235,8 @@ Register map
    * - 0x210
      - ``BW``
      - F
-     - unit
-     - Baseline-wander loop state
+     - 0
+     - Baseline-wander correction at the slicer input (tracking mode), accumulator sign-extended
    * - 0x214
      - ``PI_CODE``
      - RO
@@ -252,6 +252,11 @@ Register map
      - RO
      - 0
      - ``SEQ`` [15:0], ``VALID`` [16]
+   * - 0x220
+     - ``BW_TRAIN``
+     - F
+     - 0
+     - Baseline-wander correction in the front end (training mode), accumulator sign-extended
    * - 0x300 to 0x32C
      - ``CNT_*``
      - RO
@@ -441,11 +446,11 @@ Status
 
 ``STATUS``, ``MSE`` and ``LEVEL`` show the sequencer's outputs in the cycle of the read. ``STATE`` uses the
 sequencer's state numbers (``SEQ_IDLE`` = 0 to ``SEQ_LOSS`` = 10, ``SEQ_MANUAL`` = 15). ``PI_CODE`` and
-``FREQ`` show the timing unit. ``AGC_GAIN``, ``OFFSET`` and ``BW`` read the live loop state of the front end,
+``FREQ`` show the timing unit. ``AGC_GAIN``, ``OFFSET``, ``BW`` and ``BW_TRAIN`` read the live loop state of the front end,
 sign-extended to 32 bits (the AGC gain is unsigned). During soft reset these registers show the units' reset
 values.
 
-Writing ``AGC_GAIN``, ``OFFSET`` or ``BW`` forces that loop state to the written word (saturated to the state's
+Writing ``AGC_GAIN``, ``OFFSET``, ``BW`` or ``BW_TRAIN`` forces that loop state to the written word (saturated to the state's
 range), at the same edge as the write and with the same rules as a coefficient force. This is
 a one-time load, unlike ``FORCE_AGC``, which holds the gain.
 

@@ -61,6 +61,7 @@
 #define DFY_REG_PI_CODE 0x214u
 #define DFY_REG_FREQ 0x218u
 #define DFY_REG_SNAP_STATUS 0x21Cu
+#define DFY_REG_BW_TRAIN 0x220u
 
 /* Saturating counters */
 #define DFY_REG_CNT_BASE 0x300u

@@ -169,6 +169,7 @@ module dfy_apb_regs
       .ec_read_index (ec_loop.read_index),
       .ffe_read_index(ffe_loop.read_index),
       .dfe_read_index(dfe_loop.read_index),
+      .bw_read_index (bw_loop.read_index),
       .ec_read_data  (ec_loop.read_data),
       .ffe_read_data (ffe_loop.read_data),
       .dfe_read_data (dfe_loop.read_data),
@@ -278,7 +279,7 @@ module dfy_apb_regs
   assign ffe_loop.force_index = force_index;
   assign dfe_loop.force_index = force_index;
   assign agc_loop.force_index = '0;
-  assign bw_loop.force_index = '0;
+  assign bw_loop.force_index = force_index;
   assign ofs_loop.force_index = '0;
 
   assign ec_loop.force_data = wdata;
@@ -296,7 +297,6 @@ module dfy_apb_regs
   assign ofs_loop.snap_req = 1'b0;
 
   assign agc_loop.read_index = '0;
-  assign bw_loop.read_index = '0;
   assign ofs_loop.read_index = '0;
 
 endmodule

@@ -284,6 +284,7 @@ package dfy_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PI_CODE = 12'h214;
   localparam logic [APB_ADDR_W-1:0] REG_FREQ = 12'h218;
   localparam logic [APB_ADDR_W-1:0] REG_SNAP_STATUS = 12'h21C;
+  localparam logic [APB_ADDR_W-1:0] REG_BW_TRAIN = 12'h220;
 
   // Saturating counters: REG_CNT_BASE + 4 * index, cleared through REG_CNT_CLEAR
   typedef enum logic [3:0] {

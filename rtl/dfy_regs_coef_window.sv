@@ -30,6 +30,7 @@ module dfy_regs_coef_window
     output logic [COEF_IDX_W-1:0] ec_read_index,
     output logic [COEF_IDX_W-1:0] ffe_read_index,
     output logic [COEF_IDX_W-1:0] dfe_read_index,
+    output logic [COEF_IDX_W-1:0] bw_read_index,
     input  logic [    WORD_W-1:0] ec_read_data,
     input  logic [    WORD_W-1:0] ffe_read_data,
     input  logic [    WORD_W-1:0] dfe_read_data,
@@ -70,7 +71,8 @@ module dfy_regs_coef_window
     setup_target[LOOP_FFE] = ffe_offset < REG_WORD_W'(FFE_TAP_COUNT);
     setup_target[LOOP_DFE] = dfe_offset < REG_WORD_W'(DFE_TAP_COUNT);
     setup_target[LOOP_AGC] = setup_word == reg_word(REG_AGC_GAIN);
-    setup_target[LOOP_BW] = setup_word == reg_word(REG_BW);
+    setup_target[LOOP_BW] = (setup_word == reg_word(REG_BW)) ||
+        (setup_word == reg_word(REG_BW_TRAIN));
     setup_target[LOOP_OFS] = setup_word == reg_word(REG_OFFSET);
   end
 
@@ -82,7 +84,9 @@ module dfy_regs_coef_window
   assign ec_read_index = setup_target[LOOP_EC] ? COEF_IDX_W'(ec_offset) : '0;
   assign ffe_read_index = setup_target[LOOP_FFE] ? COEF_IDX_W'(ffe_offset) : '0;
   assign dfe_read_index = setup_target[LOOP_DFE] ? COEF_IDX_W'(dfe_offset) : '0;
-  assign setup_index = ec_read_index | ffe_read_index | dfe_read_index;
+  // Wander index 1 is the front-end correction, 0 the slicer correction
+  assign bw_read_index = COEF_IDX_W'(setup_word == reg_word(REG_BW_TRAIN));
+  assign setup_index = ec_read_index | ffe_read_index | dfe_read_index | bw_read_index;
 
   // Access-phase pulses and the decode they were made from
   loop_set_t target_q;

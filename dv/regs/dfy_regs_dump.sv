@@ -80,6 +80,7 @@ module dfy_regs_dump;
     show("REG_PI_CODE", 32'(REG_PI_CODE));
     show("REG_FREQ", 32'(REG_FREQ));
     show("REG_SNAP_STATUS", 32'(REG_SNAP_STATUS));
+    show("REG_BW_TRAIN", 32'(REG_BW_TRAIN));
     show("REG_CNT_BASE", 32'(REG_CNT_BASE));
     show("REG_CNT_CLEAR", 32'(REG_CNT_CLEAR));
     for (cnt_e c = c.first();; c = c.next()) begin

@@ -159,7 +159,7 @@ task automatic regs_errors();
       12'h0FC,
       12'h180,
       12'h1FC,
-      12'h220,
+      12'h224,
       12'h2FC,
       12'h330,
       12'h378,

@@ -153,7 +153,8 @@ module dfy_regs_formal
     end
     expect_force[LOOP_AGC] = word == reg_word(REG_AGC_GAIN);
     expect_force[LOOP_OFS] = word == reg_word(REG_OFFSET);
-    expect_force[LOOP_BW]  = word == reg_word(REG_BW);
+    expect_force[LOOP_BW]  = word == reg_word(REG_BW) || word == reg_word(REG_BW_TRAIN);
+    if (word == reg_word(REG_BW_TRAIN)) expect_index = COEF_IDX_W'(1);
   end
 
   assign cmd_write = good_write && word == reg_word(REG_CMD);
@@ -187,6 +188,7 @@ module dfy_regs_formal
       if (force_valid[LOOP_DFE]) assert (dfe_loop.force_data == pwdata);
       if (force_valid[LOOP_AGC]) assert (agc_loop.force_data == pwdata);
       if (force_valid[LOOP_BW]) assert (bw_loop.force_data == pwdata);
+      if (force_valid[LOOP_BW]) assert (bw_loop.force_index == expect_index);
       if (force_valid[LOOP_OFS]) assert (ofs_loop.force_data == pwdata);
       assert (ec_loop.snap_req == (cmd_write && pwdata[CMD_SNAPSHOT]));
       assert (cfg.ctrl.retrain == (cmd_write && pwdata[CMD_RETRAIN]));
