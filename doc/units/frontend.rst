@@ -1,0 +1,491 @@
+Front end
+=========
+
+The front end (``dfy_frontend``) turns the raw ADC sample into the 10-bit X sample that the FFE and the
+timing detector use. It registers the ADC code, removes the ADC offset, subtracts the echo estimate and the
+training-mode wander correction, and scales the result with a digital AGC. On the way it flags ADC clipping,
+hands the echo residual to the echo canceller and marks the repeated sample of a master forward slip invalid.
+
+Three small adaptation loops live here. The offset loop integrates the offset-corrected sample, so it
+settles at the mean of the raw ADC code. The baseline-wander loop removes the low-frequency part of the
+coupling high-pass that neither the echo canceller nor the FFE can reach. It has two corrections: in
+training the echo residual drives a correction that is subtracted together with the echo estimate, and in
+tracking the slicer error drives a correction that the DFE subtracts in its slicer-input sum. The AGC has a
+blind level mode for acquisition and a decision-directed mode for tracking. All three are delayed LMS with a
+power-of-two step and saturating accumulators.
+
+The unit has six modules. ``dfy_frontend`` holds the five pipeline stages, the clip flag and the bubble.
+``dfy_fe_offset``, ``dfy_fe_wander`` and ``dfy_fe_agc`` are the three loops. They share
+``dfy_fe_accum``, a saturating accumulator with restart, force and update, and ``dfy_loop_step``, the
+power-of-two step scaler that the FFE uses as well.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``
+     - input
+     - symbol clock
+   * - ``rst_n``
+     - input
+     - synchronous reset, active low (the DSP reset, so a soft reset clears the unit too)
+   * - ``adc_data``
+     - input, 10 bits
+     - two's complement ADC code, one per clock
+   * - ``echo``
+     - ``dfy_echo_if.fe``
+     - ``estimate`` in (SAMPLE), ``residual`` out (SAMPLE, registered)
+   * - ``sample``
+     - ``dfy_sample_if.fe``
+     - ``valid`` and ``data`` (X) out, ``bw_slicer`` (Z) out, all registered
+   * - ``err``
+     - ``dfy_err_if.sink``
+     - ``valid``, ``decision`` and ``error`` for the tracking modes of the AGC and wander loops
+   * - ``agc_loop``, ``bw_loop``, ``ofs_loop``
+     - ``dfy_loop_if.unit``
+     - mode, shift, restart, freeze, force and ``read_index`` in; ``read_data`` and ``sat_event`` out,
+       registered. ``snap_req`` is not used
+   * - ``timing``
+     - ``dfy_timing_if.fe``
+     - ``slip_fwd`` makes the bubble. ``slip_bwd`` and ``role_master`` are not used
+   * - ``cfg``
+     - ``dfy_cfg_if.fe_unit``
+     - ``fe.agc_target``, ``fe.agc_gain_init``, ``fe.agc_force_en``, ``fe.agc_force_gain`` in;
+       ``adc_clip`` out, registered
+
+Notation
+--------
+
+Cycle c is the clock period after edge c, and a value "in cycle c" is the value of a signal during that
+period. A register loaded at the edge that ends cycle c shows the new value in cycle c+1. sat_N(v) clamps v
+to the signed N-bit range, so sat_14 clamps to [-8192, 8191] and sat_10 to [-512, 511]. floor is rounding
+toward minus infinity, which is what an arithmetic right shift does.
+
+Every loop scales its error with the same power-of-two step. With loop shift s (``loop.shift`` in the cycle
+in which the step is formed, 0 to 31) and a pre-scale K fixed per loop,
+
+.. math::
+
+   \Delta_K(v, s) = v \cdot 2^{K} \quad (s = 0), \qquad
+   \Delta_K(v, s) = \Big\lfloor \frac{v \cdot 2^{K} + 2^{s-1}}{2^{s}} \Big\rfloor \quad (s \ge 1)
+
+which is v 2^(K-s) rounded half up. The formula holds for every shift. Once 2^s exceeds twice the largest
+|v 2^K| the result is 0.
+
+Pipeline
+--------
+
+The sample on ``adc_data`` in cycle m moves through five registers. Each stage reads only registers of the
+stage before and the loop states shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Cycle
+     - Register
+     - Value
+   * - m+1
+     - ADC a, valid v1
+     - a = ``adc_data``\ (m) as a signed number. v1 = 0 if ``timing.slip_fwd`` was high in cycle m-2,
+       otherwise 1
+   * - m+2
+     - corrected o, v2
+     - o = sat_14(4 a - ofs(m+1)), v2 = v1
+   * - m+3
+     - residual r, v3
+     - r = sat_14(o - est(m+2) - bt(m+2)), v3 = v2. This is ``echo.residual``
+   * - m+4
+     - product P, v4
+     - P = r g(m+3), a 14-bit signed by 14-bit unsigned multiply
+   * - m+5
+     - X, v5
+     - X = sat_10(floor((P + 2048) / 4096)), v5 = v4. These are ``sample.data`` and ``sample.valid``
+
+Here est(c) is ``echo.estimate`` in cycle c, ofs(c) the offset, bt(c) the training wander correction and
+g(c) the AGC gain, all defined below. So the estimate of ADC cycle m is used in cycle m+2 (``LAT_FE_ECHO``),
+the residual appears in cycle m+3 (``LAT_FE_RESIDUAL``) and the X sample in cycle m+5 (``LAT_FE``). With
+unit gain (g = 1024) X = round(r / 4), and r is in quarter ADC LSBs, so X is the corrected ADC code.
+
+The multiply has registered operands (the residual register and the gain accumulator) and a registered
+product, and nothing else happens in its cycle. The rounding add and the 10-bit saturation take the next
+cycle.
+
+``cfg.adc_clip`` in cycle m+1 is 1 when ``adc_data`` in cycle m was a full-scale code, 511 or -512. It is one
+clock per clipped sample and ignores the bubble.
+
+Master bubble and reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``timing.slip_fwd`` is high in the first cycle t in which ``pi_code`` shows 0 after 127. The ADC sample taken
+in cycle t arrives on ``adc_data`` in cycle t + ``LAT_AFE_NOMINAL`` = t+2, and the front end marks exactly
+that sample invalid. It still runs through the pipeline, its residual still reaches the echo canceller, and
+it leaves the front end in cycle t+7 with ``sample.valid`` low. The offset, wander and AGC training
+updates skip it like every invalid sample. The front end does nothing on ``slip_bwd``.
+
+Reset clears every register, so ``sample.valid``, ``cfg.adc_clip`` and the slip history are 0 from the
+first reset edge on, and ``adc_data`` and ``slip_fwd`` are ignored while ``rst_n`` is low. The sample on
+``adc_data`` in the first cycle after reset is accepted and appears five clocks later. The loop states take
+the reset values in the table below.
+
+Loops
+-----
+
+Each loop state is a saturating accumulator. At every edge the accumulator takes the first that applies of:
+
+1. reset (``rst_n`` low): the reset value;
+2. restart: the restart value;
+3. force (``force_valid`` for this state): the force word, saturated to the state's range;
+4. update (the loop's update condition): the state plus the step, saturated to the state's range;
+5. otherwise it holds.
+
+So a restart wins over a force in the same cycle, and a force wins over the update. ``sat_event`` is high in
+cycle c+1 when the force or the update of cycle c had to be saturated. A restart never saturates. Freeze and
+HOLD stop the updates and keep the state, and a force or a restart still acts.
+
+``read_data`` in cycle c+1 shows the live state of cycle c (the value before the edge), sign-extended to 32
+bits. The register bank reads ``AGC_GAIN``, ``OFFSET`` and ``BW`` through it with ``read_index`` = 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 16 14 14 14
+
+   * - State
+     - Format
+     - Used as
+     - Reset
+     - Restart
+     - Index
+   * - offset acc_o
+     - 24-bit signed, 10 fraction bits in SAMPLE units
+     - ofs = floor(acc_o / 1024)
+     - 0
+     - 0
+     - any
+   * - slicer wander acc_s
+     - 24-bit signed, 10 fraction bits in Z units
+     - ``bw_slicer`` = floor(acc_s / 1024)
+     - 0
+     - 0
+     - bit 0 = 0
+   * - training wander acc_t
+     - 24-bit signed, 10 fraction bits in SAMPLE units
+     - bt = floor(acc_t / 1024)
+     - 0
+     - 0
+     - bit 0 = 1
+   * - AGC acc_g
+     - 24-bit unsigned, 20 fraction bits (2^20 = gain 1.0)
+     - g = floor(acc_g / 1024), 1024 = 1.0
+     - ``AGC_GAIN_INIT_DEF`` x 1024
+     - ``agc_gain_init`` x 1024
+     - any
+
+The ranges are [-2^23, 2^23 - 1] for the signed states and [0, 2^24 - 1] for the AGC. Every loop updates
+only on valid samples (v2, v3 or v5 high) or a valid error (``err.valid`` high).
+
+Offset loop
+~~~~~~~~~~~
+
+The update condition in cycle c is U_o = (mode != HOLD) and not freeze and v2(c), and the update is
+
+.. math::
+
+   acc_o(c+1) = \mathrm{sat}_{24}\big(acc_o(c) + \Delta_{10}(o(c), s)\big)
+
+so the offset moves by 2^-s times the corrected sample, in SAMPLE units. TRAIN, TRACK and TRACK_FD all do the
+same. The corrected sample of cycle c uses ofs(c-1), and an update at the end of cycle c first shows in the
+corrected sample of cycle c+2, so the loop delay is 2 clocks. The force word and ``read_data`` are acc_o.
+
+Baseline-wander loop
+~~~~~~~~~~~~~~~~~~~~
+
+The two corrections are separate accumulators. Each mode moves one and holds the other, and HOLD holds both:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - ``bw_loop.mode``
+     - acc_t (subtracted in the front end)
+     - acc_s (``sample.bw_slicer``)
+   * - TRAIN
+     - sat_24(acc_t + Δ_10(r, s)) when v3 and not freeze
+     - held
+   * - TRACK, TRACK_FD
+     - held
+     - sat_24(acc_s + Δ_10(``err.error``, s)) when ``err.valid`` and not freeze
+   * - HOLD
+     - held
+     - held
+
+r is the residual register and ``err.error`` the error bus, both in the update cycle. The corrections move by
+2^-s of their error, in SAMPLE units for bt and Z units for ``bw_slicer``. Restart clears both. A force loads
+acc_s when ``force_index`` bit 0 is 0 and acc_t when it is 1, and the other accumulator updates as usual.
+``read_data`` shows acc_s when ``read_index`` bit 0 was 0 and acc_t when it was 1. The register bank uses
+index 0, so ``BW`` shows the slicer correction.
+
+In training the residual of cycle c depends on bt(c-1), so the loop delay is 2 clocks. In tracking
+``bw_slicer`` changes at the edge after the error, the DFE subtracts it from the FFE output that arrives in
+that cycle and puts the error on the bus two clocks later, so the loop delay is 3 clocks. Neither the AGC
+gain nor the FFE is inside either loop.
+
+The training correction stays where it was when tracking starts. It is then a constant that the slicer
+correction absorbs through the AGC and the FFE's DC gain.
+
+AGC loop
+~~~~~~~~
+
+The AGC first forms a loop error E in Z units, scales it with the shift s of the same cycle and registers
+the step Δ with an update flag W:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - ``agc_loop.mode`` in cycle c
+     - E(c)
+     - W(c+1)
+   * - TRAIN
+     - 4 (abs(X(c)) - T(c)), T = ``cfg.fe.agc_target`` (unsigned)
+     - v5(c)
+   * - TRACK, TRACK_FD
+     - ``err.error`` x d, d = +1 for ``SYM_POS``, -1 for ``SYM_NEG``, 0 otherwise
+     - ``err.valid``
+   * - HOLD
+     - 0
+     - 0
+
+Δ(c+1) = Δ_11(E(c), s(c)), and W is also cleared when ``freeze`` or ``restart`` is high in cycle c. In cycle
+c+1 the gain updates when W, the mode is not HOLD and freeze is low, all in cycle c+1:
+
+.. math::
+
+   acc_g(c+2) = \min\big(\max\big(acc_g(c+1) - \Delta(c+1), 0\big), 2^{24} - 1\big)
+
+so the gain (1.0 = 1024) moves by -2^-s E / 512. An error of one slicer level changes the gain by 2^-s. In
+training the loop settles where the mean of abs(X) equals the target, and in tracking where the outer
+slicer input has the size of the slicer level.
+
+``cfg.fe.agc_force_en`` overrides everything, the restart included, and loads acc_g = ``agc_force_gain`` x
+1024 at every edge while it is high. The loop continues from that value once it drops. A restart, and the
+first cycle after reset, load ``agc_gain_init`` x 1024. Because the block reset clears the register bank at
+the same edge as the front end, the reset itself loads the package default, and the first cycle reloads
+the programmed value before any sample reaches the multiplier. The force word on ``agc_loop`` is a gain in
+the same units as ``AGC_GAIN`` (1024 = 1.0): acc_g takes force_data x 1024, saturated to [0, 2^24 - 1].
+``read_data`` shows g (the top 14 bits), zero-extended.
+
+The gain is the top 14 bits of acc_g and feeds the multiplier directly. In training an error from X in
+cycle c changes the product two cycles later and the X sample four cycles later (loop delay 4). In tracking
+the error reaches the gain two clocks after it is on the bus, the front end output two clocks after that,
+the FFE output of its main tap p valid samples and ``LAT_FFE_PIPE`` clocks later and the error bus after
+``LAT_DFE``, so the loop delay is 10 + p clocks (13 at the default p = 3).
+
+Loop delays and step ranges
+---------------------------
+
+The loop gain is the change of the loop's own error per update, as a fraction of the error. It gives the
+stability limit of a delayed loop: a first-order loop with delay D is stable for a gain below 1 (D = 2),
+0.618 (D = 3), 0.445 (D = 4) and 0.126 (D = 13). The recommended range keeps the gain well inside it and
+keeps the step noise small.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 32 18 20
+
+   * - Loop
+     - Delay
+     - Loop gain per update
+     - Stable for
+     - Recommended s
+   * - Offset
+     - 2
+     - 2^-s
+     - s >= 1
+     - 11 to 16
+   * - Wander, TRAIN
+     - 2
+     - 2^-s
+     - s >= 1
+     - 3 to 6
+   * - Wander, TRACK
+     - 3
+     - 2^-s
+     - s >= 1
+     - 3 to 6
+   * - AGC, TRAIN
+     - 4
+     - 2^-s T / (128 G), 0.78 x 2^-s at T = 100 and G = 1
+     - s >= 1
+     - 7 to 12
+   * - AGC, TRACK
+     - 10 + p
+     - 2^-s / G on nonzero decisions, about 0.67 x 2^-s
+     - s >= 3 (p = 3)
+     - 6 to 12
+
+G is the gain as a real number. The offset loop is limited by its effect on the signal, not by stability.
+It subtracts a low-pass copy of the corrected sample and so acts as a high-pass of corner 2^-s f_s / (2 pi)
+on everything behind it, the echo included. At s = 11 that is 5.2 kHz, which is why it should only be used
+briefly, and the default schedule ends at s = 15 (320 Hz).
+
+Wander and AGC bandwidth against the coupling corner
+----------------------------------------------------
+
+A first-order loop of step 2^-s has a corner of about f_L = 2^-s f_s / (2 pi), with f_s = 66.67 MHz, so 1.33
+MHz at s = 3, 663 kHz at s = 4 and 166 kHz at s = 6. The coupling high-pass of corner f_c leaves an echo
+tail beyond the 80 taps whose spectrum falls off above f_c like a one-pole low-pass. The wander loop is a
+high-pass of corner f_L on that tail and leaves the fraction f_c / (f_c + f_L) of its power, a suppression
+of 10 log10(1 + f_L / f_c) dB. For example at f_c = 60 kHz the default shift of 4 gives 10.8 dB and a shift of
+3 gives 13.6 dB.
+
+We checked this with a short NumPy run: random ternary symbols through a six-tap hybrid pulse and a one-pole
+coupling high-pass, the first 82 taps removed, and the training loop with a delay of 2 on what is left.
+The tail is shown relative to the total echo power, before and after the loop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 17 17 17 17
+
+   * - Corner f_c
+     - Tail alone
+     - s = 3
+     - s = 4
+     - s = 6
+     - s = 8
+   * - 5 kHz
+     - -31.9 dB
+     - -54.7 dB
+     - -52.1 dB
+     - -46.6 dB
+     - -41.0 dB
+   * - 20 kHz
+     - -26.5 dB
+     - -43.7 dB
+     - -41.2 dB
+     - -35.9 dB
+     - -31.2 dB
+   * - 50 kHz
+     - -24.3 dB
+     - -37.7 dB
+     - -35.3 dB
+     - -30.6 dB
+     - -26.9 dB
+   * - 100 kHz
+     - -24.6 dB
+     - -35.1 dB
+     - -32.8 dB
+     - -28.6 dB
+     - -26.1 dB
+   * - 300 kHz
+     - -32.7 dB
+     - -38.9 dB
+     - -37.1 dB
+     - -34.4 dB
+     - -33.2 dB
+
+This pulse has a large DC content, so its tail is a worst case. The channel profiles have corners from 4
+kHz to 400 kHz, and the worst tails sit between about 50 and 150 kHz. The wander loop therefore needs f_L of
+ten to twenty times the corner there, which is s = 3 or 4. The default schedule runs gears of 3, 3, 4 and 4.
+The price is noise: the loop passes about 2^-s / (2 - 2^-s) of the white part of its error power into the
+correction, 3.2 % at s = 4 (0.14 dB of slicer SNR in tracking).
+
+The AGC must stay far below both the coupling corner and the wander loop, so that it follows the level and
+never the wander. Its corner is about 0.7 x 2^-s f_s / (2 pi): 29 kHz at s = 8 and 1.8 kHz at the final
+s = 12, forty times below the wander loop at the fastest gear. A level error from wander is second order in
+the wander amplitude, because the blind error uses abs(X) and the decision-directed error uses the error times
+the decision.
+
+Default gears
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Schedule
+     - Gear 0
+     - Gear 1
+     - Gear 2
+     - Gear 3
+   * - ``SCHED_AGC``
+     - s = 8, 64 x 16
+     - s = 9, 128 x 16
+     - s = 10, 256 x 16
+     - s = 12, final
+   * - ``SCHED_BW``
+     - s = 3, 64 x 16
+     - s = 3, 128 x 16
+     - s = 4, 256 x 16
+     - s = 4, final
+   * - ``SCHED_OFS``
+     - s = 11, 128 x 16
+     - s = 12, 256 x 16
+     - s = 13, 256 x 16
+     - s = 15, final
+
+Checkers
+--------
+
+``dfy_frontend_chk`` is bound to ``dfy_frontend`` and ``dfy_fe_accum_chk`` to every ``dfy_fe_accum``. They
+assert:
+
+* ``sample.valid`` equals the accepted-sample flag of five cycles earlier, is low for five cycles after
+  reset, and is low for the sample of each forward slip;
+* ``echo.residual`` and ``sample.data`` equal a reference pipeline that takes the ADC code in cycle m, the
+  offset in m+1, the estimate and the training correction in m+2 and the gain in m+3 (``LAT_FE``,
+  ``LAT_FE_ECHO`` and ``LAT_FE_RESIDUAL``);
+* ``cfg.adc_clip`` follows the full-scale codes one clock later;
+* every accumulator takes its restart value, its saturated force word or its saturated update in that
+  priority, never wraps, pulses ``sat_event`` exactly when it saturates, and holds otherwise;
+* ``agc_force_en`` holds the gain at ``agc_force_gain``;
+* freeze and HOLD keep the offset, the gain and both wander corrections, TRAIN keeps ``bw_slicer`` and TRACK
+  keeps the training correction.
+
+Size
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Part
+     - Flip-flops
+     - Cells (IHP SG13G2, slow corner)
+   * - Pipeline, clip flag and the 14 x 14 AGC multiplier
+     - 74
+     - 1,475
+   * - AGC loop
+     - 68
+     - 882
+   * - Baseline-wander loop
+     - 74
+     - 1,017
+   * - Offset loop
+     - 49
+     - 633
+   * - Front end
+     - 265
+     - 4,007
+
+The figures come from Yosys with the slow-corner library, before placement. Each loop's step scaler (a
+five-level barrel shifter with the rounding add) is 240 to 280 cells and each accumulator about 340. The
+loops hold the unit's longest paths, from the sequencer's shift through the scaler, the add and the
+saturation into an accumulator. The slicer wander accumulator is the worst at 3.4 ns of setup slack at the
+slow corner before placement, and the AGC, whose step is registered, has more.
+
+Verification
+------------
+
+The front end has no testbench of its own in the repository. During design it ran against a cycle-level
+behavioural model of this document for 2e5 clocks of random traffic per seed (random loop modes, shifts
+including 0 and 31, freeze, force with out-of-range words, restart, slips, AGC force and resets in mid-run)
+with the checkers bound, and then converged the offset, the blind AGC, the decision-directed AGC and the
+slicer wander correction on a PAM3 signal with a unit-gain slicer model. The top-level tests cover it in
+the full chain.

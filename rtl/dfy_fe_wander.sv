@@ -1,0 +1,113 @@
+// Baseline-wander loop with two corrections. In TRAIN the echo residual
+// drives the front-end correction, which is subtracted together with the
+// echo estimate. In TRACK the slicer error drives the slicer correction,
+// which the DFE subtracts in its slicer-input sum, so neither the AGC nor
+// the FFE is inside that loop. Each correction holds while the other mode
+// or HOLD is active. For force and read, index bit 0 selects the slicer
+// correction (0) or the front-end correction (1).
+module dfy_fe_wander
+  import dfy_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic signed     [SAMPLE_W-1:0] residual,
+    input  logic                           residual_valid,
+           dfy_err_if.sink                 err,
+           dfy_loop_if.unit                loop,
+    output logic signed     [SAMPLE_W-1:0] train_correction,
+    output logic signed     [     Z_W-1:0] slicer_correction
+);
+
+  localparam int unsigned ACC_FRAC = BW_ACC_W - SAMPLE_W;
+  localparam int unsigned STEP_W = SAMPLE_W + ACC_FRAC + 1;
+  localparam int unsigned SEL_SLICER = 0;
+  localparam int unsigned SEL_TRAIN = 1;
+
+  logic track_mode;
+  logic train_update;
+  logic slicer_update;
+  logic signed [SAMPLE_W-1:0] loop_error;
+  logic signed [STEP_W-1:0] step;
+  logic [1:0] force_select;
+  logic [1:0] sat_select;
+  logic [BW_ACC_W-1:0] train_acc;
+  logic [BW_ACC_W-1:0] slicer_acc;
+  logic sat_any;
+  logic [WORD_W-1:0] read_data_q;
+
+  assign track_mode = (loop.mode == MODE_TRACK) || (loop.mode == MODE_TRACK_FD);
+  assign train_update = (loop.mode == MODE_TRAIN) && !loop.freeze && residual_valid;
+  assign slicer_update = track_mode && !loop.freeze && err.valid;
+  assign loop_error = track_mode ? err.error : residual;
+
+  // one step scaler, the two modes never update together
+  dfy_loop_step #(
+      .IN_W     (SAMPLE_W),
+      .PRE_SHIFT(ACC_FRAC),
+      .OUT_W    (STEP_W)
+  ) u_step (
+      .value(loop_error),
+      .shift(loop.shift),
+      .step (step)
+  );
+
+  always_comb begin
+    force_select = '0;
+    force_select[loop.force_index[0]] = loop.force_valid;
+  end
+
+  dfy_fe_accum #(
+      .ACC_W     (BW_ACC_W),
+      .ACC_SIGNED(1'b1),
+      .STEP_W    (STEP_W)
+  ) u_train_accum (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reset_value  ('0),
+      .restart      (loop.restart),
+      .restart_value('0),
+      .force_valid  (force_select[SEL_TRAIN]),
+      .force_data   (loop.force_data),
+      .update       (train_update),
+      .step         (step),
+      .acc          (train_acc),
+      .sat_event    (sat_select[SEL_TRAIN])
+  );
+
+  dfy_fe_accum #(
+      .ACC_W     (BW_ACC_W),
+      .ACC_SIGNED(1'b1),
+      .STEP_W    (STEP_W)
+  ) u_slicer_accum (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reset_value  ('0),
+      .restart      (loop.restart),
+      .restart_value('0),
+      .force_valid  (force_select[SEL_SLICER]),
+      .force_data   (loop.force_data),
+      .update       (slicer_update),
+      .step         (step),
+      .acc          (slicer_acc),
+      .sat_event    (sat_select[SEL_SLICER])
+  );
+
+  assign train_correction = train_acc[BW_ACC_W-1-:SAMPLE_W];
+  assign slicer_correction = slicer_acc[BW_ACC_W-1-:Z_W];
+  assign sat_any = |sat_select;
+
+  // live state readback
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_data_q <= '0;
+    end else if (loop.read_index[0]) begin
+      read_data_q <= WORD_W'($signed(train_acc));
+    end else begin
+      read_data_q <= WORD_W'($signed(slicer_acc));
+    end
+  end
+
+  assign loop.read_data = read_data_q;
+  assign loop.sat_event = sat_any;
+
+endmodule
