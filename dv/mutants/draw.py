@@ -27,10 +27,10 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\b(if|case|state|valid|count|enable|freeze|mode|ready|select|slip|restart|force|snap)\b|==|!=|&&|\|\|")
-SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|input|output|logic|typedef|assert|\)|\(|end|begin|`)")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|input|output|logic|typedef|assert|for \(|\)|\(|end|begin|`)")
 
 
-def candidates(files):
+def candidates(files, control_unit):
     lines = {"control": [], "datapath": []}
     for path in files:
         for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
@@ -39,7 +39,7 @@ def candidates(files):
                 continue
             if not any(re.search(pattern, body) for _, pattern, _ in OPERATORS):
                 continue
-            kind = "control" if CONTROL.search(body) else "datapath"
+            kind = "control" if control_unit or CONTROL.search(body) else "datapath"
             lines[kind].append(f"{path}:{number}")
     return lines
 
@@ -67,6 +67,7 @@ def main():
     parser.add_argument("--seed", required=True)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--units", required=True, help="unit=test:file,file;unit=test:file")
+    parser.add_argument("--control-units", default="", help="units that hold control logic only")
     args = parser.parse_args()
 
     units = {}
@@ -78,7 +79,7 @@ def main():
     pool = {"control": [], "datapath": []}
     owner = {}
     for unit, (_, files) in units.items():
-        for kind, found in candidates(files).items():
+        for kind, found in candidates(files, unit in args.control_units.split(",")).items():
             pool[kind] += found
             owner.update({entry: unit for entry in found})
 
