@@ -67,6 +67,12 @@ test:
 
 formal: $(FORMAL_TARGETS)
 
+# Mutants of the units whose own tests pass (deliberate test bugs, applied to copies)
+MUTANT_UNITS ?= ec,dfe,tr,regs
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs 4
+
 # Coverage: every test once more on coverage builds with shorter runs, then lines and branches of rtl/
 COV_BUILD := $(BUILD)/cov
 COV_SHORT := TB_FIXED_SYMBOLS=20000 TB_PPM_SYMBOLS=100000

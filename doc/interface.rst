@@ -162,7 +162,9 @@ Receive stream
 ``rx_symbol`` carries one decision per clock while ``rx_valid`` is high. The latency from ``adc_data`` to
 ``rx_symbol`` is 12 + p clocks, where p is the FFE main-tap position (``FFE_CFG.MAIN_POS``, 3 by default),
 plus one clock per entry held in the elastic buffer. ``rx_valid`` is low in reset, while the sequencer trains
-and after a link loss. In manual mode it follows the receive stream.
+and after a link loss. In manual mode it follows the receive stream. Note that after either reset the first p
+decisions of the stream come from the cleared FFE delay line (samples taken in reset count as 0), so in manual
+mode software should skip them.
 
 ``link_ok`` rises when the MSE has stayed below ``QUAL_THRESH`` for ``QUAL_TIME`` in full-duplex tracking. It
 falls on a link loss: for ``LOSS_TIME`` the MSE stays above ``LOSS_THRESH`` or the received signal level stays

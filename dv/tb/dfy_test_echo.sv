@@ -31,18 +31,17 @@ function automatic real residual_power(input int lag, input int first, input int
 endfunction
 
 task automatic test_echo_train();
+  real erle_db;
+  echo_train_run();
+  echo_train_erle(erle_db);
+  if (erle_db < 40.0) fail($sformatf("ERLE %.2f dB, target 40 dB", erle_db));
+endtask
+
+task automatic echo_train_run();
   loop_mode_e modes[NUM_LOOPS];
   int gear_cycles[GEAR_COUNT] = '{1024, 2048, 4096, 0};
-  int first;
-  int last;
-  int best_lag = 0;
-  real best_power = 1.0e30;
-  real power;
-  real echo_power = 0.0;
-  real echo_mean = 0.0;
-  real erle_db;
 
-  if (profile_path.len() == 0) fail("echo_train needs +profile=");
+  if (profile_path.len() == 0) fail($sformatf("%s needs +profile=", test));
   u_line.load_profile(profile_path);
   if ($test$plusargs("quiet")) begin
     u_line.noise_rms = 0.0;
@@ -69,6 +68,16 @@ task automatic test_echo_train();
   wait_cycles(symbols);
   erle_on = 1'b0;
   u_recorder.stop();
+endtask
+
+task automatic echo_train_erle(output real erle_db);
+  int  first;
+  int  last;
+  int  best_lag = 0;
+  real best_power = 1.0e30;
+  real power;
+  real echo_power = 0.0;
+  real echo_mean = 0.0;
 
   last  = erle_adc.size() - 32;
   first = last - ((symbols < 80000) ? int'(symbols) / 4 : 20000);
@@ -94,5 +103,4 @@ task automatic test_echo_train();
   u_recorder.note("echo_rms_lsb", $sformatf("%.2f", $sqrt(echo_power)));
   $display("echo_train %s: ERLE %.2f dB (echo %.1f LSB rms, residual %.3f LSB rms, lag %0d)",
            u_line.profile_name, erle_db, $sqrt(echo_power), $sqrt(best_power), best_lag);
-  if (erle_db < 40.0) fail($sformatf("ERLE %.2f dB, target 40 dB", erle_db));
 endtask
