@@ -719,6 +719,18 @@ module dfy_tr_tb;
     set_gear(0);
     $display("  %0d saturation events with both shifts at 0", sat_events);
     if (sat_events == 0) fail("no sat_event with both shifts at 0");
+
+    // Integrator alone: without a proportional path the loop winds the frequency up to its limit,
+    // and at these shifts neither step can saturate, so only the integrator raises sat_event
+    block_reset();
+    acquire(1000);
+    sat_events = 0;
+    timing_bus.kp_shift <= SHIFT_W'(31);
+    timing_bus.ki_shift <= SHIFT_W'(12);
+    wait_cycles(40000);
+    set_gear(0);
+    $display("  %0d saturation events from the integrator alone", sat_events);
+    if (sat_events == 0) fail("no sat_event when the frequency integrator saturates");
   endtask
 
   initial begin
