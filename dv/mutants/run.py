@@ -48,11 +48,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", required=True, help="comma-separated units whose mutants run")
     parser.add_argument("--waived", default="", help="comma-separated mutant ids waived in the table's doc")
+    parser.add_argument("--equivalent", default="",
+                        help="comma-separated ID:MODULE pairs proved equivalent by equiv.sh")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
     enabled = set(args.units.split(","))
     waived = set(filter(None, args.waived.split(",")))
+    equivalent = dict(pair.split(":") for pair in filter(None, args.equivalent.split(",")))
     rows = [row for row in load_rows() if row["unit"] in enabled]
     if not rows:
         sys.exit("mutants: no rows for the enabled units")
@@ -60,11 +63,15 @@ def main():
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for row, verdict, note in pool.map(lambda r: run_one(r, args.timeout), rows):
+            if verdict == "SURVIVED" and row["id"] in equivalent:
+                proof = subprocess.run(["bash", str(ROOT / "dv" / "mutants" / "equiv.sh"), row["id"],
+                                        equivalent[row["id"]]], cwd=ROOT)
+                verdict = "EQUIVALENT" if proof.returncode == 0 else "SURVIVED"
             if verdict == "SURVIVED" and row["id"] in waived:
                 verdict = "WAIVED"
             print(f"MUTANT {row['id']} {row['unit']} {row['test']} {verdict} {note}".rstrip())
-            bad += verdict not in ("KILLED", "WAIVED")
-    print(f"mutants: {len(rows) - bad} of {len(rows)} killed or waived")
+            bad += verdict not in ("KILLED", "EQUIVALENT", "WAIVED")
+    print(f"mutants: {len(rows) - bad} of {len(rows)} killed, proved equivalent or waived")
     return 1 if bad else 0
 
 

@@ -532,6 +532,15 @@ module dfy_tr_tb;
       wait_cycles(3000);
     end
 
+    // A forced target exactly half a turn away is walked upward
+    force_code(7'd20, 50);
+    cfg_bus.tr.force_code <= 7'd84;
+    do @(posedge clk); while (timing_bus.pi_code == 7'd20);
+    if (timing_bus.pi_code != 7'd21) fail("a half-turn force walked down");
+    force_code(7'd84, 50);
+    cfg_bus.tr.force_en <= 1'b0;
+    wait_cycles(3000);
+
     // Soft reset halfway through a walk, then the walk resumes
     cfg_bus.tr.force_code <= timing_bus.pi_code + 7'd60;
     cfg_bus.tr.force_en   <= 1'b1;
@@ -617,6 +626,8 @@ module dfy_tr_tb;
 
   // Forced crossings: one slip per crossing in the master, none in the slave
   task automatic test_forced_slips();
+    longint fwd_before_tie;
+    longint bwd_before_tie;
     $display("-- forced crossings");
     timing_bus.mode <= MODE_TRACK;
     for (int role = 1; role >= 0; role--) begin
@@ -638,6 +649,17 @@ module dfy_tr_tb;
       if (role == 0 && (slips_fwd != fwd_before || slips_bwd != bwd_before))
         fail("slave: slip on a wrap");
     end
+
+    // Half a turn from code 0 goes up, so the master walks to 64 without a slip
+    timing_bus.role_master <= 1'b1;
+    force_code(7'd0, 20);
+    fwd_before_tie = slips_fwd;
+    bwd_before_tie = slips_bwd;
+    force_code(7'd64, 20);
+    cfg_bus.tr.force_en <= 1'b0;
+    @(posedge clk);
+    if (slips_fwd != fwd_before_tie || slips_bwd != bwd_before_tie)
+      fail("master: slip on a half-turn walk up from code 0");
   endtask
 
   // Master tracking with its lock point on the wrap: hysteresis against repeated slips
