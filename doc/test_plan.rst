@@ -225,6 +225,78 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        symbol errors apart from the placeholder, and the slip checks above hold.
      - AFE contract, every code
      - R2-2
+   * - ``echo_taps``
+     - ``test-top-corner``
+     - The ``echo_train`` run (2e5 symbols at gear 3) on the largest coupling tail (``len10_con3``, 150 kHz,
+       echo beyond 80 taps at -29.4 dB) and on the strongest echo (``len15_con4``). A snapshot then reads the
+       80 echo taps, which must lie within -35 dB normalized error of the echo that the line model applied
+       (the response at lag 2 + k through the coupling high-pass). ``dfy_model.py echo-taps`` repeats the
+       figure and checks the SciPy Wiener solution of the same record against the applied echo, and
+       ``dfy_model.py erle --quiet`` repeats the ERLE. ERLE at least 40 dB, canceller and training wander
+       correction against the whole applied echo, tail included. Measured tap error -53.0 and -57.6 dB
+       (Wiener -64.0 and -65.9 dB), ERLE 35.4 and 38.9 dB, so the ERLE misses its target on both. The model's
+       ``echo-model`` on its own symbols predicts 36.4 and 39.7 dB with the default gears.
+     - Use case 2, far end silent during echo training
+     - DR-5, DR-6
+   * - ``wander_runs``
+     - ``test-top-corner``
+     - Slave on the fixed chain with the slicer wander correction in TRACK, on the lowest (``len01_con2``,
+       4 kHz) and highest (``len15_con3``, 400 kHz) coupling corner. Twelve far-end runs of 50 to 500 equal
+       nonzero symbols, 3,000 random symbols apart. Zero symbol errors, slicer SNR at least 21 dB over the
+       record and in every block of 256 error-bus samples (half overlapped), and the longest run really sent
+       at least 500. The peak ``BW`` value and ``CNT_SAT_FE`` are reported. The bound checkers assert that no
+       accumulator wraps. Measured zero errors, slicer SNR 34.9 and 29.5 dB, worst block 33.5 and 28.4 dB,
+       peak ``BW`` 10.7 and 8.3 Z LSB, no saturation.
+     - Long same-symbol runs
+     - DR-5
+   * - ``agc_clip``
+     - ``test-top-corner``
+     - Slave on the fixed chain on the shortest cable (``len01_con2``). The AFE gain is raised 2.5 times, so
+       the ADC clips, and the AGC runs blind from ``AGC_GAIN_INIT`` for 16,384 symbols. The AFE gain then
+       returns to nominal, the blind AGC runs 8,192 more, and the AGC and slicer wander go to TRACK on gears 0
+       to 3. ``CNT_ADC_CLIP`` must equal the full-scale codes (511 and -512) that the testbench saw on
+       ``adc_data`` and hold once clipping stops. Over the 20,000-symbol record that follows: no clipping,
+       zero symbol errors, slicer SNR at least 21 dB and the AGC gain within 3 % of the model's. Measured
+       9,898 full-scale codes counted exactly, AGC gain 0.284 while clipping, 0.546 blind and 0.518 in
+       tracking (model 0.518), zero errors and 34.7 dB.
+     - ADC clipping while the AGC settles
+     -
+   * - ``cold_start_slave``
+     - ``test-top-cold``
+     - Automatic mode from random initial state (``+verilator+rand+reset+2``), default registers, slave on
+       ``len07_con4`` at -200, 0 and +200 ppm. The PHY-control model runs windows of 30,000, 40,000 and
+       30,000 symbols. ``link_ok`` rises in window 4 and at most 150,000 symbols after window 1 starts.
+       Then 1e5 symbols of full duplex from 2,000 symbols into window 4: ``link_ok`` stays high, zero
+       symbol errors at the PCS monitor and slicer SNR from the error bus at least 21 dB.
+     - Use case 3, use case 1
+     - DR-7
+   * - ``cold_start_master``
+     - ``test-top-cold``
+     - The same start as master (coarse search in window 2, echo training in windows 1 and 3). In 1e5
+       symbols of window 4 it reports the slicer SNR (at least 21 dB), the code changes per 1e5 symbols and
+       the ERLE of the echo taps alone. The ERLE takes a snapshot at the end and compares the estimate of its
+       80 taps with the echo the line model applied over the last 20,000 symbols. The coupling high-pass
+       tail past 80 taps counts as residual here, so the figure is reported and the 40 dB target stays with
+       ``echo_taps``. On ``len07_con4`` the best 80-tap least-squares fit of the same record reaches 34.4 dB.
+     - Use case 3, use case 2
+     - DR-7, DR-9
+   * - ``loss_burst``, ``loss_open``, ``loss_echo_step``
+     - ``test-top-disturb``
+     - Slave at 0 ppm on ``len07_con4``, 5,000 symbols into the link in window 4. The disturbances are a
+       white Gaussian burst of 4,000 symbols whose power is 20 dB above the far-end signal power at the
+       ADC (PAM3 on the response's peak phase), an open cable of 66,667 symbols (1 ms), and an echo path
+       doubled in gain and moved by 16 ticks. ``link_ok`` falls within 2,000 symbols, ``CNT_LINK_LOSS``
+       moves by one, and the block retrains on the window schedule without a reset to ``link_ok``, which
+       then holds for 5,000 symbols. A PHY-control window 4 without ``link_ok`` after 30,000 symbols
+       restarts the schedule.
+     - Use case 4
+     - DR-9
+   * - ``loss_none``
+     - ``test-top-disturb``
+     - The same run without a disturbance, 1e5 symbols of window 4: no link loss, zero symbol errors.
+       ``test-top-disturb-long`` runs 1e6 symbols and is not part of ``make test``.
+     - Use case 4
+     - DR-9
 
 Coefficient readback during adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -287,12 +359,6 @@ figures are fixed before the first run.
      - What it will check, with its target
      - Requirement
      - Review finding
-   * - ``echo_train`` (taps)
-     - ``test-top-echo``
-     - Tap error against the applied echo within -35 dB of the Wiener solution (model, SciPy). Snapshot read
-       during adaptation never tears.
-     - Use case 2, coefficient readback during adaptation
-     - DR-6
    * - ``ppm`` (adaptive)
      - ``test-top-ppm``
      - Code wander bounded and slicer SNR at least 21 dB once the FFE and DFE adapt at the lock point.
@@ -304,37 +370,11 @@ figures are fixed before the first run.
        40 dB after each slip. Four net backward slips give a link loss.
      - Use case 3
      - DR-4, R2-1
-   * - ``cold_start``
-     - ``test-top-cold``
-     - Full start-up through the four windows from random state. Slave at 0, +200 and -200 ppm reaches
-       ``link_ok`` within 150,000 symbols of the start of window 1. Master finds its phase, then tracks
-       drift. Master run with the partner's holdover error at its limit reports ERLE, slicer SNR and code
-       changes per 1e5 symbols in window 4.
-     - Use case 3
-     - DR-7, DR-9
-   * - ``disturb``
-     - ``test-top-disturb``
-     - After link-up: an echo-path step, a 20 dB interference burst and a 1 ms open cable, each flagged
-       (``link_ok`` low, ``CNT_LINK_LOSS`` + 1) within 2,000 symbols and followed by a retrain to
-       ``link_ok`` without a reset. No loss in 1e6 steady-state symbols.
-     - Use case 4
-     - DR-9
    * - ``tx_off``
      - ``test-top-disturb``
      - Local transmitter off for 30,000 symbols: echo taps read back unchanged (snapshot before and after).
      - Echo freeze
      - DR-8
-   * - ``wander``
-     - ``test-top-disturb``
-     - Far-end runs of 64 and 256 equal symbols at the lowest coupling corner, zero symbol errors.
-     - Long same-symbol runs
-     - DR-5
-   * - ``agc_clip``
-     - ``test-top-disturb``
-     - Start with the AGC at its initial gain on the shortest cable so that the ADC clips while the AGC
-       settles, ``CNT_ADC_CLIP`` equals the testbench's clip count, link comes up.
-     - ADC clipping while the AGC settles
-     -
 
 Cover points
 ------------

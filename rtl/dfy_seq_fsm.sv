@@ -80,6 +80,9 @@ module dfy_seq_fsm
   logic                       energy_low;
   logic                       mse_below_dd;
   logic                       mse_below_qual;
+  // The transmitter of window 2 stays active for 32 cycles after it stops, so RESUME
+  // waits for it to go quiet before it takes activity as the start of window 4
+  logic                       resume_armed;
   logic                       loss_condition;
   logic                       far_present;
   logic                       echo_done;
@@ -112,7 +115,7 @@ module dfy_seq_fsm
       energy_high <= energy > seq.far_end_thresh;
       energy_low <= energy < (seq.far_end_thresh >> 1);
       mse_below_dd <= mse < seq.dd_thresh;
-      mse_below_qual <= mse < seq.qual_thresh;
+      mse_below_qual <= (mse < seq.qual_thresh) && (level >= seq.level_min);
       loss_condition <= (mse > seq.loss_thresh) || (level < seq.level_min);
     end
   end
@@ -246,7 +249,7 @@ module dfy_seq_fsm
         end
 
         SEQ_RESUME: begin
-          if (tx_active) begin
+          if (tx_active && resume_armed) begin
             state_next = SEQ_QUALIFY;
           end
         end
@@ -373,10 +376,12 @@ module dfy_seq_fsm
       echo_quiet <= 1'b0;
       state_timer <= '0;
       manual_link <= 1'b0;
+      resume_armed <= 1'b0;
     end else begin
       state <= state_next;
       phase_found <= phase_found_next;
       manual_link <= manual_link_next;
+      resume_armed <= (state == SEQ_RESUME) && (resume_armed || !tx_active);
 
       if (training_start || manual_enter) begin
         role_q <= role_master;

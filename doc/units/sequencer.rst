@@ -295,7 +295,8 @@ PHY control outside the block.
    * - RESUME
      - slave 3
      - none
-     - ``tx_active`` to QUALIFY
+     - ``tx_active`` to QUALIFY, counted only after ``tx_active`` has been low in RESUME, because the window-2
+       transmitter still reads as active for 32 cycles after it stops
    * - QUALIFY
      - both 4
      - qualified
@@ -314,7 +315,9 @@ The conditions are:
 - echo_done = ``echo_quiet`` and the echo canceller on gear 3 of ``SCHED_EC_TRAIN``.
 - acq_done = in ACQ_DD, MSE < ``DD_THRESH``, and the FFE and timing loops on gear 3. The slave must reach
   timing gear 3 before its transmitter starts, because window 2 runs on the frequency held at that gear.
-- qualified = MSE < ``QUAL_THRESH`` in max(1, 16 x ``QUAL_TIME``) consecutive cycles (default 1024).
+- qualified = MSE < ``QUAL_THRESH`` and level >= ``LEVEL_MIN`` in max(1, 16 x ``QUAL_TIME``) consecutive
+  cycles (default 1024). The level term keeps a silent line, whose decisions are all 0 and whose MSE is small,
+  from qualifying.
 - loss = MSE > ``LOSS_THRESH`` or level < ``LEVEL_MIN`` in max(1, 16 x ``LOSS_TIME``) consecutive cycles
   (default 512), counted only in LINK_UP.
 

@@ -30,6 +30,8 @@ module dfy_phy_ctrl
   longint state_cycles = 0;
   longint restart_count = 0;
   longint window4_start = -1;
+  longint window1_start = -1;
+  longint window4_timeout = 0;
   longint cycle = 0;
   bit was_up = 1'b0;
 
@@ -51,6 +53,16 @@ module dfy_phy_ctrl
     state_cycles = 0;
     was_up = 1'b0;
     window4_start = -1;
+    window1_start = cycle;
+  endtask
+
+  // Window lengths at run time, and a restart when window 4 never brings the link up (0 waits forever)
+  task automatic set_windows(input longint first, input longint second, input longint third,
+                             input longint fourth_timeout);
+    window_length[0] = first;
+    window_length[1] = second;
+    window_length[2] = third;
+    window4_timeout  = fourth_timeout;
   endtask
 
   task automatic free_run(input bit local_enable, input bit far_enable_value);
@@ -111,7 +123,8 @@ module dfy_phy_ctrl
         end
         PHY_WINDOW4: begin
           if (link_ok) was_up <= 1'b1;
-          if (was_up && !link_ok) begin
+          if ((was_up && !link_ok) ||
+              (!was_up && !link_ok && window4_timeout > 0 && state_cycles + 1 >= window4_timeout)) begin
             state <= PHY_GAP;
             state_cycles <= 0;
             restart_count <= restart_count + 1;
@@ -122,6 +135,7 @@ module dfy_phy_ctrl
             state <= PHY_WINDOW1;
             state_cycles <= 0;
             was_up <= 1'b0;
+            window1_start <= cycle;
           end
         end
         default: ;

@@ -267,6 +267,8 @@ module dfy_tb
   `include "dfy_test_echo.sv"
   `include "dfy_test_snapshot.sv"
   `include "dfy_test_slip.sv"
+  `include "dfy_test_corner.sv"
+  `include "dfy_test_startup.sv"
 `ifdef DFY_HAVE_TEST_REGS
   `include "dfy_test_regs.sv"
 `endif
@@ -308,6 +310,9 @@ module dfy_tb
       "regs": run_regs();
       "snapshot": test_snapshot();
       "slip_fwd", "slip_bwd", "slip_revolutions", "code_sweep": test_slip(test);
+      "echo_taps", "wander_runs", "agc_clip": test_corner(test);
+      "cold_start_slave", "cold_start_master", "loss_burst", "loss_open", "loss_echo_step", "loss_none":
+      test_startup(test);
       default: fail($sformatf("unknown test %s", test));
     endcase
 

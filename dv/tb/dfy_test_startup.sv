@@ -1,0 +1,454 @@
+// Automatic start-up through the four training windows, link loss and retrain
+localparam longint StartupTarget = 150000;
+localparam longint StartupTimeout = 250000;
+localparam longint LossDetectTarget = 2000;
+localparam longint RelinkTimeout = 400000;
+localparam real StartupSnrTarget = 21.0;
+localparam int StartupPollGap = 6;
+localparam int FullDuplexWindow = 4;
+localparam int ErleWindow = 20000;
+
+// Disturbances
+localparam real BurstAboveFarDb = 20.0;
+localparam longint BurstSymbols = 4000;
+localparam longint OpenCableSymbols = 66667;
+localparam real EchoStepGain = 2.0;
+localparam int EchoStepShift = 16;
+
+// Port events in edges since the start of the run
+longint startup_rise = -1;
+longint startup_fall = -1;
+longint startup_rises = 0;
+int startup_rise_window = -1;
+longint startup_falls = 0;
+logic startup_link_before = 1'b0;
+bit startup_count_codes = 1'b0;
+longint startup_code_moves = 0;
+logic [PI_W-1:0] startup_code_before = '0;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (link_ok && !startup_link_before) begin
+      startup_rise = edge_count;
+      startup_rise_window = int'(u_phy.state);
+      startup_rises++;
+    end
+    if (!link_ok && startup_link_before) begin
+      startup_fall = edge_count;
+      startup_falls++;
+    end
+    if (startup_count_codes && pi_code != startup_code_before) startup_code_moves++;
+  end
+  startup_link_before = link_ok;
+  startup_code_before = pi_code;
+end
+
+// Echo-only samples and transmit symbols for the ERLE of the snapshot taps
+bit startup_erle_on = 1'b0;
+real startup_echo[$];
+int startup_tx[$];
+
+always @(posedge clk) begin
+  if (startup_erle_on) begin
+    startup_echo.push_back(adc_echo);
+    startup_tx.push_back(from_sym(tx_symbol));
+  end
+end
+
+// State log from STATUS
+string startup_log[$];
+int startup_last_state = -1;
+string startup_failures[$];
+
+function automatic string startup_state_name(input int state);
+  seq_state_e value = seq_state_e'(state);
+  return value.name();
+endfunction
+
+task automatic startup_check(input bit ok, input string reason);
+  if (!ok) startup_failures.push_back(reason);
+endtask
+
+task automatic startup_poll();
+  logic [31:0] status;
+  logic [31:0] mse;
+  logic [31:0] fails;
+  logic [31:0] code;
+  logic [31:0] level;
+  int state;
+  string line;
+  apb_read(REG_STATUS, status);
+  state = int'(status[STATUS_STATE_LSB+:STATUS_STATE_W]);
+  if (state == startup_last_state) return;
+  apb_read(REG_MSE, mse);
+  apb_read(REG_TRAIN_FAIL, fails);
+  apb_read(REG_PI_CODE, code);
+  apb_read(REG_LEVEL, level);
+  line = $sformatf(
+      "%0d %s (window %0d) mse %0d level %0d train_fail 0x%02h pi_code %0d link_ok %0b",
+      edge_count,
+      startup_state_name(
+          state
+      ),
+      int'(u_phy.state),
+      mse,
+      level,
+      fails,
+      code,
+      status[STATUS_LINK_OK]
+  );
+  $display("state: %s", line);
+  startup_log.push_back(line);
+  startup_last_state = state;
+endtask
+
+// Run for a number of cycles, polling the state. Stop early when link_ok reaches the level asked for
+// (stop_level 0 or 1), when the PHY control enters window 4 (stop_level 4) or never (stop_level -1).
+task automatic startup_watch(input longint cycles, input int stop_level, output longint spent);
+  longint first = edge_count;
+  spent = 0;
+  while (edge_count - first < cycles) begin
+    startup_poll();
+    if (stop_level == 1 && link_ok) break;
+    if (stop_level == 0 && !link_ok) break;
+    if (stop_level == FullDuplexWindow && int'(u_phy.state) == FullDuplexWindow) break;
+    wait_cycles(longint'(StartupPollGap));
+  end
+  spent = edge_count - first;
+endtask
+
+task automatic startup_read_counter(input cnt_e index, output int value);
+  logic [31:0] word;
+  apb_read(REG_CNT_BASE + 12'(4 * int'(index)), word);
+  value = int'(word[CNT_W-1:0]);
+endtask
+
+// Far-end power at the ADC, PAM3 on the peak phase of the response
+function automatic real startup_far_rms();
+  real power = 0.0;
+  int  phase = u_line.fe_peak_tick % TicksPerUi;
+  for (int tick = phase; tick < u_line.fe_points; tick += TicksPerUi)
+  power += u_line.fe_resp[tick] * u_line.fe_resp[tick];
+  return $sqrt(power * 2.0 / 3.0);
+endfunction
+
+// ERLE of the echo taps in a snapshot against the echo the line model applied, over the last
+// ErleWindow recorded cycles, at the best of a few alignments around the documented one
+task automatic startup_erle(output real erle_db, output int best_offset);
+  logic [31:0] word;
+  real taps[EC_TAPS];
+  int bulk;
+  int last;
+  int first;
+  real echo_mean = 0.0;
+  real echo_power = 0.0;
+  real best = 1.0e30;
+  real sum;
+  real square;
+  real value;
+  real estimate;
+
+  apb_read(REG_EC_CFG, word);
+  bulk = int'(word[EC_CFG_BULK_LSB+:EC_BULK_W]);
+  apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT));
+  startup_erle_on = 1'b0;
+  for (int k = 0; k < EC_TAPS; k++) begin
+    apb_read(REG_EC_COEF_BASE + 12'(4 * k), word);
+    taps[k] = real'($signed(word)) / 4096.0;
+  end
+
+  last  = startup_echo.size() - 8;
+  first = last - ErleWindow;
+  for (int c = first; c < last; c++) echo_mean += startup_echo[c];
+  echo_mean /= real'(ErleWindow);
+  for (int c = first; c < last; c++)
+    echo_power += (startup_echo[c] - echo_mean) * (startup_echo[c] - echo_mean);
+  echo_power /= real'(ErleWindow);
+
+  best_offset = 0;
+  for (int offset = -3; offset <= 3; offset++) begin
+    sum = 0.0;
+    square = 0.0;
+    for (int c = first; c < last; c++) begin
+      estimate = 0.0;
+      for (int k = 0; k < EC_TAPS; k++)
+      if (startup_tx[c-bulk-k-offset] != 0) estimate += taps[k] * startup_tx[c-bulk-k-offset];
+      value = startup_echo[c] - estimate;
+      sum += value;
+      square += value * value;
+    end
+    value = square / ErleWindow - (sum / ErleWindow) * (sum / ErleWindow);
+    if (value < best) begin
+      best = value;
+      best_offset = offset;
+    end
+  end
+  erle_db = 10.0 * $log10(echo_power / best);
+  startup_dump_erle(taps, bulk);
+endtask
+
+// Cold start from reset on the window schedule stop_level link_ok
+task automatic startup_bring_up(output longint link_time);
+  longint spent;
+  real fe_offset = 0.37;
+  real ppm = 0.0;
+  longint windows[3] = '{30000, 40000, 30000};
+
+  if (profile_path.len() == 0) fail($sformatf("%s needs +profile=", test));
+  void'($value$plusargs("ppm=%f", ppm));
+  void'($value$plusargs("fe_offset=%f", fe_offset));
+  void'($value$plusargs("window1=%d", windows[0]));
+  void'($value$plusargs("window2=%d", windows[1]));
+  void'($value$plusargs("window3=%d", windows[2]));
+  u_line.load_profile(profile_path);
+  u_line.fe_offset_ui = fe_offset;
+  u_line.ppm = role_master ? 0.0 : ppm;
+  u_phy.set_windows(windows[0], windows[1], windows[2], 30000);
+  $display("%s: %s %s at %.0f ppm, far phase %.2f UI, windows %0d %0d %0d", test,
+           u_line.profile_name, role_master ? "master" : "slave", u_line.ppm, fe_offset,
+           windows[0], windows[1], windows[2]);
+
+  apply_reset();
+  u_phy.start_training();
+  startup_watch(StartupTimeout, 1, spent);
+  link_time = link_ok ? edge_count - u_phy.window1_start : -1;
+endtask
+
+// Steady state with the PCS monitor and the error bus; the link must stay up
+task automatic startup_steady(input longint count, input bit with_erle, output real snr_db,
+                              output longint errors, output longint checked);
+  longint spent;
+  longint falls_before = startup_falls;
+  u_recorder.start(out_folder, int'(SLICER_LEVEL_DEF));
+  u_monitor.start();
+  startup_echo.delete();
+  startup_tx.delete();
+  startup_erle_on = with_erle;
+  startup_code_moves = 0;
+  startup_count_codes = 1'b1;
+  startup_watch(count, -1, spent);
+  startup_count_codes = 1'b0;
+  u_recorder.stop();
+  u_monitor.stop();
+  snr_db  = u_recorder.snr_db();
+  errors  = u_monitor.errors;
+  checked = u_monitor.checked;
+  startup_check(startup_falls == falls_before, $sformatf(
+                "link_ok fell %0d times in the steady state", startup_falls - falls_before));
+endtask
+
+// The link may only come up in full duplex, with both transmitters on
+task automatic startup_check_window();
+  startup_figure("test-top-cold", "link_up_window", $sformatf("%0d", startup_rise_window), "4",
+                 startup_rise_window == FullDuplexWindow);
+  startup_check(startup_rise_window == FullDuplexWindow || startup_rise_window < 0, $sformatf(
+                "link_ok rose in window %0d, before full duplex", startup_rise_window));
+endtask
+
+// Disturbances and steady states run in window 4
+task automatic startup_full_duplex();
+  longint spent;
+  startup_watch(StartupTimeout, FullDuplexWindow, spent);
+  startup_watch(2000, -1, spent);
+endtask
+
+// Echo taps and the recorded echo for an offline least-squares bound
+task automatic startup_dump_erle(input real taps[EC_TAPS], input int bulk);
+  int fd;
+  fd = $fopen({out_folder, "erle.txt"}, "w");
+  $fdisplay(fd, "bulk %0d", bulk);
+  for (int k = 0; k < EC_TAPS; k++) $fdisplay(fd, "tap %.6f", taps[k]);
+  foreach (startup_echo[c]) $fdisplay(fd, "%0d %.6f", startup_tx[c], startup_echo[c]);
+  $fclose(fd);
+endtask
+
+task automatic startup_report(input string target);
+  u_recorder.note("test", test);
+  u_recorder.note("profile", u_line.profile_name);
+  u_recorder.note("role", role_master ? string'("master") : string'("slave"));
+  u_recorder.note("ppm", $sformatf("%.1f", u_line.ppm));
+  u_recorder.note("seed", $sformatf("%0d", seed));
+  u_recorder.note("failures", $sformatf("%0d", startup_failures.size()));
+  $display("state sequence (%0d entries) of %s, make target %s:", startup_log.size(), test_name,
+           target);
+  foreach (startup_log[i]) $display("  %s", startup_log[i]);
+  if (startup_failures.size() != 0) begin
+    string reasons = startup_failures[0];
+    for (int i = 1; i < startup_failures.size(); i++)
+    reasons = {reasons, "; ", startup_failures[i]};
+    note_cover();
+    u_recorder.write_summary();
+    fail(reasons);
+  end
+endtask
+
+task automatic startup_figure(input string target, input string name, input string value,
+                              input string goal, input bit ok);
+  $display("figure %-28s %14s  target %-14s %s  (%s)", name, value, goal, ok ? "met" : "MISSED",
+           target);
+  u_recorder.note(name, value);
+endtask
+
+// Slave cold start
+task automatic test_cold_start_slave();
+  longint link_time;
+  real snr_db;
+  longint errors;
+  longint checked;
+  string target = "test-top-cold";
+
+  role_master = 1'b0;
+  startup_bring_up(link_time);
+  startup_figure(target, "link_time_symbols", $sformatf("%0d", link_time), "<= 150000",
+                 link_time >= 0 && link_time <= StartupTarget);
+  startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
+  startup_check(link_time <= StartupTarget, $sformatf(
+                "link_ok %0d symbols after window 1 started, target %0d", link_time, StartupTarget
+                ));
+  startup_check_window();
+  if (link_time >= 0) begin
+    startup_full_duplex();
+    startup_steady(symbols, 1'b0, snr_db, errors, checked);
+    startup_figure(target, "steady_symbols", $sformatf("%0d", checked), $sformatf(
+                   ">= %0d", symbols * 9 / 10), checked >= symbols * 9 / 10);
+    startup_figure(target, "symbol_errors", $sformatf("%0d", errors), "0", errors == 0);
+    startup_figure(target, "snr_db", $sformatf("%.2f", snr_db), ">= 21.0",
+                   snr_db >= StartupSnrTarget);
+    startup_check(u_monitor.aligned, "receive stream never aligned with the far-end symbols");
+    startup_check(checked >= symbols * 9 / 10, $sformatf("only %0d symbols received", checked));
+    startup_check(errors == 0, $sformatf("%0d symbol errors", errors));
+    startup_check(snr_db >= StartupSnrTarget, $sformatf("slicer SNR %.2f dB", snr_db));
+  end
+  startup_report(target);
+endtask
+
+// Master cold start: search, echo training, full duplex
+task automatic test_cold_start_master();
+  longint link_time;
+  real snr_db;
+  real erle_db;
+  int offset;
+  longint errors;
+  longint checked;
+  real code_rate;
+  string target = "test-top-cold";
+
+  role_master = 1'b1;
+  startup_bring_up(link_time);
+  startup_figure(target, "link_time_symbols", $sformatf("%0d", link_time), "<= 150000",
+                 link_time >= 0 && link_time <= StartupTarget);
+  startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
+  startup_check_window();
+  if (link_time >= 0) begin
+    startup_full_duplex();
+    startup_steady(symbols, 1'b1, snr_db, errors, checked);
+    startup_erle(erle_db, offset);
+    code_rate = real'(startup_code_moves) * 1.0e5 / real'(symbols);
+    startup_figure(target, "symbol_errors", $sformatf("%0d", errors), "0", errors == 0);
+    startup_figure(target, "snr_db", $sformatf("%.2f", snr_db), ">= 21.0",
+                   snr_db >= StartupSnrTarget);
+    startup_figure(target, "erle_taps_db", $sformatf("%.2f", erle_db), "reported", 1'b1);
+    startup_figure(target, "erle_alignment", $sformatf("%0d", offset), "0", offset == 0);
+    startup_figure(target, "code_moves_per_1e5", $sformatf("%.0f", code_rate), "reported", 1'b1);
+    startup_check(checked >= symbols * 9 / 10, $sformatf("only %0d symbols received", checked));
+    startup_check(errors == 0, $sformatf("%0d symbol errors", errors));
+    startup_check(snr_db >= StartupSnrTarget, $sformatf("slicer SNR %.2f dB", snr_db));
+  end
+  startup_report(target);
+endtask
+
+// Link loss after a disturbance and retrain without a reset; loss_none is the same run undisturbed
+task automatic test_loss(input string kind);
+  longint link_time;
+  longint start;
+  longint spent;
+  longint detect = -1;
+  longint relink = -1;
+  int losses_before;
+  int losses_after;
+  int retrains;
+  real far_rms;
+  real snr_db;
+  longint errors;
+  longint checked;
+  string target = "test-top-disturb";
+
+  role_master = 1'b0;
+  startup_bring_up(link_time);
+  startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
+  startup_check_window();
+  if (link_time < 0) begin
+    startup_report(target);
+    return;
+  end
+  startup_full_duplex();
+  startup_watch(5000, -1, spent);
+  startup_check(link_ok, "link_ok fell before the disturbance");
+  startup_read_counter(CNT_LINK_LOSS, losses_before);
+  start = edge_count;
+
+  case (kind)
+    "burst": begin
+      far_rms = startup_far_rms();
+      u_line.interference(BurstSymbols, far_rms * $pow(10.0, BurstAboveFarDb / 20.0));
+      $display("burst: %0d symbols, rms %.4f of full scale, far end rms %.4f (+%.0f dB)",
+               BurstSymbols, far_rms * $pow(10.0, BurstAboveFarDb / 20.0), far_rms,
+               BurstAboveFarDb);
+    end
+    "open": u_line.open_cable(OpenCableSymbols);
+    "echo_step": u_line.echo_path_step(EchoStepGain, EchoStepShift);
+    default: ;
+  endcase
+
+  if (kind == "none") begin
+    startup_steady(symbols, 1'b0, snr_db, errors, checked);
+    startup_read_counter(CNT_LINK_LOSS, losses_after);
+    startup_figure(target, "link_losses", $sformatf("%0d", losses_after - losses_before), "0",
+                   losses_after == losses_before);
+    startup_figure(target, "symbol_errors", $sformatf("%0d", errors), "0", errors == 0);
+    startup_figure(target, "snr_db", $sformatf("%.2f", snr_db), ">= 21.0",
+                   snr_db >= StartupSnrTarget);
+    startup_check(losses_after == losses_before, "link loss counted without a disturbance");
+    startup_check(errors == 0, $sformatf("%0d symbol errors", errors));
+    startup_report(target);
+    return;
+  end
+
+  startup_watch(4 * LossDetectTarget, 0, spent);
+  if (!link_ok) detect = edge_count - start;
+  startup_read_counter(CNT_LINK_LOSS, losses_after);
+  startup_figure(target, "loss_detect_symbols", $sformatf("%0d", detect), "<= 2000",
+                 detect >= 0 && detect <= LossDetectTarget);
+  startup_figure(target, "link_loss_count", $sformatf("%0d", losses_after - losses_before), "1",
+                 losses_after == losses_before + 1);
+  startup_check(detect >= 0, $sformatf("link_ok still high %0d symbols after the disturbance", spent
+                ));
+  startup_check(detect <= LossDetectTarget, $sformatf("link loss flagged after %0d symbols", detect
+                ));
+  startup_check(losses_after == losses_before + 1, $sformatf(
+                "CNT_LINK_LOSS moved by %0d", losses_after - losses_before));
+
+  if (detect >= 0) begin
+    startup_watch(RelinkTimeout, 1, spent);
+    if (link_ok) relink = edge_count - start;
+    startup_read_counter(CNT_RETRAIN, retrains);
+    startup_figure(target, "relink_symbols", $sformatf("%0d", relink), "link_ok again",
+                   relink >= 0);
+    startup_figure(target, "retrains", $sformatf("%0d", retrains), ">= 1", retrains >= 1);
+    startup_check(relink >= 0, $sformatf(
+                  "no link_ok within %0d symbols of the disturbance", RelinkTimeout));
+    if (relink >= 0) begin
+      startup_watch(5000, -1, spent);
+      startup_check(link_ok, "link_ok fell again within 5000 symbols of the retrain");
+    end
+  end
+  startup_report(target);
+endtask
+
+task automatic test_startup(input string name);
+  case (name)
+    "cold_start_slave": test_cold_start_slave();
+    "cold_start_master": test_cold_start_master();
+    default: test_loss(name.substr(5, name.len() - 1));
+  endcase
+endtask
