@@ -68,7 +68,7 @@ test:
 formal: $(FORMAL_TARGETS)
 
 # Mutants of the units whose own tests pass (deliberate test bugs, applied to copies)
-MUTANT_UNITS ?= ec,dfe,tr,regs
+MUTANT_UNITS ?= ec,dfe,tr,regs,seq
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs 4 --equivalent M06:dfy_tr_loop_filter
@@ -84,7 +84,7 @@ coverage:
 		VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS) --coverage-line --coverage-user" \
 		$(UNIT_TESTS) $(TOP_TESTS) > $(COV_BUILD)/tests.log 2>&1
 	verilator_coverage --write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/run/*/coverage.dat
-	$(PYTHON) dv/scripts/coverage.py $(COV_BUILD)/coverage.info
+	$(PYTHON) dv/scripts/coverage.py $(COV_BUILD)/coverage.info $(COV_BUILD)/tb
 
 synth:
 	@mkdir -p $(BUILD)/synth

@@ -51,7 +51,8 @@ the case, and says so plainly where that test is not written yet.
      - Baseline-wander loop with a training mode on the echo residual and a tracking mode at the slicer input.
        ERLE counts canceller plus wander correction against all of the applied echo.
      - ``test-top-echo`` (ERLE of canceller plus wander correction against the whole applied echo, with
-       noise and crosstalk off). The worst coupling corner and long same-symbol runs: ``test-top-corner``.
+       noise and crosstalk off) passes. At the worst coupling corners ``test-top-corner`` misses 40 dB
+       (listed in the known issues). Long same-symbol runs: ``test-top-corner`` (``wander_runs``).
    * - DR-6
      - In transposed form a coefficient change at tap k reaches the output k clocks later, so the echo loop
        delay is about 83 (training) or 95 (tracking) and large steps diverge.
@@ -65,7 +66,8 @@ the case, and says so plainly where that test is not written yet.
      - medium
      - The slave steps its timing gear down before holdover. The master clears its integrator at window 3,
        applies a dead band in full duplex and starts the echo canceller on a re-convergence gear.
-     - Top-level master start-up with the partner's holdover error at its limit (``test-top-startup``).
+     - ``test-top-cold`` (master start-up: code changes per 1e5 symbols, SNR in window 4). The partner's
+       holdover error at its limit: not written yet.
    * - DR-8
      - Echo leakage keeps running while the local transmitter is off and decays trained taps by up to 26 % over
        a 30k-symbol window.
@@ -76,8 +78,7 @@ the case, and says so plainly where that test is not written yet.
      - A slave locked at +200 ppm retrains as master with its integrator kept, and the retrain loops forever.
      - medium
      - A role change at retrain is a cold start of the timing integrator, phase, slip state and echo taps.
-     - Top-level role change after a loss: not written yet. The cold start itself is covered by the
-       sequencer's rules and ``test-top-startup``.
+     - Top-level role change after a loss: not written yet.
    * - DR-10
      - During soft reset a force, snapshot or retrain request is accepted and silently lost, and holding
        ``pready`` low instead would deadlock software.

@@ -3,13 +3,49 @@ Known issues
 
 Every open failure, missed target and feature not yet built is listed here with its reason. A line that starts
 with a test name in the form ``test:NAME`` marks that test as a known failure, so the test still runs in
-``make test`` and is reported, but does not fail the run.
+``make test`` and is reported, but does not fail the run. A line in the form ``target:NAME`` does the same for a
+check target.
 
 Failing tests
 -------------
 
-None at present.
+- ``test:echo_taps-len10_con3`` ERLE is 35.4 dB against the 40 dB target on the profile with the largest
+  coupling tail (150 kHz corner, echo beyond tap 80 at -29.4 dB). The 80 taps are within -53 dB of the applied
+  response, so the canceller is right and the first-order baseline-wander loop removes too little of the tail.
+  Two settings were tried in the model: the default wander gears give 36.1 dB and a wander shift of 3
+  throughout gives the best figure, 38.1 dB. Reaching 40 dB needs a tail canceller or another wander-loop
+  structure, which is an architecture change.
+- ``test:echo_taps-len15_con4`` ERLE is 38.9 dB against 40 dB (300 kHz corner), same cause.
 
-Missed targets and features not yet built
------------------------------------------
+Missed targets
+--------------
 
+- Area. ``make synth`` gives 151k cells and 12.1k flops against the plan's 60k to 90k. The echo canceller is
+  85k cells (1,064 per tap against 530 to 740) because the exact chain realignment at a forward slip needs a
+  three-input add in every stage, and the FFE is 31k cells against about 13k.
+- Layout. The reduced top (16 echo taps, 8 FFE taps) is about 76k cells, above the 40k at which the
+  requirements ask for reduced sizes or unit-by-unit layout, so ``make pnr`` was run only through floorplan.
+  No layout was routed, so the routed-netlist test and the Icarus start from X have not been run either.
+- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack at the fast corner on
+  flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. Hold repair belongs to the layout, which
+  has not been run. Setup slack at the slow corner is positive.
+
+Features and tests not built yet
+--------------------------------
+
+- Use case 1 as specified (eight profiles in both roles, 1e6 symbols each, adaptive loops, slicer SNR within
+  0.5 dB of the model) has no test yet. The NumPy model covers the fixed chain, the echo canceller and the
+  baseline-wander loop and predicts the timing lock point, but it has no FFE, DFE or AGC adaptation. Today the
+  0.5 dB comparison runs on the fixed-coefficient chain (``test-top-fixed``) and the steady state after a cold
+  start is checked against 21 dB only (``test-top-cold``).
+- The symbol error rate over 1e6 symbols is measured in ``test-top-ppm`` only. ``test-top-disturb-long`` (1e6
+  steady symbols after a cold start) exists outside ``make test`` and has not been run.
+- Master start-up with the partner's holdover error at its limit (DR-7) and a role change after a loss (DR-9)
+  have no test yet.
+- Mutants of the front end and the FFE are not in ``make mutants`` yet. Their adaptive paths (AGC in
+  decision-directed mode, FFE adaptation) have no test against a model, so those mutants would survive.
+- After each master forward slip, the echo canceller's tracking update uses a regressor one cycle off for the
+  next p decisions, because its alignment counts clocks while the FFE counts valid samples. The effect is p
+  slightly wrong updates per slip at a tracking step of 2^-12 or smaller.
+- The retrain time after a 1 ms open cable depends on where the PHY control's schedule is when the cable
+  closes (about 200k symbols in ``test-top-disturb``). The specification does not state a limit for it.

@@ -53,7 +53,9 @@ def main():
     def kept(key):
         return not any(key[0] == f and lo <= key[1] <= hi for f, lo, hi in excluded)
 
-    missing = files - {key[0] for key in lines}
+    # A file of instances and continuous assignments has no coverage points of its own
+    procedural = re.compile(r"\balways(_ff|_comb|_latch)?\b")
+    missing = {f for f in files - {key[0] for key in lines} if procedural.search((ROOT / f).read_text())}
     if missing:
         sys.exit(f"coverage: no data for {', '.join(sorted(missing))}")
     line_keys = [k for k in lines if kept(k)]
@@ -68,6 +70,25 @@ def main():
     print(f"line coverage   {line_pct:6.2f} %   target {TARGET:.0f} %")
     print(f"branch coverage {branch_pct:6.2f} %   target {TARGET:.0f} %")
     met = line_pct >= TARGET and branch_pct >= TARGET
+
+    # Cover points of the test plan, counted by the testbench into every summary.txt
+    plan = (ROOT / "doc" / "test_plan.rst").read_text()
+    section = plan.split("\nCover points\n", 1)[1].split("\n\n\n", 1)[0]
+    points = re.findall(r"``(\w+)``", "\n".join(l for l in section.splitlines() if l.startswith("   * - ")))
+    if not points:
+        sys.exit("coverage: no cover points found in the test plan")
+    counts = dict.fromkeys(points, 0)
+    for summary in pathlib.Path(sys.argv[2]).glob("*/summary.txt"):
+        for entry in summary.read_text().splitlines():
+            key, _, value = entry.partition(" ")
+            if key.startswith("cover_") and key[6:] in counts:
+                counts[key[6:]] += int(value)
+    for name, count in counts.items():
+        print(f"  cover point {name:20s} {count:8d}")
+    unmet = [name for name, count in counts.items() if count == 0]
+    if unmet:
+        print(f"cover points never reached: {', '.join(unmet)}")
+        met = False
     listed = "``target:coverage``" in KNOWN.read_text()
     if met and listed:
         print("coverage: target met but still listed in doc/known_issues.rst, remove the entry")

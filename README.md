@@ -51,7 +51,7 @@ for `make synth` and `make pnr` OpenSTA, OpenROAD-flow-scripts and the IHP SG13G
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab formal mutants test
+make lint elab formal test coverage mutants
 ```
 
 | Target | What it does |
@@ -60,6 +60,7 @@ make lint elab formal mutants test
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | Unit and top-level tests, with the closing line `N passed, N failed` |
 | `make formal` | SymbiYosys proofs (look-ahead DFE, output buffer, slew limiter, register bank) |
+| `make coverage` | The tests again on coverage builds: line and branch coverage of `rtl/` and the test plan's cover points |
 | `make mutants` | Planted one-line faults (deliberate test bugs) applied to copies, each against its test |
 | `make synth` | Full-size synthesis and static timing at the slow and fast corners |
 | `make pnr` | OpenROAD flow on the reduced top (16 echo taps, 8 FFE taps) |
