@@ -69,3 +69,27 @@ make lint elab formal test coverage mutants
 
 Figures below were measured by the named make target on this repository. Open items are in
 `doc/known_issues.rst`.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Fixed ideal coefficients, 1e5 symbols on two profiles per role: symbol errors | 0 | 0 | `test-top-fixed` |
+| Same runs: slicer SNR, RTL minus NumPy model | within 0.5 dB | -0.08 to +0.00 dB (SNR 29.0 to 34.9 dB) | `test-top-fixed` |
+| Slave at +200 and -200 ppm, 1e6 symbols each with the timing loop tracking: symbol errors | 0 | 0 (about 200 wraps each) | `test-top-ppm` |
+| Same runs: slicer SNR, lock point against the model's Mueller-Muller prediction | >= 21 dB, 1 code | 33.1 dB, -0.09 to +0.08 codes | `test-top-ppm` |
+| ERLE (canceller plus wander correction, whole applied echo), 400 and 20 kHz corners | >= 40 dB | 42.5 and 40.5 dB | `test-top-echo` |
+| ERLE at the 150 and 300 kHz corners | >= 40 dB | 35.4 and 38.9 dB (missed, see known issues) | `test-top-corner` |
+| Echo taps against the applied response | <= -35 dB | -53.0 and -57.6 dB | `test-top-corner` |
+| Slave cold start from random state at -200, 0 and +200 ppm: symbols to `link_ok` | <= 150,000 | 101,904 | `test-top-cold` |
+| Steady state after the cold start, 1e5 symbols: errors and slicer SNR | 0, >= 21 dB | 0, 30.9 dB | `test-top-cold` |
+| Master cold start: slicer SNR in window 4, code moves per 1e5 symbols | >= 21 dB | 31.3 dB, 0 | `test-top-cold` |
+| Link loss after a 20 dB burst, a 1 ms open cable and an echo-path step | <= 2,000 symbols | 546, 681 and 609, retrain without reset | `test-top-disturb` |
+| Master slips: symbols lost on a forward slip, placeholders on a backward slip | 0, 1 | 0, 1 | `test-top-slip` |
+| Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.0 %, 96.7 %, all 9 | `make coverage` |
+| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 151,289 cells, 12,081 flops (missed) | `make synth` |
+| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +3.41 ns | `make synth` |
+| Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns (layout not run) | `make synth` |
+
+Cells per unit from `make synth`: echo canceller 85,273, FFE 31,507, DFE and slicer 11,474, register bank
+7,847, sequencer 7,412, front end 4,007, timing recovery 3,824. `make pnr` runs the stock OpenROAD flow on the
+reduced top (16 echo taps, 8 FFE taps) from the same sources and constraints. That top is still about 76k
+cells, so it has been taken through floorplan only and no layout has been routed.
