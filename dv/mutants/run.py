@@ -25,9 +25,12 @@ def run_one(row, timeout):
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "LINE-GONE", "the table's old text is not on that line"
+    # Edits above a drawn line move it, so the nearest line with the same text is taken
+    drawn = int(row["line"]) - 1
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return row, "LINE-GONE", "the table's old text is no longer in the file"
+    index = min(matches, key=lambda i: abs(i - drawn))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
