@@ -37,7 +37,7 @@ tx_symbol -->| echo canceller  |           +-> timing recovery (MM) -+--> pi_cod
 
 | Path | Contents |
 |---|---|
-| `rtl/` | The design (`rtl/dfy.f`), interfaces in `rtl/if/`, bound checkers in `rtl/chk/` (`rtl/chk/dfy_chk.f`), lint waivers in `rtl/lint/` |
+| `rtl/` | The design (`rtl/dfy.f`), interfaces in `rtl/if/`, bound checkers in `rtl/chk/` (`rtl/chk/dfy_chk.f`) |
 | `dv/` | Top-level testbench (`dv/tb/`), unit testbenches (`dv/ec/`, `dv/dfe/`, `dv/tr/`), NumPy reference model (`dv/model/`), proofs (`dv/formal/`), mutants (`dv/mutants/`), channel profiles and their generator (`dv/tests/cases/`, `dv/scripts/`) |
 | `doc/` | Interface specification, microarchitecture and unit documents, test plan, design review, known issues |
 | `syn/` | Synthesis, timing and layout scripts and constraints |
