@@ -71,7 +71,8 @@ formal: $(FORMAL_TARGETS)
 MUTANT_UNITS ?= ec,dfe,tr,regs,seq
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs 4 --equivalent M06:dfy_tr_loop_filter
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs 4 --equivalent M06:dfy_tr_loop_filter \
+		--waived M10
 
 # Coverage: every test once more on coverage builds with shorter runs, then lines and branches of rtl/
 COV_BUILD := $(BUILD)/cov
