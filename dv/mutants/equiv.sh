@@ -1,17 +1,14 @@
 #!/usr/bin/env bash
-# Prove a surviving mutant equivalent to the design: equiv.sh ID MODULE
+# Prove a surviving mutant equivalent to the design: equiv.sh ID MODULE MUTATED_FILE
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 id=$1
 module=$2
-row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/mutants.tsv)
-file=$(cut -f3 <<<"$row")
-line=$(cut -f4 <<<"$row")
-new=$(cut -f8 <<<"$row")
+mutant=$3
+file=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' dv/mutants/mutants.tsv)
 work=build/mutants/equiv-$id
 mkdir -p "$work"
-awk -v n="$line" -v text="$new" 'NR == n { match($0, /^ */); print substr($0, 1, RLENGTH) text; next } { print }' \
-  "$file" > "$work/mutant.sv"
+cp "$mutant" "$work/mutant.sv"
 TMPDIR=/tmp yosys -q -l "$work/equiv.log" -p "
   read_slang --top $module rtl/dfy_pkg.sv $file; proc; flatten; opt_clean; rename $module gold; design -stash gold
   read_slang --top $module rtl/dfy_pkg.sv $work/mutant.sv; proc; flatten; opt_clean; rename $module gate; design -stash gate

@@ -68,7 +68,8 @@ def main():
         for row, verdict, note in pool.map(lambda r: run_one(r, args.timeout), rows):
             if verdict == "SURVIVED" and row["id"] in equivalent:
                 proof = subprocess.run(["bash", str(ROOT / "dv" / "mutants" / "equiv.sh"), row["id"],
-                                        equivalent[row["id"]]], cwd=ROOT)
+                                        equivalent[row["id"]], str(WORK / row["id"] / row["file"])],
+                                       cwd=ROOT)
                 verdict = "EQUIVALENT" if proof.returncode == 0 else "SURVIVED"
             if verdict == "SURVIVED" and row["id"] in waived:
                 verdict = "WAIVED"
