@@ -8,6 +8,7 @@ rtl/if/dfy_loop_if.sv
 rtl/if/dfy_timing_if.sv
 rtl/if/dfy_cfg_if.sv
 rtl/dfy_loop_step.sv
+rtl/dfy_force_clamp.sv
 rtl/dfy_fe_accum.sv
 rtl/dfy_fe_offset.sv
 rtl/dfy_fe_wander.sv

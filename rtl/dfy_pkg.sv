@@ -32,6 +32,17 @@ package dfy_pkg;
   localparam int unsigned EC_COEF_W = 24;
   localparam int unsigned EC_COEF_FRAC = 10;
 
+  // The filter chain adds each coefficient rounded to EC_CHAIN_FRAC fraction bits
+  localparam int unsigned EC_CHAIN_FRAC = 4;
+  localparam int unsigned EC_CHAIN_W = EC_COEF_W - EC_COEF_FRAC + EC_CHAIN_FRAC;
+
+  // Echo tail section: pole 1 - 2^-k1 +/- 2^-k2, state u in symbol units
+  localparam int unsigned EC_TAIL_K1_W = 4;
+  localparam int unsigned EC_TAIL_K2_W = 5;
+  localparam int unsigned EC_TAIL_U_W = 30;
+  localparam int unsigned EC_TAIL_U_FRAC = 12;
+  localparam int unsigned EC_TAIL_SHIFT_MARGIN = 3;
+
   localparam int unsigned FFE_COEF_W = 16;
   localparam int unsigned FFE_COEF_FRAC = 14;
   localparam int unsigned FFE_ACC_W = 24;
@@ -157,9 +168,12 @@ package dfy_pkg;
 
   // Configuration bundles driven by the register bank
   typedef struct packed {
-    logic [4:0]  bulk_delay;
+    logic [4:0] bulk_delay;
     logic [SHIFT_W-1:0] leak_shift;
     logic [15:0] leak_interval;
+    logic [EC_TAIL_K1_W-1:0] tail_k1;
+    logic [EC_TAIL_K2_W-1:0] tail_k2;
+    logic tail_add;
   } ec_cfg_t;
 
   typedef struct packed {
@@ -193,17 +207,17 @@ package dfy_pkg;
 
   typedef struct packed {
     gear_table_t [NUM_SCHED-1:0] gears;
-    logic [DWELL_W-1:0] win_timeout_echo;
-    logic [DWELL_W-1:0] win_timeout_acq;
-    logic [DWELL_W-1:0] win_timeout_qualify;
-    logic [3:0]         mse_shift;
-    logic [MSE_W-1:0]   dd_thresh;
-    logic [MSE_W-1:0]   qual_thresh;
-    logic [DWELL_W-1:0] qual_time;
-    logic [MSE_W-1:0]   loss_thresh;
-    logic [DWELL_W-1:0] loss_time;
-    logic [Z_W-2:0]     level_min;
-    logic [MSE_W-1:0]   far_end_thresh;
+    logic [DWELL_W-1:0]          win_timeout_echo;
+    logic [DWELL_W-1:0]          win_timeout_acq;
+    logic [DWELL_W-1:0]          win_timeout_qualify;
+    logic [3:0]                  mse_shift;
+    logic [MSE_W-1:0]            dd_thresh;
+    logic [MSE_W-1:0]            qual_thresh;
+    logic [DWELL_W-1:0]          qual_time;
+    logic [MSE_W-1:0]            loss_thresh;
+    logic [DWELL_W-1:0]          loss_time;
+    logic [Z_W-2:0]              level_min;
+    logic [MSE_W-1:0]            far_end_thresh;
   } seq_cfg_t;
 
   // Manual mode: every loop mode and one gear index come from MANUAL_MODE
@@ -213,22 +227,22 @@ package dfy_pkg;
   } manual_cfg_t;
 
   typedef struct packed {
-    logic       enable;
-    logic       manual;
-    logic       retrain;
+    logic enable;
+    logic manual;
+    logic retrain;
   } ctrl_t;
 
   typedef struct packed {
-    seq_state_e         state;
-    logic               link_ok;
-    logic               role_master;
-    logic [MSE_W-1:0]   mse;
-    logic [Z_W-2:0]     level;
-    logic [FAIL_W-1:0]  fail_event;
-    logic               link_up_event;
-    logic               link_loss_event;
-    logic               retrain_event;
-    logic               retrain_busy;
+    seq_state_e        state;
+    logic              link_ok;
+    logic              role_master;
+    logic [MSE_W-1:0]  mse;
+    logic [Z_W-2:0]    level;
+    logic [FAIL_W-1:0] fail_event;
+    logic              link_up_event;
+    logic              link_loss_event;
+    logic              retrain_event;
+    logic              retrain_busy;
   } seq_status_t;
 
   // Register map, byte addresses of 32-bit words
@@ -272,6 +286,7 @@ package dfy_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LOSS_TIME = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_LEVEL_MIN = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_FAR_END_THRESH = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] REG_EC_TAIL = 12'h08C;
 
   // Gear table: REG_GEAR_BASE + 16 * schedule + 4 * gear
   localparam logic [APB_ADDR_W-1:0] REG_GEAR_BASE = 12'h100;
@@ -348,6 +363,9 @@ package dfy_pkg;
 
   localparam int unsigned EC_CFG_BULK_LSB = 0;
   localparam int unsigned EC_BULK_W = 5;
+  localparam int unsigned EC_TAIL_K1_LSB = 0;
+  localparam int unsigned EC_TAIL_K2_LSB = 8;
+  localparam int unsigned EC_TAIL_ADD = 16;
   localparam int unsigned LEAK_SHIFT_LSB = 0;
   localparam int unsigned LEAK_INTERVAL_LSB = 16;
   localparam int unsigned LEAK_INTERVAL_W = 16;
@@ -376,6 +394,9 @@ package dfy_pkg;
 
   // Words reserved for each coefficient window (the tap count uses the first ones)
   localparam int unsigned EC_COEF_WINDOW = 128;
+
+  // The tail gain sits in the last word of the echo window, whatever the tap count
+  localparam int unsigned EC_TAIL_INDEX = EC_COEF_WINDOW - 1;
   localparam int unsigned FFE_COEF_WINDOW = 32;
   localparam int unsigned DFE_COEF_WINDOW = 32;
 
@@ -408,24 +429,72 @@ package dfy_pkg;
   function automatic gear_t gear(input logic [SHIFT_W-1:0] shift, input logic [SHIFT_W-1:0] shift2,
                                  input logic [DWELL_W-1:0] dwell);
     gear_t g;
-    g.shift = shift;
+    g.shift  = shift;
     g.shift2 = shift2;
-    g.dwell = dwell;
+    g.dwell  = dwell;
     return g;
   endfunction
 
   function automatic gear_table_t gear_defaults(input sched_e sched);
     gear_table_t t;
     case (sched)
-      SCHED_EC_TRAIN: t = {gear(5'd13, 5'd0, 16'd0), gear(5'd11, 5'd0, 16'd256), gear(5'd9, 5'd0, 16'd128), gear(5'd7, 5'd0, 16'd64)};
-      SCHED_EC_TRACK: t = {gear(5'd16, 5'd0, 16'd0), gear(5'd14, 5'd0, 16'd256), gear(5'd13, 5'd0, 16'd256), gear(5'd12, 5'd0, 16'd128)};
-      SCHED_FFE:      t = {gear(5'd13, 5'd0, 16'd0), gear(5'd11, 5'd0, 16'd256), gear(5'd10, 5'd0, 16'd256), gear(5'd8, 5'd0, 16'd128)};
-      SCHED_DFE:      t = {gear(5'd12, 5'd0, 16'd0), gear(5'd11, 5'd0, 16'd256), gear(5'd10, 5'd0, 16'd256), gear(5'd9, 5'd0, 16'd128)};
-      SCHED_AGC:      t = {gear(5'd12, 5'd0, 16'd0), gear(5'd10, 5'd0, 16'd256), gear(5'd9, 5'd0, 16'd128), gear(5'd8, 5'd0, 16'd64)};
-      SCHED_BW:       t = {gear(5'd4, 5'd0, 16'd0), gear(5'd4, 5'd0, 16'd256), gear(5'd3, 5'd0, 16'd128), gear(5'd3, 5'd0, 16'd64)};
-      SCHED_OFS:      t = {gear(5'd15, 5'd0, 16'd0), gear(5'd13, 5'd0, 16'd256), gear(5'd12, 5'd0, 16'd256), gear(5'd11, 5'd0, 16'd128)};
-      SCHED_TR:       t = {gear(5'd12, 5'd24, 16'd0), gear(5'd10, 5'd20, 16'd256), gear(5'd8, 5'd16, 16'd256), gear(5'd6, 5'd13, 16'd128)};
-      default:        t = '0;
+      SCHED_EC_TRAIN:
+      t = {
+        gear(5'd13, 5'd0, 16'd0),
+        gear(5'd11, 5'd0, 16'd256),
+        gear(5'd9, 5'd0, 16'd128),
+        gear(5'd7, 5'd0, 16'd64)
+      };
+      SCHED_EC_TRACK:
+      t = {
+        gear(5'd16, 5'd0, 16'd0),
+        gear(5'd14, 5'd0, 16'd256),
+        gear(5'd13, 5'd0, 16'd256),
+        gear(5'd12, 5'd0, 16'd128)
+      };
+      SCHED_FFE:
+      t = {
+        gear(5'd13, 5'd0, 16'd0),
+        gear(5'd11, 5'd0, 16'd256),
+        gear(5'd10, 5'd0, 16'd256),
+        gear(5'd8, 5'd0, 16'd128)
+      };
+      SCHED_DFE:
+      t = {
+        gear(5'd12, 5'd0, 16'd0),
+        gear(5'd11, 5'd0, 16'd256),
+        gear(5'd10, 5'd0, 16'd256),
+        gear(5'd9, 5'd0, 16'd128)
+      };
+      SCHED_AGC:
+      t = {
+        gear(5'd12, 5'd0, 16'd0),
+        gear(5'd10, 5'd0, 16'd256),
+        gear(5'd9, 5'd0, 16'd128),
+        gear(5'd8, 5'd0, 16'd64)
+      };
+      SCHED_BW:
+      t = {
+        gear(5'd4, 5'd0, 16'd0),
+        gear(5'd4, 5'd0, 16'd256),
+        gear(5'd3, 5'd0, 16'd128),
+        gear(5'd3, 5'd0, 16'd64)
+      };
+      SCHED_OFS:
+      t = {
+        gear(5'd15, 5'd0, 16'd0),
+        gear(5'd13, 5'd0, 16'd256),
+        gear(5'd12, 5'd0, 16'd256),
+        gear(5'd11, 5'd0, 16'd128)
+      };
+      SCHED_TR:
+      t = {
+        gear(5'd12, 5'd24, 16'd0),
+        gear(5'd10, 5'd20, 16'd256),
+        gear(5'd8, 5'd16, 16'd256),
+        gear(5'd6, 5'd13, 16'd128)
+      };
+      default: t = '0;
     endcase
     return t;
   endfunction
