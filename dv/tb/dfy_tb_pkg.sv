@@ -112,4 +112,39 @@ package dfy_tb_pkg;
     return word;
   endfunction
 
+  // EC_TAIL word for a coupling corner: 1 - a = 2^-k1 -/+ 2^-k2 closest to 1 - exp(-2 pi f T)
+  function automatic logic [31:0] ec_tail_word(input real corner_hz, input real symbol_ns = 15.0);
+    real target;
+    real best_error;
+    real value;
+    real error;
+    int best_k1;
+    int best_k2;
+    bit best_add;
+    target = 1.0 - $exp(-2.0 * 3.14159265358979 * corner_hz * symbol_ns * 1.0e-9);
+    best_error = 1.0e9;
+    best_k1 = 1;
+    best_k2 = 0;
+    best_add = 1'b0;
+    for (int k1 = 1; k1 < (1 << EC_TAIL_K1_W); k1++) begin
+      for (int k2 = 0; k2 < (1 << EC_TAIL_K2_W); k2++) begin
+        if (k2 != 0 && k2 <= k1) continue;
+        for (int add = 0; add < 2; add++) begin
+          if (k2 == 0 && add == 1) continue;
+          value = 2.0 ** (-k1);
+          if (k2 != 0) value = add ? value - 2.0 ** (-k2) : value + 2.0 ** (-k2);
+          error = (value > target ? value - target : target - value) / target;
+          if (error < best_error) begin
+            best_error = error;
+            best_k1 = k1;
+            best_k2 = k2;
+            best_add = 1'(add);
+          end
+        end
+      end
+    end
+    return (32'(best_k1) << EC_TAIL_K1_LSB) | (32'(best_k2) << EC_TAIL_K2_LSB) |
+        (32'(best_add) << EC_TAIL_ADD);
+  endfunction
+
 endpackage
