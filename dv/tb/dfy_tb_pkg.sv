@@ -132,7 +132,7 @@ package dfy_tb_pkg;
         for (int add = 0; add < 2; add++) begin
           if (k2 == 0 && add == 1) continue;
           value = 2.0 ** (-k1);
-          if (k2 != 0) value = add ? value - 2.0 ** (-k2) : value + 2.0 ** (-k2);
+          if (k2 != 0) value = (add != 0) ? value - 2.0 ** (-k2) : value + 2.0 ** (-k2);
           error = (value > target ? value - target : target - value) / target;
           if (error < best_error) begin
             best_error = error;
