@@ -30,12 +30,18 @@ module dfy_ec_model
     input  logic        [   SHIFT_W-1:0] leak_shift,
     input  logic        [          15:0] leak_interval,
     input  logic                         tx_active,
+    input  logic        [EC_TAIL_K1_W-1:0] tail_k1,
+    input  logic        [EC_TAIL_K2_W-1:0] tail_k2,
+    input  logic                         tail_add,
     output logic signed [  SAMPLE_W-1:0] estimate,
     output logic        [    WORD_W-1:0] read_data,
     output logic                         read_known,
     output logic                         sat_event,
     output logic                         tx_illegal,
-    output int                           coef_out     [TAPS]
+    output int                           coef_out     [TAPS],
+    output longint                       tail_gain,
+    output longint                       tail_state,
+    output longint                       err_sample
 );
 
   localparam int Ring = 512;

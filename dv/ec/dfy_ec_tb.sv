@@ -5,7 +5,8 @@ module dfy_ec_tb;
 
   localparam int unsigned TAPS = EC_TAPS;
   localparam int Ring = 1024;
-  localparam int ErrRing = 64;
+  localparam int SampleRing = 256;
+  localparam int ErrorPath = LAT_FE + LAT_FFE_PIPE + LAT_DFE;
   localparam int EchoLen = 128;
   localparam real MaxGain = (16383.0 / 1024.0) * (32767.0 / 16384.0);
   localparam longint CoefMax = (64'sd1 <<< 23) - 1;
@@ -50,6 +51,9 @@ module dfy_ec_tb;
   logic model_sat_event;
   logic model_tx_illegal;
   int model_coef[TAPS];
+  longint model_tail_gain;
+  longint model_tail_state;
+  longint model_err_sample;
 
   dfy_ec_model #(
       .TAPS(TAPS)
@@ -76,13 +80,19 @@ module dfy_ec_tb;
       .main_pos     (cfg_bus.ffe.main_pos),
       .leak_shift   (cfg_bus.ec.leak_shift),
       .leak_interval(cfg_bus.ec.leak_interval),
+      .tail_k1      (cfg_bus.ec.tail_k1),
+      .tail_k2      (cfg_bus.ec.tail_k2),
+      .tail_add     (cfg_bus.ec.tail_add),
       .tx_active    (cfg_bus.tx_active),
       .estimate     (model_estimate),
       .read_data    (model_read_data),
       .read_known   (model_read_known),
       .sat_event    (model_sat_event),
       .tx_illegal   (model_tx_illegal),
-      .coef_out     (model_coef)
+      .coef_out     (model_coef),
+      .tail_gain    (model_tail_gain),
+      .tail_state   (model_tail_state),
+      .err_sample   (model_err_sample)
   );
 
   // Test state
@@ -93,6 +103,7 @@ module dfy_ec_tb;
   real echo_resp[EchoLen];
   residual_e residual_source = RES_ECHO;
   logic tx_on = 1'b0;
+  int tx_constant = 0;
   logic auto_tx_active = 1'b1;
   logic tx_active_forced = 1'b1;
   int tx_active_count = 0;
@@ -102,8 +113,13 @@ module dfy_ec_tb;
   real err_gain = 1.0;
   real err_noise_rms = 0.0;
   int err_drop_per_mille = 0;
-  int err_due_val[ErrRing];
-  logic err_due_valid[ErrRing];
+
+  // Slicer error stream, one entry per sample; a forward slip's repeated sample is a bubble that
+  // the FFE skips, so the cursor of the next p outputs is one sample further back
+  int sample_error[SampleRing];
+  longint sample_tag[SampleRing];
+  longint bubble_tag[SampleRing];
+  longint bus_sample[SampleRing];
   logic measure = 1'b0;
   real echo_power = 0.0;
   real residual_power = 0.0;
@@ -112,13 +128,33 @@ module dfy_ec_tb;
   longint illegal_seen = 0;
   longint checked_cycles = 0;
 
+  // Coupling tail beyond the filter: one pole, from lag tail_lag on
+  real tail_pole = 0.0;
+  real tail_amp = 0.0;
+  real tail_state = 0.0;
+  int tail_lag = 0;
+
   // Direct-form reference for the slip test: static taps, shifted from each slip's first sample
   logic direct_check = 1'b0;
   longint direct_from = 0;
   longint direct_checked = 0;
   longint direct_w[TAPS];
+  longint direct_g = 0;
+  longint direct_u = 0;
+  longint reset_mark = 0;
   longint shift_at[$];
   int shift_dir[$];
+
+  // Every tracking error paired with the sample the stimulus made it from
+  logic pair_check = 1'b0;
+  longint paired_count = 0;
+  logic last_bus_valid = 1'b0;
+  int last_read_index = 0;
+  longint last_bus_sample = -1;
+
+  // One snapshot and one coefficient read per cycle, all of them every TAPS + 1 cycles
+  logic sweep_reads = 1'b0;
+  int sweep_index = 0;
 
   // Echo that moves with the master's slips, as the sampled echo does
   logic echo_follows_slips = 1'b0;
@@ -128,6 +164,10 @@ module dfy_ec_tb;
 
   function automatic int hist(input longint t);
     return sym_hist[int'(((t%Ring)+Ring)%Ring)];
+  endfunction
+
+  function automatic logic is_bubble(input longint sample);
+    return sample >= 0 && bubble_tag[int'(sample%SampleRing)] == sample;
   endfunction
 
   function automatic int clip_signed(input longint v, input int bits);
@@ -159,6 +199,69 @@ module dfy_ec_tb;
     return sum;
   endfunction
 
+  // Symbol history as the unit sees it: nothing before the last reset
+  function automatic int clean_hist(input longint t);
+    return (t <= reset_mark) ? 0 : hist(t);
+  endfunction
+
+  // Pole of an EC_TAIL word
+  function automatic real tail_pole_of(input logic [31:0] word);
+    int k1;
+    int k2;
+    real pole;
+    k1 = int'(word[EC_TAIL_K1_LSB+:EC_TAIL_K1_W]);
+    k2 = int'(word[EC_TAIL_K2_LSB+:EC_TAIL_K2_W]);
+    if (k1 == 0) return 0.0;
+    pole = 1.0 - 2.0 ** (-k1);
+    if (k2 > k1) pole += word[EC_TAIL_ADD] ? 2.0 ** (-k2) : -(2.0 ** (-k2));
+    return pole;
+  endfunction
+
+  // Reference tail recursion: one clock of u with the shifted terms rounded toward zero
+  function automatic longint tail_step(input longint u, input int symbol);
+    int k1;
+    int k2;
+    longint magnitude;
+    longint d1;
+    longint d2;
+    k1 = int'(cfg_bus.ec.tail_k1);
+    k2 = int'(cfg_bus.ec.tail_k2);
+    if (k1 == 0) return 0;
+    magnitude = (u < 0) ? -u : u;
+    d1 = (magnitude + (longint'(1) <<< k1) - 1) >>> k1;
+    d2 = (k2 > k1) ? (magnitude >>> k2) : 0;
+    if (u < 0) begin
+      d1 = -d1;
+      d2 = -d2;
+    end
+    return u - d1 + (cfg_bus.ec.tail_add ? d2 : -d2) + longint'(symbol) * (longint'(1) <<< EC_TAIL_U_FRAC);
+  endfunction
+
+  // Direct form of the static taps and g: every tap rounded to the chain, the tail product added
+  // before the output rounding
+  function automatic int direct_estimate(input longint target);
+    longint sum;
+    sum = longint'(1) <<< (EC_CHAIN_FRAC - 1);
+    for (int k = 0; k < TAPS; k++) begin
+      sum += chain_coef(direct_w[k]) * clean_hist(target - longint'(cfg_bus.ec.bulk_delay) - k);
+    end
+    sum += tail_product(direct_g, direct_u);
+    return clip_signed(sum >>> EC_CHAIN_FRAC, SAMPLE_W);
+  endfunction
+
+  // Coefficient as the chain adds it: rounded half up to EC_CHAIN_FRAC fraction bits, saturated
+  function automatic longint chain_coef(input longint w);
+    longint hi;
+    hi = (longint'(1) <<< (EC_CHAIN_W - 1)) - 1;
+    w = (w + (longint'(1) <<< (EC_COEF_FRAC - EC_CHAIN_FRAC - 1))) >>> (EC_COEF_FRAC - EC_CHAIN_FRAC);
+    return (w > hi) ? hi : (w < -hi - 1) ? -hi - 1 : w;
+  endfunction
+
+  // Tail term in chain units
+  function automatic longint tail_product(input longint g, input longint u);
+    return (g * u) >>> (EC_COEF_FRAC + EC_TAIL_U_FRAC - EC_CHAIN_FRAC);
+  endfunction
+
   task automatic fail(input string why);
     $display("TEST %s FAIL: %s (cycle %0d)", test_name, why, now);
     $fatal(1, "%s", why);
@@ -172,20 +275,36 @@ module dfy_ec_tb;
     int code;
     int value;
     int slot;
+    longint cursor;
 
     // Nothing is defined before the first reset edge
     if (seen_reset && echo_bus.estimate !== model_estimate) begin
-      fail($sformatf("estimate %0d, model %0d", echo_bus.estimate, model_estimate));
+      fail($sformatf("estimate %0d, model expects %0d", echo_bus.estimate, model_estimate));
     end
     if (seen_reset && loop_bus.sat_event !== model_sat_event) begin
-      fail($sformatf("sat_event %0b, model %0b", loop_bus.sat_event, model_sat_event));
+      fail($sformatf("sat_event %0b, model expects %0b", loop_bus.sat_event, model_sat_event));
     end
     if (seen_reset && cfg_bus.tx_illegal !== model_tx_illegal) begin
-      fail($sformatf("tx_illegal %0b, model %0b", cfg_bus.tx_illegal, model_tx_illegal));
+      fail($sformatf("tx_illegal %0b, model expects %0b", cfg_bus.tx_illegal, model_tx_illegal));
     end
     if (seen_reset && model_read_known && loop_bus.read_data !== model_read_data) begin
-      fail($sformatf("read_data %0h, model %0h", loop_bus.read_data, model_read_data));
+      fail($sformatf("read_data 0x%0h, model expects 0x%0h (index %0d)", loop_bus.read_data,
+                     model_read_data, last_read_index));
     end
+    last_read_index = int'(loop_bus.read_index);
+
+    // The model's update of this cycle used the error that was on the bus in the cycle before
+    if (pair_check && last_bus_valid) begin
+      if (model_err_sample != last_bus_sample) begin
+        fail($sformatf("tracking error of sample %0d paired with sample %0d", last_bus_sample,
+                       model_err_sample));
+      end
+      paired_count++;
+    end
+    last_bus_valid = rst_n && err_bus.valid &&
+        (loop_bus.mode == MODE_TRACK || loop_bus.mode == MODE_TRACK_FD);
+    last_bus_sample = bus_sample[int'(now%SampleRing)];
+
     if (!rst_n) seen_reset = 1'b1;
     if (rst_n) checked_cycles++;
     if (rst_n && timing_bus.role_master && (timing_bus.slip_fwd != timing_bus.slip_bwd)) begin
@@ -194,32 +313,35 @@ module dfy_ec_tb;
       echo_shift_at.push_back(now + LAT_AFE_NOMINAL);
       echo_shift_dir.push_back(timing_bus.slip_fwd ? 1 : -1);
     end
+    // The front end drops the repeated sample of a forward slip whatever the role
+    if (rst_n && timing_bus.slip_fwd) begin
+      bubble_tag[int'((now+LAT_AFE_NOMINAL)%SampleRing)] = now + LAT_AFE_NOMINAL;
+    end
     if (rst_n && loop_bus.sat_event) sat_count++;
     if (rst_n && cfg_bus.tx_illegal) illegal_seen++;
 
-    // Direct form with the taps of the slip test, for the sample whose estimate ends now
-    if (rst_n) begin
+    // Direct form with the static taps and g of a test, for the sample whose estimate ends now
+    if (!rst_n) begin
+      reset_mark = now;
+      direct_u   = 0;
+    end else begin
       longint target;
-      longint sum;
       int expected;
       target = now - LAT_FE_ECHO;
+      direct_u = tail_step(direct_u, clean_hist(target - longint'(cfg_bus.ec.bulk_delay) - TAPS));
       while (shift_at.size() > 0 && shift_at[0] <= target) begin
         if (shift_dir[0] > 0) begin
           for (int k = TAPS - 1; k > 0; k--) direct_w[k] = direct_w[k-1];
           direct_w[0] = 0;
         end else begin
           for (int k = 0; k < TAPS - 1; k++) direct_w[k] = direct_w[k+1];
-          direct_w[TAPS-1] = 0;
+          direct_w[TAPS-1] = direct_g;
         end
         void'(shift_at.pop_front());
         void'(shift_dir.pop_front());
       end
       if (direct_check && target >= direct_from) begin
-        sum = 512;
-        for (int k = 0; k < TAPS; k++) begin
-          sum += direct_w[k] * hist(target - longint'(cfg_bus.ec.bulk_delay) - k);
-        end
-        expected = clip_signed(sum >>> EC_COEF_FRAC, SAMPLE_W);
+        expected = direct_estimate(target);
         if (int'(echo_bus.estimate) != expected) begin
           fail($sformatf(
                "estimate %0d, direct form %0d for sample %0d", echo_bus.estimate, expected, target
@@ -235,7 +357,7 @@ module dfy_ec_tb;
     value = 0;
     code  = SYM_ZERO;
     if (tx_on) begin
-      value = int'($urandom_range(2)) - 1;
+      value = (tx_constant != 0) ? tx_constant : int'($urandom_range(2)) - 1;
       code  = (value > 0) ? SYM_POS : (value < 0) ? SYM_NEG : SYM_ZERO;
       if (value == 0 && illegal_per_mille > 0 && $urandom_range(999) < illegal_per_mille) begin
         code = SYM_ILLEGAL;
@@ -257,7 +379,9 @@ module dfy_ec_tb;
       void'(echo_shift_at.pop_front());
       void'(echo_shift_dir.pop_front());
     end
-    echo_m  = echo_at(m);
+    echo_m = echo_at(m);
+    tail_state = tail_pole * tail_state + real'(hist(m - tail_lag - echo_offset));
+    echo_m += tail_amp * tail_state;
     error_m = echo_m - real'(model_estimate);
     case (residual_source)
       RES_ZERO: echo_bus.residual <= '0;
@@ -274,17 +398,35 @@ module dfy_ec_tb;
       residual_power += error_m * error_m;
     end
 
-    // Slicer error of the same sample, due after the receive path's latency
-    slot = int'((m + LAT_FE + lat_ffe(int'(cfg_bus.ffe.main_pos)) + LAT_DFE) % ErrRing);
-    err_due_val[slot] =
+    // Slicer error of the same sample, and the error on the bus in the new cycle: the FFE output
+    // behind it has sample now - ErrorPath as its newest and decides the sample p valid ones older
+    slot = int'(m % SampleRing);
+    sample_error[slot] =
         clip_signed(round_real(err_gain * error_m + err_noise_rms * gaussian()), ERR_W);
-    err_due_valid[slot] = 1'b1;
-    slot = int'(now % ErrRing);
-    err_bus.valid <= err_due_valid[slot] && ($urandom_range(999) >= err_drop_per_mille);
-    err_bus.error <= ERR_W'(err_due_val[slot]);
+    sample_tag[slot] = m;
+    cursor = now - ErrorPath;
+    if (is_bubble(cursor)) begin
+      cursor = -1;
+    end else begin
+      for (int valid_seen = 0; valid_seen < int'(cfg_bus.ffe.main_pos);) begin
+        cursor--;
+        if (!is_bubble(cursor)) valid_seen++;
+      end
+      if (cursor < 0 || sample_tag[int'(cursor%SampleRing)] != cursor) cursor = -1;
+    end
+    bus_sample[int'(now%SampleRing)] = cursor;
+    err_bus.valid <= (cursor >= 0) && ($urandom_range(999) >= err_drop_per_mille);
+    err_bus.error <= (cursor >= 0) ? ERR_W'(sample_error[int'(cursor%SampleRing)]) : '0;
     err_bus.decision <= SYM_ZERO;
     err_bus.slicer_in <= '0;
-    err_due_valid[slot] = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    if (sweep_reads) begin
+      loop_bus.snap_req = 1'b1;
+      loop_bus.read_index = COEF_IDX_W'((sweep_index < TAPS) ? sweep_index : EC_TAIL_INDEX);
+      sweep_index = (sweep_index + 1) % (TAPS + 1);
+    end
   end
 
   // Helpers
@@ -307,6 +449,13 @@ module dfy_ec_tb;
   task automatic set_leak(input int shift, input int interval);
     cfg_bus.ec.leak_shift = SHIFT_W'(shift);
     cfg_bus.ec.leak_interval = 16'(interval);
+  endtask
+
+  // EC_TAIL register word into the configuration fields
+  task automatic set_tail(input logic [31:0] word);
+    cfg_bus.ec.tail_k1 = word[EC_TAIL_K1_LSB+:EC_TAIL_K1_W];
+    cfg_bus.ec.tail_k2 = word[EC_TAIL_K2_LSB+:EC_TAIL_K2_W];
+    cfg_bus.ec.tail_add = word[EC_TAIL_ADD];
   endtask
 
   task automatic force_tap(input int index, input longint value);
@@ -342,6 +491,15 @@ module dfy_ec_tb;
       values[k] = longint'($signed(loop_bus.read_data));
       if (k + 1 < TAPS) loop_bus.read_index = COEF_IDX_W'(k + 1);
     end
+  endtask
+
+  task automatic read_tail(output longint value);
+    loop_bus.snap_req = 1'b1;
+    tick(1);
+    loop_bus.snap_req   = 1'b0;
+    loop_bus.read_index = COEF_IDX_W'(EC_TAIL_INDEX);
+    tick(2);
+    value = longint'($signed(loop_bus.read_data));
   endtask
 
   task automatic expect_taps_equal(input longint a[TAPS], input longint b[TAPS], input string what);
@@ -389,6 +547,31 @@ module dfy_ec_tb;
     for (int j = 0; j < EchoLen; j++) echo_resp[j] *= scale;
   endtask
 
+  // High-pass coupling at corner_hz on top of load_echo: the part inside the taps goes into the
+  // response, the part from the first lag past the taps runs as a recursion. Its power past the
+  // taps is tail_db against the main echo.
+  task automatic load_hp_echo(input real corner_hz, input real tail_db);
+    real main_power;
+    real head;
+    load_echo(1.0);
+    main_power = 0.0;
+    for (int j = 0; j < EchoLen; j++) main_power += echo_resp[j] * echo_resp[j];
+    tail_lag = int'(cfg_bus.ec.bulk_delay) + TAPS;
+    tail_pole = $exp(-6.283185307179586 * corner_hz * 15.0e-9);
+    tail_amp = -$sqrt(main_power * 10.0 ** (tail_db / 10.0) * (1.0 - tail_pole * tail_pole));
+    head = tail_amp / (tail_pole ** (tail_lag - 3));
+    for (int j = 3; j < tail_lag; j++) echo_resp[j] += head * tail_pole ** (j - 3);
+    for (int j = tail_lag; j < EchoLen; j++) echo_resp[j] = 0.0;
+    tail_state = 0.0;
+  endtask
+
+  task automatic clear_hp_echo();
+    tail_pole = 0.0;
+    tail_amp = 0.0;
+    tail_state = 0.0;
+    load_echo(1.0);
+  endtask
+
   task automatic init_inputs();
     loop_bus.mode = MODE_HOLD;
     loop_bus.shift = '0;
@@ -411,6 +594,9 @@ module dfy_ec_tb;
     cfg_bus.ec.bulk_delay = EC_BULK_DEF;
     cfg_bus.ec.leak_shift = LEAK_SHIFT_DEF;
     cfg_bus.ec.leak_interval = LEAK_INTERVAL_DEF;
+    cfg_bus.ec.tail_k1 = '0;
+    cfg_bus.ec.tail_k2 = '0;
+    cfg_bus.ec.tail_add = 1'b0;
     cfg_bus.ffe.main_pos = FFE_MAIN_POS_DEF;
     cfg_bus.ffe.main_value = FFE_MAIN_VALUE_DEF;
     cfg_bus.ffe.leak_shift = '0;
@@ -421,9 +607,11 @@ module dfy_ec_tb;
     err_bus.decision = SYM_ZERO;
     err_bus.slicer_in = '0;
     for (int i = 0; i < Ring; i++) sym_hist[i] = 0;
-    for (int i = 0; i < ErrRing; i++) begin
-      err_due_val[i]   = 0;
-      err_due_valid[i] = 1'b0;
+    for (int i = 0; i < SampleRing; i++) begin
+      sample_error[i] = 0;
+      sample_tag[i] = -1;
+      bubble_tag[i] = -1;
+      bus_sample[i] = -1;
     end
   endtask
 
@@ -449,6 +637,10 @@ module dfy_ec_tb;
       "ec_force": test_force();
       "ec_snapshot": test_snapshot();
       "ec_reset": test_reset();
+      "ec_slip_overlap": test_slip_overlap();
+      "ec_tail": test_tail();
+      "ec_tail_decay": test_tail_decay();
+      "ec_track_slip": test_track_slip();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("TEST %s PASS (%0d cycles checked against the model)", test_name, checked_cycles);

@@ -476,3 +476,276 @@ task automatic test_reset();
   for (int k = 0; k < TAPS; k++) if (values[k] != 0) fail("tap after restart");
   $display("ec_reset: reset in traffic, first-cycle force and snapshot, restart");
 endtask
+
+// Opposite slips a few clocks apart on static taps, against the direct form
+task automatic overlap_run(input logic [31:0] tail_word, input string label);
+  int gaps[3] = '{2, 5, 40};
+  longint checked_before;
+  int slips;
+
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_DEF;
+  set_tail(tail_word);
+  set_mode(MODE_HOLD, 0);
+  timing_bus.role_master = 1'b1;
+  tx_on = 1'b1;
+  illegal_per_mille = 20;
+  tick(2);
+  for (int k = 0; k < TAPS; k++) begin
+    direct_w[k] = longint'($urandom_range(1 << 18)) - (1 << 17);
+    force_tap(k, direct_w[k]);
+  end
+  direct_g = longint'($urandom_range(1 << 14)) - (1 << 13);
+  force_tap(EC_TAIL_INDEX, direct_g);
+  tick(TAPS + 4);
+  checked_before = direct_checked;
+  direct_from = now;
+  direct_check = 1'b1;
+
+  slips = 0;
+  for (int i = 0; i < 3; i++) begin
+    slip(1'b1);
+    tick(gaps[i] - 1);
+    slip(1'b0);
+    tick(150);
+    slip(1'b0);
+    tick(gaps[i] - 1);
+    slip(1'b1);
+    tick(150);
+    slips += 4;
+  end
+  tick(TAPS + 8);
+  direct_check = 1'b0;
+  $display("ec_slip_overlap: %s: %0d master slips, %0d estimates equal to the direct form", label,
+           slips, direct_checked - checked_before);
+  if (direct_checked - checked_before < now - direct_from - LAT_FE_ECHO - 2) begin
+    fail("direct-form check skipped samples");
+  end
+endtask
+
+task automatic test_slip_overlap();
+  overlap_run(32'h0, "tail off");
+  overlap_run(dfy_tb_pkg::ec_tail_word(150.0e3), "tail at 150 kHz");
+  overlap_run(dfy_tb_pkg::ec_tail_word(4.0e3), "tail at 4 kHz");
+endtask
+
+// Tail gain on a high-pass coupling tail past the taps, at both corners
+task automatic tail_run(input real corner_hz);
+  gear_table_t gears;
+  logic [31:0] word;
+  real erle_off;
+  real erle_on;
+  real expected_gain;
+  real pole;
+  real relative;
+  longint gain;
+  longint peak;
+
+  gears = gear_defaults(SCHED_EC_TRAIN);
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_DEF;
+  load_hp_echo(corner_hz, -30.0);
+  word = dfy_tb_pkg::ec_tail_word(corner_hz);
+  tx_on = 1'b1;
+  illegal_per_mille = 0;
+  noise_rms = 0.5;
+  residual_source = RES_ECHO;
+  sat_count = 0;
+
+  // Taps alone, tail section off
+  set_tail(32'h0);
+  tick(6 * int'(1.0 / (1.0 - tail_pole)));
+  for (int g = 0; g < GEAR_COUNT; g++) begin
+    set_mode(MODE_TRAIN, int'(gears[g].shift));
+    tick((gears[g].dwell != 0) ? int'(gears[g].dwell) << DWELL_UNIT_LOG2 : 8192);
+  end
+  start_measure();
+  tick(8192);
+  measure = 1'b0;
+  erle_off = erle_db();
+
+  // Same gears from zero with the tail section on
+  set_mode(MODE_HOLD, 0);
+  restart_pulse();
+  set_tail(word);
+  tick(6 * int'(1.0 / (1.0 - tail_pole)));
+  peak = 0;
+  for (int g = 0; g < GEAR_COUNT; g++) begin
+    int dwell;
+    dwell = (gears[g].dwell != 0) ? int'(gears[g].dwell) << DWELL_UNIT_LOG2 : 8192;
+    set_mode(MODE_TRAIN, int'(gears[g].shift));
+    for (int c = 0; c < dwell; c++) begin
+      tick(1);
+      if (model_tail_gain > peak) peak = model_tail_gain;
+      if (-model_tail_gain > peak) peak = -model_tail_gain;
+    end
+  end
+  start_measure();
+  tick(8192);
+  measure = 1'b0;
+  erle_on = erle_db();
+  read_tail(gain);
+
+  // Best gain for the register's pole against the applied one
+  pole = tail_pole_of(word);
+  expected_gain = tail_amp * 1024.0 * (1.0 - pole * pole) / (1.0 - pole * tail_pole);
+  relative = (real'(gain) - expected_gain) / expected_gain;
+  $display(
+      "ec_tail: corner %0.0f kHz, EC_TAIL 0x%05h, tail %0.1f dB past the taps: ERLE %0.1f dB with the taps alone, %0.1f dB with the tail section (target 40 dB)",
+      corner_hz / 1.0e3, word, -30.0, erle_off, erle_on);
+  $display("ec_tail: corner %0.0f kHz: g %0d, best %0.0f (%0.2f %%), peak |g| %0d of %0d, %0d saturations",
+           corner_hz / 1.0e3, gain, expected_gain, 100.0 * relative, peak, CoefMax, sat_count);
+  if (erle_on < 40.0) fail($sformatf("ERLE %0.1f dB below 40 dB at %0.0f kHz", erle_on, corner_hz));
+  if (relative > 0.05 || relative < -0.05) fail("tail gain did not converge");
+  if (sat_count != 0 || peak >= CoefMax) fail("saturation while training the tail");
+  set_mode(MODE_HOLD, 0);
+  clear_hp_echo();
+endtask
+
+task automatic test_tail();
+  tail_run(4.0e3);
+  tail_run(400.0e3);
+endtask
+
+// A silent window empties a large tail state exactly, and the taps' direct form comes back
+task automatic decay_run(input logic [31:0] word, input int level, input string label);
+  longint peak;
+  longint zero_at;
+  longint bare_checked;
+  int window;
+  int build;
+
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_DEF;
+  set_tail(word);
+  set_mode(MODE_HOLD, 0);
+  tx_on = 1'b0;
+  tick(2);
+  for (int k = 0; k < TAPS; k++) begin
+    direct_w[k] = longint'($urandom_range(1 << 15)) - (1 << 14);
+    force_tap(k, direct_w[k]);
+  end
+  direct_g = 1500;
+  force_tap(EC_TAIL_INDEX, direct_g);
+  tick(TAPS + 4);
+  direct_from = now;
+  direct_check = 1'b1;
+
+  // Constant symbols drive u toward its largest value
+  build = 3 * int'(1.0 / (1.0 - tail_pole_of(word))) + 200;
+  tx_constant = level;
+  tx_on = 1'b1;
+  peak = 0;
+  for (int c = 0; c < build; c++) begin
+    tick(1);
+    if (model_tail_state > peak) peak = model_tail_state;
+    if (-model_tail_state > peak) peak = -model_tail_state;
+  end
+  tx_on = 1'b0;
+  tx_constant = 0;
+
+  // Silent window; near the end a large g makes any leftover in u visible in the estimate
+  window = 0;
+  zero_at = -1;
+  while (window < 200000 && (direct_u > (longint'(1) <<< (EC_TAIL_U_FRAC + 1)) ||
+                              -direct_u > (longint'(1) <<< (EC_TAIL_U_FRAC + 1)))) begin
+    tick(1);
+    window++;
+  end
+  direct_check = 1'b0;
+  direct_g = longint'(1) <<< 21;
+  force_tap(EC_TAIL_INDEX, direct_g);
+  tick(8);
+  direct_from = now;
+  direct_check = 1'b1;
+  while (window < 200000 && zero_at < 0) begin
+    tick(1);
+    window++;
+    if (direct_u == 0 && model_tail_state == 0) zero_at = now;
+  end
+  tick(4 * TAPS);
+  window += 4 * TAPS;
+  if (zero_at < 0) fail($sformatf("%s: u still %0d after %0d silent cycles", label, direct_u, window));
+  if (model_tail_state != 0 || direct_u != 0) fail($sformatf("%s: u left zero", label));
+
+  // Transmitter back on: until its symbols reach the tail input u stays 0
+  bare_checked = direct_checked;
+  tx_on = 1'b1;
+  tick(int'(cfg_bus.ec.bulk_delay) + TAPS);
+  bare_checked = direct_checked - bare_checked;
+  direct_check = 1'b0;
+  $display(
+      "ec_tail_decay: %s, EC_TAIL 0x%05h: peak |u| %0.1f symbols, exactly 0 after %0d silent cycles; %0d estimates equal to the taps' direct form after it",
+      label, word, real'(peak) / real'(1 << EC_TAIL_U_FRAC), zero_at - (now - window -
+                                                                         int'(cfg_bus.ec.bulk_delay) - TAPS),
+      bare_checked);
+endtask
+
+task automatic test_tail_decay();
+  decay_run(dfy_tb_pkg::ec_tail_word(4.0e3), 1, "4 kHz, positive run");
+  decay_run(dfy_tb_pkg::ec_tail_word(400.0e3), -1, "400 kHz, negative run");
+endtask
+
+// Tracking across slips: one coefficient read back per cycle, and every error paired with its
+// own sample
+task automatic track_slip_run(input int main_pos);
+  real erle;
+  longint paired_before;
+
+  set_mode(MODE_HOLD, 0);
+  cfg_bus.ffe.main_pos = FFE_POS_W'(main_pos);
+  tick(2 * TAPS);
+  set_mode(MODE_TRACK_FD, 12);
+  tick(2000);
+  paired_before = paired_count;
+  sweep_reads = 1'b1;
+  for (int i = 0; i < 6; i++) begin
+    int gap;
+    gap = (i % 3 == 0) ? 2 : (i % 3 == 1) ? 5 : 40;
+    slip(1'b1);
+    tick(gap - 1);
+    slip(1'b0);
+    tick(300);
+    slip(1'b0);
+    tick(gap - 1);
+    slip(1'b1);
+    tick(300);
+  end
+  start_measure();
+  tick(2000);
+  measure = 1'b0;
+  sweep_reads = 1'b0;
+  tick(2);
+  loop_bus.snap_req = 1'b0;
+  erle = erle_db();
+  $display(
+      "ec_track_slip: main tap %0d, 24 slips while tracking: %0d errors paired with their samples, ERLE %0.1f dB, %0d saturations",
+      main_pos, paired_count - paired_before, erle, sat_count);
+  if (paired_count == paired_before) fail("no tracking update was paired");
+endtask
+
+task automatic test_track_slip();
+  tx_on = 1'b1;
+  residual_source = RES_ECHO;
+  noise_rms = 0.25;
+  err_gain = 4.0;
+  err_noise_rms = 2.0;
+  err_drop_per_mille = 10;
+  timing_bus.role_master = 1'b1;
+  load_hp_echo(150.0e3, -30.0);
+  set_tail(dfy_tb_pkg::ec_tail_word(150.0e3));
+  set_leak(8, 4);
+  set_mode(MODE_TRAIN, 7);
+  tick(3000);
+  set_mode(MODE_TRAIN, 10);
+  tick(6000);
+  sat_count = 0;
+  echo_follows_slips = 1'b1;
+  pair_check = 1'b1;
+  track_slip_run(int'(FFE_MAIN_POS_DEF));
+  track_slip_run(15);
+  pair_check = 1'b0;
+  echo_follows_slips = 1'b0;
+  set_leak(0, 256);
+  clear_hp_echo();
+endtask
