@@ -29,7 +29,7 @@ requires. ``paddr[1:0]`` are ignored and every access is a whole word.
    * - Access
      - Response
    * - Any access to an address that is not in the tables below (including coefficient words beyond the
-       tap count)
+       tap count, except ``EC_TAIL_GAIN``)
      - ``pslverr``, no effect, ``prdata`` = 0
    * - Write to a read-only register (RO)
      - ``pslverr``, no effect
@@ -207,6 +207,11 @@ Register map
      - RW
      - 400
      - Far-end energy threshold [19:0]
+   * - 0x08C
+     - ``EC_TAIL``
+     - RW
+     - 0
+     - ``K1`` [3:0], ``K2`` [12:8], ``ADD`` [16]
    * - 0x100 to 0x17C
      - ``GEAR``
      - RW
@@ -272,6 +277,11 @@ Register map
      - RW
      - 0
      - Echo coefficient k, k = 0 to 79
+   * - 0x9FC
+     - ``EC_TAIL_GAIN``
+     - RW
+     - 0
+     - Echo tail gain g (``EC_COEF[127]``)
    * - 0xA00 + 4k
      - ``FFE_COEF[k]``
      - RW
@@ -338,6 +348,15 @@ quantities of the unit documents.
    * - ``EC_CFG.BULK_DELAY`` [4:0]
      - 2
      - Transmit symbols between the echo canceller's delay line input and tap 0
+   * - ``EC_TAIL.K1`` [3:0]
+     - 0
+     - Tail pole, first term: 1 - a = 2^-K1 -/+ 2^-K2. 0 switches the tail section off.
+   * - ``EC_TAIL.K2`` [12:8]
+     - 0
+     - Tail pole, second term, used only when K2 > K1
+   * - ``EC_TAIL.ADD`` [16]
+     - 0
+     - 1 adds 2^-K2 to the pole (a = 1 - 2^-K1 + 2^-K2), 0 subtracts it
    * - ``EC_LEAK``, ``FFE_LEAK``, ``DFE_LEAK``: ``SHIFT`` [4:0]
      - 0
      - Leakage shift (the unit documents give its scaling)
@@ -568,6 +587,8 @@ Coefficient window
 Each word of the window is a full coefficient accumulator, sign-extended to 32 bits: a 24-bit echo coefficient
 (1024 = one SAMPLE LSB), a 24-bit FFE accumulator (the coefficient is its top 16 bits, Q1.14) or a 20-bit DFE
 accumulator (the tap is its top 14 bits in Z units). The FFE window includes the anchored main tap.
+The last word of the echo window, ``EC_TAIL_GAIN`` at 0x9FC (index 127), is the echo tail gain g in the format
+of the echo taps, whatever the tap count. Its snapshot is taken in the same clock as the taps'.
 
 Reads return the shadow, never the live coefficient, so a readback cannot mix two instants. Software takes a
 snapshot with ``CMD.SNAPSHOT``, reads ``SNAP_STATUS.SEQ``, reads the words it needs and reads ``SEQ`` again. If

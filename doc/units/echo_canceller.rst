@@ -2,26 +2,37 @@ Echo canceller
 ==============
 
 The echo canceller (``dfy_echo_canceller``) predicts the echo of the local transmitter in every ADC sample
-and hands the estimate to the front end, which subtracts it before the AGC. The estimate is an 80-tap FIR
-filter on the ternary transmit symbols behind a fixed, programmable bulk delay. Because the symbols are -1, 0
-or +1, every tap is an add, a subtract or nothing, and the filter needs no multiplier.
+and hands the estimate to the front end, which subtracts it before the AGC. The estimate is the sum of an
+80-tap FIR filter on the ternary transmit symbols behind a fixed, programmable bulk delay and a one-pole tail
+section that continues the filter beyond its last tap. Because the symbols are -1, 0 or +1, every tap is an
+add, a subtract or nothing, and the filter needs no multiplier. The tail section models the long,
+low-frequency tail that the coupling high-pass of the line puts on the echo. It is a shift-and-add recursion
+on the symbols with a pole set by a register, scaled by one adapted gain.
 
 The filter is in transposed form, so the clock never sees more than one add per stage. Each stage keeps the
 partial sum of its own tap and every tap behind it for one future sample, and every clock all stages add
-their term for the newest symbol and pass the sum one stage toward the output. A coefficient change at tap k
-reaches the estimate k clocks later, which is why the adaptation loop delay grows along the filter (see
+their term for the newest symbol and pass the sum one stage toward the output. The chain adds each
+coefficient rounded to 4 fraction bits, which keeps the partial sums at 25 bits. A coefficient change at tap
+k reaches the estimate k clocks later, which is why the adaptation loop delay grows along the filter (see
 `Loop delay and step range`_).
 
-All 80 coefficients adapt every clock by delayed LMS. In training the error is the echo residual that the
-front end forms while the far end is silent. In tracking it is the slicer error, aligned to the sample that
-held the FFE main-tap cursor. The step is a power of two set by the sequencer's gear, a round-robin leakage
-pulls the taps toward zero at a programmable rate, and freeze, HOLD and a silent local transmitter stop both.
+All 80 coefficients and the tail gain adapt every clock by delayed LMS. In training the error is the echo
+residual that the front end forms while the far end is silent. In tracking it is the slicer error, paired
+with the symbols of the sample that held the FFE main-tap cursor, also across the bubbles of forward slips.
+The step is a power of two set by the sequencer's gear (for the tail gain, no larger than the pole allows),
+a round-robin leakage pulls the coefficients toward zero at a programmable rate, and freeze, HOLD and a
+silent local transmitter stop both.
 
-The unit has three modules. ``dfy_ec_chain`` is the transposed filter with the slip realignment and the
-output rounding. ``dfy_ec_coef_bank`` holds the coefficient accumulators with update, leakage, restart, slip
-shift and force, and the snapshot shadow with its readback. ``dfy_echo_canceller`` keeps the transmit
-symbol history, both regressor windows, the error scaling, the adaptation gate, the leak timer and the slip
-delay, and connects everything to the interfaces.
+At a master slip the taps shift by one and the partial sums in flight move one stage, while the tail section
+runs on. The one term that the move leaves wrong in each of the next 79 estimates is corrected at the output
+(see `Master slips`_).
+
+The unit has four modules. ``dfy_ec_chain`` is the transposed filter with the slip realignment, the output
+correction and the output rounding. ``dfy_ec_coef_bank`` holds the coefficient accumulators with update,
+leakage, restart, slip shift and force, and the snapshot shadow with its readback. ``dfy_ec_tail`` holds the
+tail recursion, its product pipeline and the tail gain with its own update pipeline. ``dfy_echo_canceller``
+keeps the transmit symbol history, both regressor windows, the bubble record, the error scaling, the
+adaptation gate, the leak timer and the slip delay, and connects everything to the interfaces.
 
 Ports
 -----
@@ -47,27 +58,30 @@ Ports
      - ``estimate`` out (SAMPLE, registered), ``residual`` in (SAMPLE)
    * - ``err``
      - ``dfy_err_if.sink``
-     - ``valid`` and ``error`` of the slicer (``decision`` and ``slicer_in`` are not used)
+     - ``valid`` and ``error`` of the slicer (``decision`` and ``slicer_in`` are not used). ``valid`` also
+       marks the bubbles (see `Regressors`_).
    * - ``loop``
      - ``dfy_loop_if.unit``
      - ``mode``, ``shift``, ``restart``, ``freeze``, force, ``snap_req``, ``read_index`` in; ``read_data``
-       (registered) and ``sat_event`` (OR of two flops) out
+       (registered) and ``sat_event`` (OR of flops) out
    * - ``timing``
      - ``dfy_timing_if.ec``
      - ``role_master``, ``slip_fwd``, ``slip_bwd``
    * - ``cfg``
      - ``dfy_cfg_if.ec_unit``
-     - ``ec.bulk_delay``, ``ec.leak_shift``, ``ec.leak_interval``, ``ffe.main_pos`` and ``tx_active`` in;
-       ``tx_illegal`` out (registered)
+     - ``ec.bulk_delay``, ``ec.leak_shift``, ``ec.leak_interval``, ``ec.tail_k1``, ``ec.tail_k2``,
+       ``ec.tail_add``, ``ffe.main_pos`` and ``tx_active`` in; ``tx_illegal`` out (registered)
 
-The parameter ``TAPS`` (default ``EC_TAPS`` = 80) sets the filter length. It must be at least 2; every
-equation below holds for any length, with 79 replaced by TAPS - 1.
+The parameter ``TAPS`` (default ``EC_TAPS`` = 80) sets the filter length. It must be at least 4. Every
+equation below holds for any length, with 80 replaced by TAPS, 79 by TAPS - 1 and 76 by TAPS - 4. The tail
+gain keeps coefficient index ``EC_TAIL_INDEX`` = 127 for every length.
 
 Notation
 --------
 
 Cycle c is the clock period after edge c, and a value "in cycle c" is the value of a signal during that
-period. A register loaded at edge c+1 from a value computed in cycle c shows it in cycle c+1.
+period. A register loaded at edge c+1 from a value computed in cycle c shows it in cycle c+1. The value of
+any configuration field is the one it has in the cycle named.
 
 The transmit symbol of cycle c is s[c] = +1 for ``SYM_POS`` (2'b01), -1 for ``SYM_NEG`` (2'b11) and 0 for
 ``SYM_ZERO`` (2'b00) and for the illegal code 2'b10. An illegal code also raises ``cfg.tx_illegal`` in cycle
@@ -81,48 +95,149 @@ The filter does not see s directly but the bulk-delayed symbol b, which is regis
 
 where B(c) = ``cfg.ec.bulk_delay`` (0 to 31) in cycle c. For a constant bulk delay B, b[c] = s[c - 1 - B].
 A reset clears the whole history, so b and s count as 0 for every cycle up to the last cycle with ``rst_n``
-low. The symbol history advances every clock, with or without a valid receive sample.
+low. The symbol history advances every clock, with or without a valid receive sample, and holds b[c - i] in
+entry i in cycle c.
 
 Coefficients are 24-bit signed accumulators w_k, k = 0 to 79, with 10 fraction bits in SAMPLE units: w = 1024
-is one SAMPLE LSB (a quarter ADC LSB). w_k(c) is the value of tap k in cycle c.
+is one SAMPLE LSB (a quarter ADC LSB). The tail gain g has the same format and range. w_k(c) and g(c) are the
+values in cycle c.
+
+The chain adds each coefficient rounded half up to ``EC_CHAIN_FRAC`` = 4 fraction bits and saturated to the
+18-bit (``EC_CHAIN_W``) range:
+
+.. math::
+
+   \rho(w) = \min\Big(\Big\lfloor \frac{w + 32}{64} \Big\rfloor,\ 131071\Big)
+
+so ρ runs from -131072 to 131071 in units of 1/16 SAMPLE. Only w >= 8388576 saturates. For example
+w = 1000 gives ρ = 16, w = -1000 gives ρ = -16 and w = 8388607 gives 131071.
 
 Echo estimate
 -------------
 
-With constant coefficients the estimate for the ADC sample of cycle m is
+With constant coefficients and no slip in the last 79 cycles, the estimate for the ADC sample of cycle n is
 
 .. math::
 
-   \mathrm{est}[m] = \mathrm{sat}_{14}\Big(\Big\lfloor \frac{512 + \sum_{k=0}^{79} w_k\, s[m - B - k]}{1024}
-   \Big\rfloor\Big)
+   \mathrm{est}[n] = \mathrm{sat}_{14}\Big(\Big\lfloor \frac{8 + \sum_{k=0}^{79} \rho(w_k)\, s[n - B - k]
+   + T[n]}{16} \Big\rfloor\Big)
 
-that is, the sum rounded half up to whole SAMPLE units and saturated to [-8192, 8191]. ``echo.estimate``
-holds est[m] in cycle m+2 (``LAT_FE_ECHO``). The contribution of tap k to est[m] is added in cycle m+1-k,
-with the value w_k has in that cycle. While the taps change, est[m] therefore uses w_k(m+1-k), not the
-current values.
+that is, the sum of the rounded taps and the tail term (below), both in 1/16 SAMPLE, rounded half up to whole
+SAMPLE units and saturated to [-8192, 8191]. ``echo.estimate`` holds est[n] in cycle n+2 (``LAT_FE_ECHO``).
+The contribution of tap k to est[n] is added in cycle n+1-k, with ρ(w_k) of that cycle. While the taps change,
+est[n] therefore uses w_k(n+1-k), not the current values.
 
-The filter registers are P_1 to P_79, each 31 bits wide (``EC_COEF_W`` + ceil(log2(TAPS + 1))), which holds
-the largest sum of 80 coefficients plus the rounding constant, so no partial sum can wrap. Write P_80 = 512
-for the constant at the tail. In every cycle c each stage forms
-
-.. math::
-
-   S_k(c) = P_{k+1}(c) + w_k(c)\, b[c], \qquad k = 0 \ldots 79
-
-and without a slip the edge loads
+The filter registers are P_1 to P_79, each 25 bits wide (``EC_CHAIN_W`` + ceil(log2(TAPS + 1))), which holds
+the sum of 80 rounded coefficients plus the rounding constant, so no partial sum can wrap. Write P_80 = 8 for
+the constant at the tail. In every cycle c each stage forms
 
 .. math::
 
-   P_k(c+1) = S_k(c) \quad (k = 1 \ldots 79), \qquad
-   \mathrm{estimate}(c+1) = \mathrm{sat}_{14}\big(S_0(c) \gg 10\big)
+   S_k(c) = P_{k+1}(c) + \rho(w_k(c))\, b[c], \qquad k = 0 \ldots 79
 
-where ``>>`` is an arithmetic shift (floor). P_k holds the partial sum of taps k to 79 for the sample of
-cycle c-1+k. Reset loads every P_k with 512 and the estimate with 0, which is the state of a filter whose
-taps have been zero forever, so the estimate is valid from the first cycle after reset.
+and without a slip the edge loads P_k(c+1) = S_k(c) for k = 1 to 79. P_k holds the partial sum of taps k to
+79 for the sample n = c-2+k, and S_k(c) the sum of taps k to 79 for the sample n = c-1+k. Reset loads every P_k
+with 8, which is the state of a filter whose taps have been zero forever.
 
-A model can also keep one accumulator per sample: in cycle c, for k = 79 down to 0, the sample m = c-1+k
-takes w_k(c) b[c] (the sample m = c+78 starts from 512 with its tap-79 term), and the sample c-1 is then
-complete.
+The output stage adds the tail term and the slip correction X (see `Master slips`_) to the finished sum of
+sample c-1 and registers the estimate:
+
+.. math::
+
+   O(c) = S_0(c) + T_q(c) + X(c), \qquad \mathrm{estimate}(c+1) = \mathrm{sat}_{14}\big(O(c) \gg 4\big)
+
+where ``>>`` is an arithmetic shift (floor) and T_q(c) = T[c-1]. O is 27 bits wide and cannot wrap. Reset
+clears the estimate.
+
+A model can also keep one accumulator per sample: in cycle c, for k = 79 down to 0, the sample n = c-1+k
+takes ρ(w_k(c)) b[c] (the sample n = c+78 starts from 8 with its tap-79 term), and the sample c-1 is then
+complete and takes T[c-1] and X(c).
+
+Tail section
+------------
+
+Pole
+~~~~
+
+The tail section continues the filter with an exponential of pole a that starts at lag 80:
+
+.. math::
+
+   u[n] = a\, u[n-1] + s[n - B - 80], \qquad t[n] = g\, u[n]
+
+The pole comes from ``EC_TAIL`` (``cfg.ec.tail_k1`` = K1, ``tail_k2`` = K2, ``tail_add`` = ADD):
+
+.. math::
+
+   a = 1 - 2^{-K_1} + 2^{-K_2} \ (\mathrm{ADD} = 1), \qquad a = 1 - 2^{-K_1} - 2^{-K_2} \ (\mathrm{ADD} = 0)
+
+The second term is used only when K2 > K1. With K2 = 0 or K2 <= K1 the pole is 1 - 2^-K1, so a < 1 always.
+K1 = 0 switches the tail section off: u is held at 0, so t = 0, and g neither updates nor leaks. Force,
+snapshot and readback of g still work.
+
+Software derives the register from the coupling corner f_c of the line. With T = 15 ns, 1 - a should be
+1 - exp(-2π f_c T), and software takes the K1, K2 and ADD whose 2^-K1 - 2^-K2 (ADD = 1) or 2^-K1 + 2^-K2
+(ADD = 0) has the smallest relative error to that value. For example, 150 kHz asks for 1 - a = 0.01404, and
+the best word is K1 = 6, K2 = 9, ADD = 1 (0.01367, 2.6 % low), ``EC_TAIL`` = 0x00010906. The 4 kHz corner gives
+K1 = 11, K2 = 13, ADD = 1 (0x00010D0B) and the 400 kHz corner K1 = 5, K2 = 8, ADD = 0 (0x00000805).
+
+Recursion
+~~~~~~~~~
+
+u is a signed ``EC_TAIL_U_W`` = 30 bit register U with ``EC_TAIL_U_FRAC`` = 12 fraction bits, in symbol units
+(4096 is one symbol). The shifted terms are rounded toward zero in total, so that U decays to exactly 0 once
+the input is 0:
+
+.. math::
+
+   D_1 = \mathrm{sign}(U) \Big\lceil \frac{|U|}{2^{K_1}} \Big\rceil, \qquad
+   D_2 = \mathrm{sign}(U) \Big\lfloor \frac{|U|}{2^{K_2}} \Big\rfloor
+
+.. math::
+
+   U(c+1) = U(c) - D_1 \pm D_2 + 4096\, b[c - 76]
+
+with +D_2 for ADD = 1, -D_2 for ADD = 0 and D_2 = 0 when K2 <= K1, all with the K1, K2 and ADD of cycle c.
+When K1(c) = 0, U(c+1) = 0. Reset clears U. The recursion runs every clock like the symbol history, with no
+multiplier in its one-clock loop, and nothing but reset and K1 = 0 changes it: restart, freeze, HOLD, the
+transmitter gate and slips leave it alone. b[c-76] is entry 76 of the symbol history, so U(c) = u[c+2] for a
+constant bulk delay.
+
+For example, with K1 = 2, K2 = 0 and U = 4096 after the last nonzero symbol, U takes 3072, 2304, 1728, 1296,
+972, 729, 546 and so on down to 3, 2, 1 and 0. With U = -5, K1 = 2: D_1 = -2 and U becomes -3.
+
+U cannot leave ±(2^(K1+13) + 4096), which is below 2^28 for every K1, so it needs no saturation. The checker
+asserts the bound.
+
+Product
+~~~~~~~
+
+The product uses u rounded half up to 4 fraction bits and g's full accumulator:
+
+.. math::
+
+   R(c+1) = \Big\lfloor \frac{U(c) + 128}{256} \Big\rfloor \qquad (22 \text{ bits, so } R(c) = u_r[c+1])
+
+.. math::
+
+   Q(c+1) = g(c)\, R(c) \qquad (46 \text{ bits, the multiply alone in its cycle})
+
+.. math::
+
+   T_q(c+1) = \mathrm{clamp}_{26}\Big(\Big\lfloor \frac{Q(c) + 512}{1024} \Big\rfloor\Big)
+
+so that T_q(c) = T[c-1] with
+
+.. math::
+
+   T[n] = \mathrm{clamp}_{26}\Big(\Big\lfloor \frac{g(n-1)\, u_r[n] + 512}{1024} \Big\rfloor\Big)
+
+in 1/16 SAMPLE. clamp_26 limits to [-2^25, 2^25 - 1], which is far outside the SAMPLE range, so the clamp
+only decides that the estimate saturates. T[n] uses g of cycle n-1, the cycle before the estimate of sample
+n is formed. Reset clears R, Q and T_q.
+
+The rounded value u_r[n] is also the regressor of g (below). A delay line of 28 entries keeps u_r for the
+error's sample.
 
 Adaptation
 ----------
@@ -161,14 +276,38 @@ and for s of 24 or more it is always 0. A flag T(c+1) records whether the step c
 the regressor window below. Reset clears Δ, V and T.
 
 Both errors are treated as SAMPLE units. The residual is one. The slicer error is in Z units, and Z = SAMPLE
-times g c, with g = AGC gain / 1024 and c = FFE main tap / 16384, so in tracking the loop gain is g c (see
+times G_z, with G_z = AGC gain / 1024 x FFE main tap / 16384, so in tracking the loop gain is G_z (see
 `Loop delay and step range`_).
 
 Regressors
 ~~~~~~~~~~
 
 The regressor of tap k in the update cycle c is the symbol that multiplied tap k in the estimate of the
-error's sample:
+error's sample m, r_k(c) = s[m - B - k] for constant B. In training m = c - 4 (``LAT_FE_RESIDUAL`` + 1 before
+the update). In tracking the error belongs to the sample that held the FFE main-tap cursor, p =
+``cfg.ffe.main_pos`` valid samples behind the newest sample of the FFE delay line. Without a bubble that is
+m = c - 12 - p, and with one bubble among those p+1 samples it is one sample earlier.
+
+A bubble is a sample that the front end marks invalid at a forward slip. The FFE and DFE pass the front end's
+valid flag through a fixed pipeline, so ``err.valid`` is low in exactly the cycle that would have carried the
+bubble's error, ``LAT_FFE_PIPE`` + ``LAT_DFE`` = 6 cycles after the bubble leaves the front end. The unit
+keeps its own record of bubbles from ``err.valid``, in the order of the valid errors:
+
+* V_prev(c) = ``err.valid`` in cycle c-1 (reset clears it).
+* Bubble line H_0 to H_13: at every edge c+1 with ``err.valid`` in cycle c, H_0 takes not V_prev(c) and H_j
+  takes H_(j-1). Otherwise it holds. Reset clears it. H_j is 1 when the j+1-th valid error before the current
+  one came right after an invalid cycle.
+* In cycle c, with p = p(c):
+
+  .. math::
+
+     G(c) = (p \ge 1) \wedge \Big(\neg V_\mathrm{prev}(c) \vee \bigvee_{j=0}^{p-2} H_j(c)\Big)
+
+  and G is registered with the step, G_q(c+1) = G(c). Reset clears G_q.
+
+G is 1 when a bubble lies between the main-tap sample and the newest sample of the error, and the unit
+counts at most one. Forward slips are at least 128 clocks apart, so in operation the p+1 samples never span
+two bubbles.
 
 .. list-table::
    :header-rows: 1
@@ -176,22 +315,22 @@ error's sample:
 
    * - T(c)
      - r_k(c)
-     - Error sample (constant B and p)
+     - Error sample m (constant B and p)
    * - 1 (training)
      - b[c - 3 - k]
-     - m = c - 1 - ``LAT_FE_RESIDUAL`` = c - 4, r_k = s[m - B - k]
+     - m = c - 4, r_k = s[m - B - k]
    * - 0 (tracking)
-     - b[c - k - 1 - D(c - k - 1)], D(t) = 10 + p(t)
-     - m = c - 1 - (``LAT_FE`` + ``lat_ffe(p)`` + ``LAT_DFE``) = c - 12 - p, r_k = s[m - B - k]
+     - W_(k + G_q(c))(c), with W_0(c+1) = b[c - 10 - p(c)] and W_j(c+1) = W_(j-1)(c)
+     - m = c - 12 - p - G_q(c), r_k = s[m - B - k]
 
-Here p(t) = ``cfg.ffe.main_pos`` in cycle t. The training window is part of the symbol history. The tracking
-window is a second 80-entry shift register fed from the history at the tap ``LAT_FE + LAT_FFE_PIPE +
-LAT_DFE - 1 + p``, so both windows are always filled and a change of mode takes effect at once. After a change
-of ``main_pos`` the tracking window is mixed for 80 cycles, and after a change of ``bulk_delay`` both windows
-and the filter input are mixed for 83 cycles. Change either only while the loop is in HOLD or frozen.
+The training window is part of the symbol history. The tracking window W_0 to W_80 is an 81-entry shift
+register fed from history entry 10 + p, so both windows are always filled and a change of mode takes effect
+at once. Reset clears W. After a change of ``main_pos`` the tracking window is mixed for 81 cycles, and after a
+change of ``bulk_delay`` both windows, the filter input and the tail recursion are mixed (the recursion for
+about 2^K1 cycles). Change either only while the loop is in HOLD or frozen.
 
-Update, leakage, restart, shift and force
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Update, leakage, restart, shift and force of the taps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In cycle c the unit adapts when
 
@@ -199,56 +338,106 @@ In cycle c the unit adapts when
 
    A(c) = (\mathrm{mode} \ne \mathrm{HOLD}) \wedge \neg\,\mathrm{freeze} \wedge \mathrm{tx\_active}
 
-all in cycle c. The LMS update is enabled when U(c) = A(c) and V(c). The next coefficient is built in five
-steps, each one overriding the ones before it:
+all in cycle c. The LMS update of the taps is enabled when U(c) = A(c) and V(c). The next coefficient is
+built in five steps, each one overriding the ones before it:
 
 1. Update or leak. If L(c) (below) and k = ptr(c): raw_k = w_k - a(c). Otherwise, if U(c):
    raw_k = w_k + r_k(c) Δ(c). Otherwise raw_k = w_k.
-2. Saturate: u_k = raw_k clamped to [-8388608, 8388607].
-3. Restart: if ``loop.restart`` in cycle c, u_k = 0 for every tap.
-4. Slip shift (see `Master slips`_): forward, w'_k = u_{k-1} and w'_0 = 0; backward, w'_k = u_{k+1} and
-   w'_79 = 0; otherwise w'_k = u_k.
+2. Saturate: v_k = raw_k clamped to [-8388608, 8388607].
+3. Restart: if ``loop.restart`` in cycle c, v_k = 0 for every tap.
+4. Slip shift (see `Master slips`_): forward, w'_k = v_(k-1) and w'_0 = 0; backward, w'_k = v_(k+1) and
+   w'_79 = v_g, the tail gain after its own steps 1 to 3 below; otherwise w'_k = v_k.
 5. Force: if ``force_valid`` and ``force_index`` < 80, w'_index takes ``force_data`` read as a signed
-   32-bit number and clamped to the 24-bit range. An index of 80 or more is ignored.
+   32-bit number and clamped to the 24-bit range. An index of 80 to 126 is ignored, 127 forces g.
 
 Then w_k(c+1) = w'_k. So tap k moves by 2^-s e s[m-B-k] SAMPLE units per update, the LMS step for
 r = echo - est.
 
-Leakage visits one tap per leak step in round robin. A 16-bit counter counts adaptation cycles down, and a
-cycle with A(c) and a zero count is a leak step L(c), provided ``cfg.ec.leak_shift`` (ℓ) is not 0. On every
-adaptation cycle the counter reloads with max(``leak_interval`` - 1, 0) when it is 0 and decrements
-otherwise. The leak pointer ptr advances by one (modulo 80) on every leak step. The leak amount is read one
-cycle ahead from the tap the pointer will show next:
+Tail gain update
+~~~~~~~~~~~~~~~~
+
+g adapts by delayed LMS on its true gradient, the tail state of the error's sample:
 
 .. math::
 
-   \mathrm{ptr}' = (\mathrm{ptr} + L(c)) \bmod 80, \qquad a(c+1) = w_{\mathrm{ptr}'}(c) \gg \ell(c)
+   \Delta g = e\; u_r[m]\; 2^{-\mathrm{shift}_g}, \qquad \mathrm{shift}_g = \max(\mathrm{loop.shift},\
+   K_1 + \mathtt{EC\_TAIL\_SHIFT\_MARGIN}), \quad \mathtt{EC\_TAIL\_SHIFT\_MARGIN} = 3
 
-and a(c+1) = 0 when ℓ(c) = 0 or when a force, a forward slip shift or a backward slip shift happens in cycle
-c (these may replace the value the amount was read from). The leaked tap skips its LMS term in that cycle.
-Each tap therefore loses floor(w / 2^ℓ) once every 80 leak steps, that is, once per 80 x ``leak_interval``
-adaptation cycles (interval 0 counts as 1). Leakage moves a tap toward zero: a positive tap below 2^ℓ no
-longer leaks, a negative one always loses at least one LSB. ``restart`` and reset clear the counter, the
-pointer and the amount, so the first adaptation cycle after them is a leak step for tap 0. The default ℓ = 0
-switches leakage off.
+with the same error, mode, validity, gate, force, snapshot and leakage as the taps but its own step, which the
+pole limits (see `Loop delay and step range`_). The product needs its own pipeline, so g's step reaches g two
+cycles after the taps' step of the same error:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Edge
+     - Registers loaded
+   * - c+1
+     - E_1 = e(c), M_1 = u_r[m] of the error's sample m (training m = c - 3, tracking m = c - 11 - p(c) -
+       G(c)), H_g1 = shift_g with ``loop.shift`` and K1 of cycle c, V_g1 = V(c+1)
+   * - c+2
+     - P_g = E_1 M_1 (36 bits, the multiply alone in its cycle), H_g2 = H_g1, V_g2 = V_g1
+   * - c+3
+     - Δg = clamp_25(floor((P_g + 2^(h-7)) / 2^(h-6))) for h = H_g2 >= 7, clamp_25(P_g 2^(6-h)) for h <= 6,
+       V_g3 = V_g2
+
+clamp_25 limits to [-2^24, 2^24 - 1], which changes no saturated result below. u_r[m] is R(m-1), taken in cycle c
+from a delay line whose entry j (1 to 28) holds R(c-j): entry 4 in training, entry 12 + p + G in tracking. Reset clears all of these
+registers.
+
+In cycle c the next g is built like a tap, with U_g(c) = A(c) and V_g3(c) and K1(c) != 0:
+
+1. Update or leak. If L(c) and ptr(c) = 80 and K1(c) != 0: raw_g = g - a(c). Otherwise, if U_g(c):
+   raw_g = g + Δg(c). Otherwise raw_g = g.
+2. Saturate: v_g = raw_g clamped to [-8388608, 8388607].
+3. Restart: if ``loop.restart``, v_g = 0.
+4. A slip does not change g. A backward slip copies v_g into tap 79 (above).
+5. Force: if ``force_valid`` and ``force_index`` = 127, g takes ``force_data`` clamped to the 24-bit range.
+
+Then g(c+1) = the result. For example, at shift_g = 12 an error of 40 SAMPLE with u_r = 3200 (200 symbols)
+gives P_g = 128000 and Δg = floor((128000 + 32) / 64) = 2000, that is 1.95 SAMPLE per symbol.
+
+Leakage
+~~~~~~~
+
+Leakage visits one coefficient per leak step in round robin, taps 0 to 79 and then g as position 80. A 16-bit
+counter counts adaptation cycles down, and a cycle with A(c) and a zero count is a leak step L(c), provided
+``cfg.ec.leak_shift`` (ℓ) is not 0. On every adaptation cycle the counter reloads with
+max(``leak_interval`` - 1, 0) when it is 0 and decrements otherwise. The leak pointer ptr advances by one
+(modulo 81) on every leak step. The leak amount is read one cycle ahead from the coefficient the pointer will
+show next:
+
+.. math::
+
+   \mathrm{ptr}' = (\mathrm{ptr} + L(c)) \bmod 81, \qquad a(c+1) = c_{\mathrm{ptr}'}(c) \gg \ell(c)
+
+with c_80 = g, and a(c+1) = 0 when ℓ(c) = 0 or when a force, a forward slip shift or a backward slip shift
+happens in cycle c (these may replace the value the amount was read from). The leaked coefficient skips its
+LMS term in that cycle. With K1 = 0 the leak step at position 80 changes nothing, but it still takes its turn.
+Each coefficient loses floor(w / 2^ℓ) once every 81 leak steps, that is, once per 81 x ``leak_interval``
+adaptation cycles (interval 0 counts as 1). A positive coefficient below 2^ℓ no longer leaks, a negative one
+always loses at least one LSB. ``restart`` and reset clear the counter, the pointer and the amount, so the
+first adaptation cycle after them is a leak step for tap 0. The default ℓ = 0 switches leakage off.
 
 Because A(c) includes ``tx_active``, updates and leakage stop while the local transmitter has been silent
-for 32 symbols, and the trained taps survive any window in which it is off. Freeze and HOLD keep every tap,
-the leak counter, pointer and amount. A master slip still shifts the taps in HOLD and while frozen, because
-the shift follows the sampling phase rather than adaptation.
+for 32 symbols, and the trained coefficients survive any window in which it is off. Freeze and HOLD keep
+every tap, g, the leak counter, pointer and amount. The gradient pipeline of g keeps running, but its steps
+are dropped while A is low. A master slip still shifts the taps in HOLD and while frozen, because the shift
+follows the sampling phase rather than adaptation.
 
-``loop.sat_event`` is high in cycle c+1 when, in cycle c, any raw_k was outside the 24-bit range (whatever
-steps 3 to 5 then did with it) or S_0(c) >> 10 was outside the SAMPLE range. Both flags are registered
+``loop.sat_event`` is high in cycle c+1 when, in cycle c, any raw_k or raw_g was outside the 24-bit range
+(whatever steps 3 to 5 then did with it) or O(c) >> 4 was outside the SAMPLE range. The flags are registered
 separately and ORed at the port.
 
 Snapshot and readback
 ~~~~~~~~~~~~~~~~~~~~~
 
-``snap_req`` in cycle c copies w_k(c) of all 80 taps into the shadow at edge c+1, so the shadow holds the
-values before that edge's update and force. ``read_data`` in cycle c+1 is shadow[``read_index``] as it was in
-cycle c, sign-extended to 32 bits, and 0 for an index of 80 or more. The shadow is not reset: the register
-bank treats the snapshot as invalid until the first request after a reset. A snapshot request during reset
-is ignored.
+``snap_req`` in cycle c copies w_k(c) of all 80 taps and g(c) into the shadow at edge c+1, so the shadow
+holds the values before that edge's update and force. ``read_data`` in cycle c+1 is shadow[``read_index``] as
+it was in cycle c, sign-extended to 32 bits, with index 127 reading g's shadow and 0 for an index of 80 to
+126. The shadow is not reset: the register bank treats the snapshot as invalid until the first request after
+a reset. A snapshot request during reset is ignored.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -259,30 +448,41 @@ Requests that meet
 
    * - Case in one cycle
      - Result at the next edge
-   * - force and update of the same tap
-     - the force wins, the update of that tap is dropped, the other taps update
-   * - force and the leak step of the same tap
+   * - force and update of the same tap, or of g
+     - the force wins, the update of that coefficient is dropped, the others update
+   * - force and the leak step of the same coefficient
      - the force wins; the next leak amount is 0
    * - force and ``restart``
-     - the forced tap takes the force value, every other tap clears
-   * - force and a slip shift
+     - the forced coefficient takes the force value, every other tap and g clear
+   * - force of a tap and a slip shift
      - every tap shifts, then the forced index takes the force value
+   * - force of g and a backward slip shift
+     - tap 79 takes g's value from before the force (v_g), g takes the force value
+   * - force of tap 79 and a backward slip shift
+     - tap 79 takes the force value, and the slip correction uses it
    * - ``restart`` and update or leak
-     - all taps clear, the leak state clears
+     - all taps and g clear, the leak state clears; U and the pipelines of T and Δg run on
    * - ``restart`` and a slip shift
-     - all taps clear; the filter's partial sums are still realigned
+     - all taps and g clear, the filter's partial sums are still realigned and the correction is still
+       loaded (forward: from the tap before the clear; backward: 0 unless tap 79 is forced)
    * - ``snap_req`` and force or update
      - the shadow takes the values from before the edge, without the force or update
    * - ``snap_req`` and ``read_index``
      - ``read_data`` shows the old shadow, the new one from the next read on
-   * - force while frozen, in HOLD or with the transmitter off
+   * - force while frozen, in HOLD, with the transmitter off or with K1 = 0
      - the force is applied
+   * - a slip realignment and a slip the other way within 79 cycles
+     - both corrections apply, see `Master slips`_
 
 ``restart`` clears only the coefficients and the leak state. The partial sums drain as for any coefficient
-change, so after a restart in cycle c (and no update after it) the estimate is 0 from cycle c+81 on.
+change, so after a restart in cycle c (and no update after it) the estimate is 0 from cycle c+81 on. The
+tail term alone is 0 in the estimate from cycle c+4 on, since T[n] uses g(n-1).
 
 Loop delay and step range
 -------------------------
+
+Taps
+~~~~
 
 A value of tap k that first shows in cycle t is in the estimate of the sample of cycle t+k-1, whose error
 reaches the unit LAT_err cycles after that sample, is scaled in the next cycle and changes the tap at the
@@ -311,7 +511,7 @@ edge after. The loop delay of tap k, from the cycle a value shows to the cycle i
 
 For equiprobable ternary symbols (E[s^2] = 2/3) the mean coefficient error of tap k follows
 v(n+1) = v(n) - μ G (2/3) v(n - L_k + 1), with μ = 2^-shift and G the gain from the residual to the error
-(1 in training, g c in tracking). That recursion is stable for
+(1 in training, G_z in tracking). That recursion is stable for
 
 .. math::
 
@@ -366,26 +566,71 @@ The default gear tables stay inside these ranges with margin at their top gear:
      - 12, 13, 14, 16 (2.9x below the bound at G = 32, p = 15)
      - 128, 256, 256, final
 
-In simulation at G = 32 and p = 15 the tracking loop converges at shift 12 and 11 and stays at about 5 dB of
-echo return loss enhancement at shift 10, which agrees with the bound. The time constant of a gear is about
-1.5 x 2^shift / G symbols, so the tracking top gear takes about 1500 symbols at a typical G of 4.
+The time constant of a gear is about 1.5 x 2^shift / G symbols, so the tracking top gear takes about 1500
+symbols at a typical G of 4.
+
+Tail gain
+~~~~~~~~~
+
+A value of g that first shows in cycle t is in T of the sample t+1 (T[n] uses g(n-1)). Its error reaches the
+unit LAT_err cycles after that sample and passes three pipeline registers, so the loop delay of g is
+
+.. math::
+
+   L_g = \mathrm{LAT\_err} + 5 = 8 \ (\mathrm{training}), \qquad 16 + p \ (\mathrm{tracking})
+
+The regressor u has power E[u^2] = (2/3) / (1 - a^2), which is large for a pole near 1 (about 900 symbols^2 at
+the 4 kHz corner), and the same bound applies with μ E[u^2] in place of μ (2/3). The step rule
+shift_g >= K1 + 3 keeps μ (2/3) <= 0.1 (1 - a^2) for the worst pole of a given K1 (a = 1 - 2^-(K1+1)), so
+μ E[u^2] <= 0.083 per unit of loop gain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 22 34
+
+   * - Case
+     - L_g
+     - Bound on μ E[u^2] G
+     - Stable with shift_g = K1 + n for
+   * - Training, G = 1
+     - 8
+     - 0.209
+     - n >= 2 (the rule gives n >= 3)
+   * - Tracking, p = 3
+     - 19
+     - 0.085
+     - G <= 2^(n-3)
+   * - Tracking, p = 15
+     - 31
+     - 0.052
+     - G <= 0.6 x 2^(n-3)
+
+Because shift_g is the larger of the gear's shift and K1 + 3, the tracking gears add margin at the higher
+corners (K1 of 5 or 6 against shifts of 12 to 16, n of 6 to 11). At the lowest corners (K1 of 10 or 11) the
+first tracking gear gives n = 3, which is stable for G up to about 1, and the top gear n = 5 or 6, stable for
+G up to about 4 to 8 (p = 3). In training every corner is stable.
 
 Master slips
 ------------
 
 In the master, ``pi_code`` sets the ADC sampling instant inside the symbol, so the echo seen in the samples
 depends only on the wrapped code. At a forward wrap (127 to 0) the sampled echo moves one tap toward the tail,
-at a backward wrap (0 to 127) one tap toward the head. The bulk delay stays fixed, and the coefficients and
-the partial sums in flight move by one tap so that every estimate from the first sample taken at the new
-code on uses the shifted taps. In the slave, and in the master without ``role_master``, slips change nothing.
+at a backward wrap (0 to 127) one tap toward the head. The bulk delay stays fixed, the taps and the partial
+sums in flight move by one tap, and the tail section runs on unchanged. In the slave, and in the master
+without ``role_master``, slips change nothing.
 
 ``timing.slip_fwd`` or ``slip_bwd`` in cycle t0, with ``role_master`` in that cycle, marks the sample taken
 in cycle t0, which is on ``adc_data`` in cycle m0 = t0 + ``LAT_AFE_NOMINAL``. The unit delays the pulse by
-``LAT_AFE_NOMINAL`` + ``LAT_FE_ECHO`` - 2 = 2 clocks and realigns in cycle R = m0, at the edge where P_1
-receives the sample m0. Both slips in one cycle cancel. A forward slip costs no estimate; the front end drops
-the repeated sample, but the echo canceller runs every clock regardless.
+``LAT_AFE_NOMINAL`` + ``LAT_FE_ECHO`` - 2 = 2 clocks and realigns in cycle R = m0. Both slips in one cycle
+cancel. Slips in one direction must be at least 128 cycles apart, which the code slew guarantees. A forward
+slip costs no estimate; the front end drops the repeated sample, but the echo canceller runs every clock
+regardless.
 
-In the realignment cycle R the chain loads, instead of the normal values:
+Chain and taps
+~~~~~~~~~~~~~~
+
+In the realignment cycle R the chain registers load the sum of a neighbouring stage, so no stage needs a
+third operand:
 
 .. list-table::
    :header-rows: 1
@@ -394,27 +639,100 @@ In the realignment cycle R the chain loads, instead of the normal values:
    * - Slip
      - Loads at edge R+1
    * - forward
-     - P_k(R+1) = P_k(R) + w_{k-1}(R) b[R] - w_79(R) b[R - 80 + k] for k = 1 to 79 (the sum the stage below
-       would form, less the old last tap, which leaves the filter); the estimate stage is unchanged
+     - P_k(R+1) = S_(k-1)(R) for k = 1 to 79 (the sum the stage below formed, which already holds tap k-1's
+       term for the symbol of cycle R); the estimate stage is unchanged
    * - backward
-     - P_k(R+1) = S_{k+1}(R) for k = 1 to 78 and P_79(R+1) = 512 (the sum the stage above forms; the new
-       last tap starts empty)
+     - P_k(R+1) = S_(k+1)(R) for k = 1 to 78 and P_79(R+1) = 8 (the sum the stage above formed; the new last
+       tap starts empty)
 
-and the coefficient shift of step 4 above happens at the same edge. The vacated tap is filled with 0 in both
-directions. At the head this is exact, because the bulk delay leaves one tap of margin ahead of the echo.
-At the tail the dropped or empty tap lies beyond the 80 taps, where the echo has decayed.
+and the coefficients shift at the same edge (step 4): forward, tap 0 takes 0 and tap 79's old value leaves
+the filter; backward, tap 79 takes g exactly, because the tail's first term sits at lag 80, which becomes lag
+79. At the head the zero is exact, because the bulk delay leaves one tap of margin ahead of the echo.
 
 With the default bulk delay of 2, and a transmitter that launches the symbol of cycle t at edge t+1 with a
 2-cycle AFE, the echo head is at lag 3 (tap 1) for codes near 127 and at lag 4 (tap 2) for codes near 0, so
 tap 0 is the margin and every wrap keeps the head inside the filter.
 
-With coefficients that do not change apart from the shift, every estimate equals the direct form above with
-the shifted taps from sample m0 on and the old taps before it, for any sequence of slips, back-to-back ones
-included. While the taps adapt the forward realignment subtracts the current w_79 rather than the value it
-had when each partial sum took its tap-79 term, so the estimates of the 78 samples in flight differ from the
-transposed-time form by (w_79 then - w_79 now) x b. The regressor windows are not realigned: the 3 updates in
-training (11 + p in tracking) whose error samples were taken before the slip go to the shifted tap positions.
-Both effects are within one update step.
+Output correction
+~~~~~~~~~~~~~~~~~
+
+The realignment leaves one wrong term in the partial sums of the 79 samples R to R+78. After a forward slip
+each still holds the old tap 79 at lag 80, which has left the filter. After a backward slip each lacks the
+new tap 79 at lag 79, which the stage above had not yet added. The output stage corrects both with one term
+per direction:
+
+.. math::
+
+   X(c) = -[n_F(c) > 0]\; q_F\; b[c - l_F(c)] + [n_B(c) > 0]\; q_B\; b[c - l_B(c)]
+
+in 1/16 SAMPLE, where b[c - l] is entry l of the symbol history, so for the sample n = c-1 of the output
+stage it is s[n - B - l]. Each direction keeps a count n (0 to 80), a lag l (79 or 80) and a coefficient q in
+the chain format, updated at every edge c+1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Cycle c
+     - Forward state (n_F, l_F, q_F)
+     - Backward state (n_B, l_B, q_B)
+   * - forward realignment
+     - 79, 80, ρ(w_79(c)) (the old tap 79)
+     - if n_B(c) > 0: n_B held (not counted down), l_B = 80
+   * - backward realignment
+     - if n_F(c) > 0: n_F = max(n_F - 2, 0), l_F = 79
+     - 79, 79, ρ(w_79(c+1)) (the new tap 79, which is g or a force)
+   * - neither
+     - n_F = max(n_F - 1, 0)
+     - n_B = max(n_B - 1, 0)
+
+Reset clears n, q and sets l to 80 (forward) and 79 (backward). A correction applies in cycles R+1 to R+79,
+to the estimates of samples R to R+78.
+
+A slip the other way inside the 79-sample window moves the partial sums that still carry the pending term.
+After a forward slip at R1 and a backward slip at R2 (R1 < R2 <= R1+78), the sums of the samples after R2 move
+one sample toward the head and the sum of sample R2 is dropped, so the pending forward term applies at lag 80
+to samples R1 to R2-1 and at lag 79 to samples R2 to R1+77. After a backward slip at R1 and a forward slip at
+R2, the sum of sample R2-1 serves both R2-1 and R2, so the pending backward term applies at lag 79 to samples
+R1 to R2-1 and at lag 80 to samples R2 to R1+79. The table implements exactly that, so with coefficients that
+do not change apart from the shift, every estimate equals the direct form above with the shifted taps from
+sample R on and the old taps before it, for any sequence of slips that keeps same-direction slips 128 cycles
+apart. A second slip in the same direction inside the window replaces the pending term and is not exact.
+
+While the taps adapt, each partial sum holds ρ(w_79) from the cycle its tap-79 term was added, while the
+correction uses one value, so the 79 estimates differ from the transposed-time form by that change of tap 79.
+The regressor windows are not realigned: the 3 updates in training (11 + p in tracking) whose error samples
+were taken before the slip go to the shifted tap positions. Both effects are within one update step.
+
+Quantization
+------------
+
+The estimate keeps every term at 1/16 SAMPLE until the final rounding. The rounding of each tap to the chain
+and of u for the product add noise that the chain's quantization budget counts together (white, uniform
+errors; powers in SAMPLE^2):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Source
+     - Power
+     - Value
+   * - 80 taps rounded to 1/16 SAMPLE, E[s^2] = 2/3
+     - 80 x (2/3) x 2^-8 / 12
+     - 0.0174
+   * - T rounded to 1/16 SAMPLE
+     - 2^-8 / 12
+     - 0.0003
+   * - u rounded to 4 fraction bits, and the recursion's own rounding (2^-12 per step, gain 1 / (1 - a^2))
+     - g^2 x (2^-8 / 12 + 2^-24 x 2^(K1+1) / 3)
+     - 0.0007 g^2 at K1 = 12
+
+At the profiles' corners the tail power g^2 E[u^2] is 29 to 35 dB below the echo and E[u^2] is 9 to 910, so g^2
+is below 1.4e-4 of the echo power and the tail's share of the noise is under -70 dB of the echo. The sum, about 0.018 SAMPLE^2, is 50 dB
+below an echo of 13 SAMPLE rms (3.4 ADC LSB), so for every echo above that the chain and the tail stay at
+least 10 dB below the 40 dB ERLE floor. The final rounding to whole SAMPLE units (1/12 SAMPLE^2) is part of
+the estimate's format, as before.
 
 Checker
 -------
@@ -427,27 +745,36 @@ Checker
 
    * - Assertion
      - Meaning
-   * - ``a_coef_saturates``
-     - on every tap without force, restart or shift, the next value equals the wide sum w + r Δ (or
-       w - a) clamped to 24 bits, so no coefficient wraps
+   * - ``a_coef_saturates``, ``a_tail_gain_saturates``
+     - on every tap and on g without force, restart or shift, the next value equals the wide sum (w + r Δ,
+       g + Δg or the leak) clamped to 24 bits, so no coefficient wraps
+   * - ``a_tail_state_bounded``
+     - \|U\| <= 2^(K1+13) + 4096 while K1 is constant, and U = 0 one cycle after K1 = 0, so u never wraps
    * - ``a_sat_event_on_saturation``
      - an out-of-range sum raises ``sat_event`` in the next cycle
    * - ``a_partial_sum_bounded``
-     - \|P_k - 512\| <= (80 - k) 2^23 for every stage, so no partial sum wraps
+     - \|P_k - 8\| <= (80 - k) 2^17 for every stage, so no partial sum wraps
    * - ``a_estimate_direct_form``
      - when the taps have not changed (apart from slip shifts) for 79 cycles, the estimate equals the direct
-       form of the taps of the previous cycle over the checker's own symbol history, with the
-       ``LAT_FE_ECHO`` alignment; this also checks every slip realignment
+       form of the rounded taps plus T over the checker's own symbol history, with T from the checker's own
+       tail recursion and g of cycle n-1, and the ``LAT_FE_ECHO`` alignment; this also checks the slip
+       realignment and the output correction
+   * - ``a_correction_terms``
+     - each correction term is applied in exactly the cycles and at the lags of the table above
    * - ``a_regressor_aligned``
-     - every regressor used in an update equals s[m - B - k] for the error's sample, with m from
-       ``LAT_FE_RESIDUAL`` or ``LAT_FE + lat_ffe(p) + LAT_DFE``
+     - every regressor used in a tap update equals s[m - B - k] for the error's sample, with m from
+       ``LAT_FE_RESIDUAL`` or from the checker's own count of valid errors, across bubbles
+   * - ``a_tail_regressor_aligned``
+     - every u_r used in an update of g equals the rounded tail state of the same error sample
    * - ``a_force_wins``
-     - a force to tap i shows in w_i in the next cycle, whatever else happened
+     - a force to tap i or to g shows in the next cycle, whatever else happened
    * - ``a_freeze_keeps_state``, ``a_tx_off_keeps_taps``, ``a_no_update_when_off``
-     - freeze, HOLD or a silent transmitter leave every tap unchanged and raise no update or leak step
+     - freeze, HOLD or a silent transmitter leave every tap and g unchanged and raise no update or leak step
+   * - ``a_tail_off_keeps_gain``
+     - with K1 = 0 g changes only by force or restart, and U is 0
    * - ``a_restart_clears``, ``a_slip_shifts_taps``
-     - restart clears the taps that are not forced; a slip shift without update, leak or force moves every
-       tap by one
+     - restart clears the taps and g that are not forced; a slip shift without update, leak or force moves
+       every tap by one, and a backward one loads tap 79 from g
    * - ``a_slip_timing``, ``a_slip_from_master``, ``a_slips_exclusive``, ``a_shift_one_way``
      - a master slip shifts exactly 2 cycles later and only a master slip shifts
    * - ``a_leak_only_when_enabled``, ``a_readback``, ``a_tx_illegal``
@@ -456,74 +783,11 @@ Checker
 Verification
 ------------
 
-The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly, runs a cycle-level
-model next to the unit and compares ``estimate``, ``read_data``, ``sat_event`` and ``tx_illegal`` in every
-cycle. The model keeps one accumulator per sample, as described above, rather than the register chain. The
-checker is bound in every run. Each test runs from random initial state (``+verilator+rand+reset+2``) with
-seed 7.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 52 32
-
-   * - Test
-     - What it does
-     - Result
-   * - ``ec_train``
-     - known echo (head at lag 3, reflections, slow tail), noise 0.5 SAMPLE rms, 0.5 % illegal codes, the
-       default training gears
-     - ERLE 67.3 dB, tap error -74.2 dB, every illegal code flagged
-   * - ``ec_track``
-     - DR-6: tracking top gear (shift 12) at G = 32.0 and p = 15, from zero taps, 3 % invalid errors; then the
-       smallest allowed shift 11; then the training top gear
-     - ERLE 65.9, 56.2 and 66.0 dB, no saturation
-   * - ``ec_slip``
-     - DR-4: 64 master slips (forward, backward, back-to-back) and 6 slave slips on random static taps at bulk
-       delays 2, 0 and 31; then 8 slips while adapting with an echo that moves with the slips
-     - estimate equal to the direct form with shifted taps in about 8700 samples; ERLE 67 to 68 dB after
-       every slip
-   * - ``ec_leak``
-     - zero error with ℓ = 3 on taps up to 2^22; random error (shift 8, ±127) with ℓ = 4
-     - every tap decays monotonically to 0..7; peak 25k against the bound 650k, no growth
-   * - ``ec_freeze``
-     - freeze for 4000 cycles and HOLD for 3000 cycles during training, leakage on
-     - taps unchanged, ERLE 57.7 dB after release
-   * - ``ec_tx_off``
-     - DR-8: 30000 cycles with the transmitter off, random error, leakage every cycle
-     - taps unchanged; all 80 move again after the transmitter resumes
-   * - ``ec_force``
-     - 40 forces during updates and leakage (in-range, out-of-range and random 32-bit words), force with
-       restart, force in the cycle of each slip shift, index beyond the taps, saturation at shift 0
-     - force wins in every case; 1998 saturation events, none wrapped
-   * - ``ec_snapshot``
-     - snapshot in the cycle of a force (10 times), snapshots during adaptation, reads beyond the taps
-     - shadow holds the value before the force
-   * - ``ec_reset``
-     - reset in mid-traffic with a force, a snapshot and a read in the first cycle after it; restart
-     - state cleared, first-cycle requests taken, estimate 0 within 81 cycles of the restart
+The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly and compares the unit with
+a cycle-level model written from this document. The results of the runs on this version are listed below once
+they have been made.
 
 Implementation
 --------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Item
-     - Figure
-   * - Flops
-     - 6795 at 80 taps: 24-bit coefficient, 31-bit partial sum and 24-bit shadow per tap, symbol history and
-       windows
-   * - Cells
-     - 84,100 at 80 taps (about 1,050 per tap: filter stage about 515, coefficient with shadow about 510), Yosys
-       mapped to the SG13G2 typical library
-   * - Slip realignment
-     - about 240 cells per tap of the above (3-input add, muxes); backward-only realignment would be muxes
-   * - Timing
-     - 16-tap build after global placement and OpenROAD repair, slow corner (1.08 V, 125 C), not routed:
-       14.88 ns met with 0.10 ns slack, with 2 ns input delay on the configuration ports; the longest paths
-       are the leak-step decision into every coefficient adder and the symbol broadcast into the filter
-       stages
-
-The leakage is round robin so that one shared shifter serves all taps. A leak on every tap at once would need
-80 barrel shifters and a third adder input per tap, about 270 cells per tap more.
+The figures for this version are listed below once synthesis has been run on it.
