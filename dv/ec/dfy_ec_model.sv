@@ -1,66 +1,109 @@
 // Cycle-level reference model of the echo canceller, written from the unit specification.
 // It keeps one accumulator per target sample instead of a register chain: every cycle each tap
-// adds its term to the sample it belongs to, and a slip realigns the accumulators of the samples
-// in flight. It samples the same inputs as the design and predicts every output.
+// adds its rounded term to the sample it belongs to, a slip moves the accumulators of the samples
+// in flight, and the output adds the tail term and the slip correction. It samples the same
+// inputs as the design and predicts every output.
 module dfy_ec_model
   import dfy_pkg::*;
 #(
     parameter int unsigned TAPS = EC_TAPS
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  sym_t                         tx_symbol,
-    input  logic signed [  SAMPLE_W-1:0] residual,
-    input  logic                         err_valid,
-    input  logic signed [     ERR_W-1:0] err_error,
-    input  loop_mode_e                   mode,
-    input  logic        [   SHIFT_W-1:0] shift,
-    input  logic                         restart,
-    input  logic                         freeze,
-    input  logic                         force_valid,
-    input  logic        [COEF_IDX_W-1:0] force_index,
-    input  logic        [    WORD_W-1:0] force_data,
-    input  logic                         snap_req,
-    input  logic        [COEF_IDX_W-1:0] read_index,
-    input  logic                         role_master,
-    input  logic                         slip_fwd,
-    input  logic                         slip_bwd,
-    input  logic        [ EC_BULK_W-1:0] bulk_delay,
-    input  logic        [ FFE_POS_W-1:0] main_pos,
-    input  logic        [   SHIFT_W-1:0] leak_shift,
-    input  logic        [          15:0] leak_interval,
-    input  logic                         tx_active,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  sym_t                           tx_symbol,
+    input  logic signed [    SAMPLE_W-1:0] residual,
+    input  logic                           err_valid,
+    input  logic signed [       ERR_W-1:0] err_error,
+    input  loop_mode_e                     mode,
+    input  logic        [     SHIFT_W-1:0] shift,
+    input  logic                           restart,
+    input  logic                           freeze,
+    input  logic                           force_valid,
+    input  logic        [  COEF_IDX_W-1:0] force_index,
+    input  logic        [      WORD_W-1:0] force_data,
+    input  logic                           snap_req,
+    input  logic        [  COEF_IDX_W-1:0] read_index,
+    input  logic                           role_master,
+    input  logic                           slip_fwd,
+    input  logic                           slip_bwd,
+    input  logic        [   EC_BULK_W-1:0] bulk_delay,
+    input  logic        [   FFE_POS_W-1:0] main_pos,
+    input  logic        [     SHIFT_W-1:0] leak_shift,
+    input  logic        [            15:0] leak_interval,
+    input  logic                           tx_active,
     input  logic        [EC_TAIL_K1_W-1:0] tail_k1,
     input  logic        [EC_TAIL_K2_W-1:0] tail_k2,
-    input  logic                         tail_add,
-    output logic signed [  SAMPLE_W-1:0] estimate,
-    output logic        [    WORD_W-1:0] read_data,
-    output logic                         read_known,
-    output logic                         sat_event,
-    output logic                         tx_illegal,
-    output int                           coef_out     [TAPS],
-    output longint                       tail_gain,
-    output longint                       tail_state,
-    output longint                       err_sample
+    input  logic                           tail_add,
+    output logic signed [    SAMPLE_W-1:0] estimate,
+    output logic        [      WORD_W-1:0] read_data,
+    output logic                           read_known,
+    output logic                           sat_event,
+    output logic                           tx_illegal,
+    output int                             coef_out     [TAPS],
+    output longint                         tail_gain,
+    output longint                         tail_state,
+    output longint                         err_sample
 );
 
   localparam int Ring = 512;
-  localparam longint Round = 512;
+  localparam longint Round = 8;
   localparam longint CoefMax = (64'sd1 <<< 23) - 1;
   localparam longint CoefMin = -(64'sd1 <<< 23);
+  localparam longint ChainMax = (64'sd1 <<< (EC_CHAIN_W - 1)) - 1;
+  localparam longint TermMax = (64'sd1 <<< 25) - 1;
+  localparam longint StepMax = (64'sd1 <<< 24) - 1;
   localparam int SlipDelay = LAT_AFE_NOMINAL + LAT_FE_ECHO - 2;
+  localparam int Positions = TAPS + 1;
+  localparam int Window = TAPS + 1;
+  localparam int BubbleLine = 14;
+  localparam int TailLine = 28;
+  localparam int ErrorPath = LAT_FE + LAT_FFE_PIPE + LAT_DFE;
 
   longint cycle;
-  int sym[Ring];  // s[t], cleaned transmit symbol of cycle t
-  int bulk_sym[Ring];  // b[t], the bulk-delayed symbol the filter sees in cycle t
-  int pos_hist[Ring];  // main_pos of cycle t
-  longint acc[Ring];  // accumulator of target sample m
+  int sym[Ring];  // s[t]
+  int bulk_sym[Ring];  // b[t]
+  longint acc[Ring];  // chain sum of target sample n, in 1/16 SAMPLE
   longint w[TAPS];
-  longint shadow[TAPS];
+  longint g;
+  longint shadow[TAPS+1];
   logic shadow_known;
+
+  // Tap step
   longint step;
   logic step_valid;
   logic step_train;
+
+  // Tracking window and bubble record
+  int track_window[Window];
+  logic valid_prev;
+  logic bubble_line[BubbleLine];
+  logic bubble_q;
+
+  // Tail recursion, product and gain step pipelines
+  longint tail_u;
+  longint tail_r;
+  longint tail_q;
+  longint tail_term;
+  longint tail_r_line[TailLine+1];
+  longint gain_e;
+  longint gain_u;
+  int gain_shift1;
+  int gain_shift2;
+  logic gain_valid1;
+  logic gain_valid2;
+  logic gain_valid3;
+  longint gain_product;
+  longint gain_step;
+
+  // Output correction, one state per direction
+  int fwd_count;
+  int fwd_lag;
+  longint fwd_coef;
+  int bwd_count;
+  int bwd_lag;
+  longint bwd_coef;
+
+  // Leakage
   int leak_count;
   int leak_ptr;
   longint leak_amount;
@@ -83,22 +126,69 @@ module dfy_ec_model
     return (v > hi) ? hi : (v < lo) ? lo : v;
   endfunction
 
-  // Floor division by 2^n
-  function automatic longint floor_shift(input longint v, input int n);
-    return v >>> n;
+  // Coefficient as the chain adds it
+  function automatic longint rho(input longint v);
+    longint r;
+    r = (v + (64'sd1 <<< (EC_COEF_FRAC - EC_CHAIN_FRAC - 1))) >>> (EC_COEF_FRAC - EC_CHAIN_FRAC);
+    return (r > ChainMax) ? ChainMax : r;
+  endfunction
+
+  // One clock of the tail state with the shifted terms rounded toward zero
+  function automatic longint tail_next(input longint u, input int k1, input int k2, input logic add,
+                                       input int symbol);
+    longint magnitude;
+    longint d1;
+    longint d2;
+    if (k1 == 0) return 0;
+    magnitude = (u < 0) ? -u : u;
+    d1 = (magnitude + (64'sd1 <<< k1) - 1) >>> k1;
+    d2 = (k2 > k1) ? (magnitude >>> k2) : 0;
+    if (u < 0) begin
+      d1 = -d1;
+      d2 = -d2;
+    end
+    return u - d1 + (add ? d2 : -d2) + longint'(symbol) * (64'sd1 <<< EC_TAIL_U_FRAC);
+  endfunction
+
+  function automatic int max_int(input int a, input int b);
+    return (a > b) ? a : b;
   endfunction
 
   task automatic clear_all();
     for (int i = 0; i < Ring; i++) begin
       sym[i] = 0;
       bulk_sym[i] = 0;
-      pos_hist[i] = 0;
       acc[i] = Round;
     end
     for (int k = 0; k < TAPS; k++) w[k] = 0;
+    g = 0;
     step = 0;
     step_valid = 1'b0;
     step_train = 1'b0;
+    for (int j = 0; j < Window; j++) track_window[j] = 0;
+    valid_prev = 1'b0;
+    for (int j = 0; j < BubbleLine; j++) bubble_line[j] = 1'b0;
+    bubble_q = 1'b0;
+    tail_u = 0;
+    tail_r = 0;
+    tail_q = 0;
+    tail_term = 0;
+    for (int j = 0; j <= TailLine; j++) tail_r_line[j] = 0;
+    gain_e = 0;
+    gain_u = 0;
+    gain_shift1 = 0;
+    gain_shift2 = 0;
+    gain_valid1 = 1'b0;
+    gain_valid2 = 1'b0;
+    gain_valid3 = 1'b0;
+    gain_product = 0;
+    gain_step = 0;
+    fwd_count = 0;
+    fwd_lag = TAPS;
+    fwd_coef = 0;
+    bwd_count = 0;
+    bwd_lag = TAPS - 1;
+    bwd_coef = 0;
     leak_count = 0;
     leak_ptr = 0;
     leak_amount = 0;
@@ -111,30 +201,40 @@ module dfy_ec_model
   initial begin
     cycle = 0;
     shadow_known = 1'b0;
-    for (int k = 0; k < TAPS; k++) shadow[k] = 0;
+    for (int k = 0; k <= TAPS; k++) shadow[k] = 0;
     clear_all();
   end
 
   always @(posedge clk) begin
     longint sum;
     longint scaled;
+    longint correction;
     logic est_sat;
     logic any_sat;
     logic adapt;
     logic update;
+    logic gain_update;
     logic leak_due;
     logic leak_step;
     logic fwd_now;
     logic bwd_now;
+    logic tail_on;
+    logic bubble;
     longint next_w[TAPS];
     longint updated[TAPS];
-    int x;
-    int next_ptr;
-    logic train;
-    logic track;
+    longint raw_g;
+    longint next_g;
     longint error_value;
     longint read_value;
+    longint error_sample;
     logic read_valid;
+    logic train;
+    logic track;
+    int x;
+    int p;
+    int k1;
+    int next_ptr;
+    int shift_g;
 
     if (!rst_n) begin
       clear_all();
@@ -143,42 +243,53 @@ module dfy_ec_model
       read_known <= 1'b1;
       sat_event  <= 1'b0;
       tx_illegal <= 1'b0;
+      err_sample <= -1;
       for (int k = 0; k < TAPS; k++) coef_out[k] <= 0;
+      tail_gain  <= 0;
+      tail_state <= 0;
     end else begin
       sym[idx(cycle)] = value_of(tx_symbol);
-      pos_hist[idx(cycle)] = int'(main_pos);
+      p = int'(main_pos);
+      k1 = int'(tail_k1);
+      tail_on = k1 != 0;
       fwd_now = fwd_pipe[SlipDelay-1];
       bwd_now = bwd_pipe[SlipDelay-1];
 
-      // Each tap adds its term to its target; the last tap opens the target
+      // Each tap adds its rounded term to its target; the last tap opens the target
       x = bulk_sym[idx(cycle)];
       for (int k = TAPS - 1; k >= 0; k--) begin
-        longint m;
-        m = cycle - 1 + k;
-        if (k == TAPS - 1) acc[idx(m)] = Round;
-        acc[idx(m)] += w[k] * x;
+        longint n;
+        n = cycle - 1 + k;
+        if (k == TAPS - 1) acc[idx(n)] = Round;
+        acc[idx(n)] += rho(w[k]) * x;
       end
-      sum = acc[idx(cycle-1)];
-      scaled = sum >>> EC_COEF_FRAC;
+
+      // Output: finished chain sum of sample cycle-1, tail term and slip correction
+      correction = 0;
+      if (fwd_count > 0) correction -= fwd_coef * bulk_sym[idx(cycle-fwd_lag)];
+      if (bwd_count > 0) correction += bwd_coef * bulk_sym[idx(cycle-bwd_lag)];
+      sum = acc[idx(cycle-1)] + tail_term + correction;
+      scaled = sum >>> EC_CHAIN_FRAC;
       est_sat = (scaled > 8191) || (scaled < -8192);
       estimate <= SAMPLE_W'(clamp(scaled, -8192, 8191));
 
       // Slip: move the samples in flight to the new tap frame
       if (fwd_now) begin
-        for (longint m = cycle + TAPS - 2; m >= cycle; m--) begin
-          acc[idx(m)] = acc[idx(m-1)] - w[TAPS-1] * bulk_sym[idx(m-TAPS+1)];
-        end
+        for (longint n = cycle + TAPS - 2; n >= cycle; n--) acc[idx(n)] = acc[idx(n-1)];
       end else if (bwd_now) begin
-        for (longint m = cycle; m <= cycle + TAPS - 3; m++) acc[idx(m)] = acc[idx(m+1)];
+        for (longint n = cycle; n <= cycle + TAPS - 3; n++) acc[idx(n)] = acc[idx(n+1)];
         acc[idx(cycle+TAPS-2)] = Round;
       end
 
-      // Coefficient update, leakage, restart, shift, force
+      // Adaptation gate and leak step
       adapt = (mode != MODE_HOLD) && !freeze && tx_active;
       update = adapt && step_valid;
+      gain_update = adapt && gain_valid3 && tail_on;
       leak_due = leak_count == 0;
       leak_step = adapt && leak_due && (leak_shift != 0);
       any_sat = 1'b0;
+
+      // Taps: update or leak, saturate, restart
       for (int k = 0; k < TAPS; k++) begin
         longint raw;
         raw = w[k];
@@ -186,59 +297,134 @@ module dfy_ec_model
           raw = w[k] - leak_amount;
         end else if (update) begin
           int regressor;
-          if (step_train) begin
-            regressor = bulk_sym[idx(cycle-k-LAT_FE_RESIDUAL)];
-          end else begin
-            longint loaded;
-            loaded = cycle - k - 1;
-            regressor = bulk_sym[idx(loaded-(LAT_FE+LAT_FFE_PIPE+LAT_DFE-1+pos_hist[idx(loaded)]))];
-          end
+          if (step_train) regressor = bulk_sym[idx(cycle-k-LAT_FE_RESIDUAL)];
+          else regressor = track_window[k+int'(bubble_q)];
           raw = w[k] + regressor * step;
         end
         if (raw > CoefMax || raw < CoefMin) any_sat = 1'b1;
         updated[k] = restart ? 0 : clamp(raw, CoefMin, CoefMax);
       end
+
+      // Tail gain: the same steps with its own step and position TAPS of the leak
+      raw_g = g;
+      if (leak_step && leak_ptr == TAPS && tail_on) raw_g = g - leak_amount;
+      else if (gain_update) raw_g = g + gain_step;
+      if (raw_g > CoefMax || raw_g < CoefMin) any_sat = 1'b1;
+      next_g = restart ? 0 : clamp(raw_g, CoefMin, CoefMax);
+
+      // Slip shift, then force
       for (int k = 0; k < TAPS; k++) begin
         if (fwd_now) next_w[k] = (k == 0) ? 0 : updated[k-1];
-        else if (bwd_now) next_w[k] = (k == TAPS - 1) ? 0 : updated[k+1];
+        else if (bwd_now) next_w[k] = (k == TAPS - 1) ? next_g : updated[k+1];
         else next_w[k] = updated[k];
       end
       if (force_valid && int'(force_index) < TAPS) begin
         next_w[force_index] = clamp(longint'($signed(force_data)), CoefMin, CoefMax);
       end
+      if (force_valid && int'(force_index) == EC_TAIL_INDEX) begin
+        next_g = clamp(longint'($signed(force_data)), CoefMin, CoefMax);
+      end
+
+      // Correction state for the next 79 estimates
+      if (fwd_now) begin
+        fwd_count = TAPS - 1;
+        fwd_lag   = TAPS;
+        fwd_coef  = rho(w[TAPS-1]);
+        if (bwd_count > 0) bwd_lag = TAPS;
+      end else if (bwd_now) begin
+        if (fwd_count > 0) begin
+          fwd_count = max_int(fwd_count - 2, 0);
+          fwd_lag   = TAPS - 1;
+        end
+        bwd_count = TAPS - 1;
+        bwd_lag   = TAPS - 1;
+        bwd_coef  = rho(next_w[TAPS-1]);
+      end else begin
+        fwd_count = max_int(fwd_count - 1, 0);
+        bwd_count = max_int(bwd_count - 1, 0);
+      end
 
       // Leak pointer and the amount for the next step, read from this cycle's value
-      next_ptr = leak_step ? ((leak_ptr + 1) % TAPS) : leak_ptr;
+      next_ptr = leak_step ? ((leak_ptr + 1) % Positions) : leak_ptr;
       if (restart) begin
         leak_ptr = 0;
         leak_amount = 0;
         leak_count = 0;
       end else begin
         if (leak_shift == 0 || force_valid || fwd_now || bwd_now) leak_amount = 0;
-        else leak_amount = floor_shift(w[next_ptr], int'(leak_shift));
+        else leak_amount = ((next_ptr == TAPS) ? g : w[next_ptr]) >>> int'(leak_shift);
         leak_ptr = next_ptr;
         if (adapt)
           leak_count = !leak_due ? leak_count - 1 : (leak_interval != 0) ? int'(leak_interval) - 1 : 0;
       end
 
       // Snapshot and readback
-      read_valid = shadow_known || (int'(read_index) >= TAPS);
-      read_value = (int'(read_index) < TAPS) ? shadow[read_index] : 0;
+      read_valid = shadow_known || (int'(read_index) >= TAPS && int'(read_index) != EC_TAIL_INDEX);
+      if (int'(read_index) < TAPS) read_value = shadow[read_index];
+      else if (int'(read_index) == EC_TAIL_INDEX) read_value = shadow[TAPS];
+      else read_value = 0;
       if (snap_req) begin
         for (int k = 0; k < TAPS; k++) shadow[k] = w[k];
+        shadow[TAPS]  = g;
         shadow_known = 1'b1;
       end
       read_data  <= WORD_W'(read_value);
       read_known <= read_valid;
 
-      // Error scaling for the next cycle's update
+      // Gain step pipeline: scale, multiply, then the regressor and error of this cycle
+      gain_valid3 = gain_valid2;
+      if (gain_shift2 >= 7) begin
+        gain_step = clamp((gain_product + (64'sd1 <<< (gain_shift2 - 7))) >>> (gain_shift2 - 6),
+                          -StepMax - 1, StepMax);
+      end else begin
+        gain_step = clamp(gain_product * (64'sd1 <<< (6 - gain_shift2)), -StepMax - 1, StepMax);
+      end
+      gain_valid2  = gain_valid1;
+      gain_shift2  = gain_shift1;
+      gain_product = gain_e * gain_u;
+
+      // Error, its sample and the bubble count of this cycle
       train = mode == MODE_TRAIN;
       track = (mode == MODE_TRACK) || (mode == MODE_TRACK_FD);
+      bubble = 1'b0;
+      if (p >= 1) begin
+        bubble = !valid_prev;
+        for (int j = 0; j <= p - 2; j++) if (bubble_line[j]) bubble = 1'b1;
+      end
       error_value = train ? longint'(residual) : longint'(err_error);
+      error_sample = train ? cycle - LAT_FE_RESIDUAL : cycle - ErrorPath - p - longint'(bubble);
+      shift_g = max_int(int'(shift), k1 + EC_TAIL_SHIFT_MARGIN);
+      gain_e = error_value;
+      gain_u = train ? tail_r_line[LAT_FE_RESIDUAL+1] : tail_r_line[ErrorPath+1+p+int'(bubble)];
+      gain_shift1 = shift_g;
+      gain_valid1 = train || (track && err_valid);
+      err_sample <= (track && err_valid) ? error_sample : -1;
+
+      // Step for the next cycle's tap update
       if (shift == 0) step = error_value * 1024;
       else step = (error_value * 1024 + (64'sd1 <<< (shift - 1))) >>> shift;
       step_valid = train || (track && err_valid);
       step_train = train;
+
+      // Bubble record, in the order of the valid errors
+      bubble_q = bubble;
+      if (err_valid) begin
+        for (int j = BubbleLine - 1; j > 0; j--) bubble_line[j] = bubble_line[j-1];
+        bubble_line[0] = !valid_prev;
+      end
+      valid_prev = err_valid;
+
+      // Tracking window from history entry 10 + p
+      for (int j = Window - 1; j > 0; j--) track_window[j] = track_window[j-1];
+      track_window[0] = bulk_sym[idx(cycle-(ErrorPath-1)-p)];
+
+      // Tail product, rounding and recursion; the delay line keeps R of the last 28 cycles
+      tail_term = clamp((tail_q + 512) >>> 10, -TermMax - 1, TermMax);
+      tail_q = g * tail_r;
+      for (int j = TailLine; j > 1; j--) tail_r_line[j] = tail_r_line[j-1];
+      tail_r_line[1] = tail_r;
+      tail_r = (tail_u + 128) >>> 8;
+      tail_u = tail_next(tail_u, k1, int'(tail_k2), tail_add, bulk_sym[idx(cycle-(TAPS-4))]);
 
       // Slip delay
       for (int i = SlipDelay - 1; i > 0; i--) begin
@@ -252,6 +438,9 @@ module dfy_ec_model
         w[k] = next_w[k];
         coef_out[k] <= int'(next_w[k]);
       end
+      g = next_g;
+      tail_gain  <= next_g;
+      tail_state <= tail_u;
       sat_event  <= any_sat || est_sat;
       tx_illegal <= tx_symbol == SYM_ILLEGAL;
 

@@ -97,6 +97,7 @@ module dfy_ec_tb;
 
   // Test state
   string test_name = "ec";
+  logic model_only = 1'b0;
   logic seen_reset = 1'b0;
   longint now = 0;
   int sym_hist[Ring];
@@ -199,6 +200,16 @@ module dfy_ec_tb;
     return sum;
   endfunction
 
+  // With +model_only the model stands in for the unit, to check it against the testbench's own
+  // references
+  function automatic logic signed [SAMPLE_W-1:0] seen_estimate();
+    return model_only ? model_estimate : echo_bus.estimate;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] seen_read_data();
+    return model_only ? model_read_data : loop_bus.read_data;
+  endfunction
+
   // Symbol history as the unit sees it: nothing before the last reset
   function automatic int clean_hist(input longint t);
     return (t <= reset_mark) ? 0 : hist(t);
@@ -257,9 +268,15 @@ module dfy_ec_tb;
     return (w > hi) ? hi : (w < -hi - 1) ? -hi - 1 : w;
   endfunction
 
-  // Tail term in chain units
+  // Tail term in 1/16 SAMPLE: u rounded to 4 fraction bits, times g, rounded
   function automatic longint tail_product(input longint g, input longint u);
-    return (g * u) >>> (EC_COEF_FRAC + EC_TAIL_U_FRAC - EC_CHAIN_FRAC);
+    longint rounded;
+    longint term;
+    longint hi;
+    rounded = (u + 128) >>> 8;
+    term = (g * rounded + 512) >>> 10;
+    hi = (longint'(1) <<< 25) - 1;
+    return (term > hi) ? hi : (term < -hi - 1) ? -hi - 1 : term;
   endfunction
 
   task automatic fail(input string why);
@@ -278,16 +295,16 @@ module dfy_ec_tb;
     longint cursor;
 
     // Nothing is defined before the first reset edge
-    if (seen_reset && echo_bus.estimate !== model_estimate) begin
+    if (!model_only && seen_reset && echo_bus.estimate !== model_estimate) begin
       fail($sformatf("estimate %0d, model expects %0d", echo_bus.estimate, model_estimate));
     end
-    if (seen_reset && loop_bus.sat_event !== model_sat_event) begin
+    if (!model_only && seen_reset && loop_bus.sat_event !== model_sat_event) begin
       fail($sformatf("sat_event %0b, model expects %0b", loop_bus.sat_event, model_sat_event));
     end
-    if (seen_reset && cfg_bus.tx_illegal !== model_tx_illegal) begin
+    if (!model_only && seen_reset && cfg_bus.tx_illegal !== model_tx_illegal) begin
       fail($sformatf("tx_illegal %0b, model expects %0b", cfg_bus.tx_illegal, model_tx_illegal));
     end
-    if (seen_reset && model_read_known && loop_bus.read_data !== model_read_data) begin
+    if (!model_only && seen_reset && model_read_known && loop_bus.read_data !== model_read_data) begin
       fail($sformatf("read_data 0x%0h, model expects 0x%0h (index %0d)", loop_bus.read_data,
                      model_read_data, last_read_index));
     end
@@ -342,10 +359,9 @@ module dfy_ec_tb;
       end
       if (direct_check && target >= direct_from) begin
         expected = direct_estimate(target);
-        if (int'(echo_bus.estimate) != expected) begin
+        if (int'(seen_estimate()) != expected) begin
           fail($sformatf(
-               "estimate %0d, direct form %0d for sample %0d", echo_bus.estimate, expected, target
-               ));
+               "estimate %0d, direct form %0d for sample %0d", seen_estimate(), expected, target));
         end
         direct_checked++;
       end
@@ -488,7 +504,7 @@ module dfy_ec_tb;
     loop_bus.read_index = '0;
     for (int k = 0; k < TAPS; k++) begin
       tick(1);
-      values[k] = longint'($signed(loop_bus.read_data));
+      values[k] = longint'($signed(seen_read_data()));
       if (k + 1 < TAPS) loop_bus.read_index = COEF_IDX_W'(k + 1);
     end
   endtask
@@ -499,7 +515,7 @@ module dfy_ec_tb;
     loop_bus.snap_req   = 1'b0;
     loop_bus.read_index = COEF_IDX_W'(EC_TAIL_INDEX);
     tick(2);
-    value = longint'($signed(loop_bus.read_data));
+    value = longint'($signed(seen_read_data()));
   endtask
 
   task automatic expect_taps_equal(input longint a[TAPS], input longint b[TAPS], input string what);
@@ -621,6 +637,7 @@ module dfy_ec_tb;
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ec_train";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    model_only = $test$plusargs("model_only");
     void'($urandom(seed));
     load_echo(1.0);
     init_inputs();
