@@ -37,6 +37,7 @@
 #define DFY_REG_LOSS_TIME 0x080u
 #define DFY_REG_LEVEL_MIN 0x084u
 #define DFY_REG_FAR_END_THRESH 0x088u
+#define DFY_REG_EC_TAIL 0x08Cu
 
 /* Gear tables, one row of DFY_GEAR_COUNT words per schedule */
 #define DFY_REG_GEAR_BASE 0x100u
@@ -91,6 +92,9 @@
 #define DFY_REG_FFE_COEF(tap) (DFY_REG_FFE_COEF_BASE + 4u * (tap))
 #define DFY_REG_DFE_COEF(tap) (DFY_REG_DFE_COEF_BASE + 4u * (tap))
 #define DFY_EC_TAPS 80u
+/* Echo tail gain: the last word of the echo window, whatever the tap count */
+#define DFY_EC_TAIL_INDEX 127u
+#define DFY_REG_EC_TAIL_GAIN (DFY_REG_EC_COEF_BASE + 4u * DFY_EC_TAIL_INDEX)
 #define DFY_FFE_TAPS 16u
 #define DFY_DFE_TAPS 12u
 
@@ -192,6 +196,14 @@
 #define DFY_EC_CFG_BULK_DELAY_SHIFT 0u
 #define DFY_EC_CFG_BULK_DELAY_MASK 0x0000001Fu
 
+/* EC_TAIL: 1 - a = 2^-K1 - 2^-K2 (ADD = 1) or 2^-K1 + 2^-K2 (ADD = 0), K1 = 0 is off */
+#define DFY_EC_TAIL_K1_SHIFT 0u
+#define DFY_EC_TAIL_K1_MASK 0x0000000Fu
+#define DFY_EC_TAIL_K2_SHIFT 8u
+#define DFY_EC_TAIL_K2_MASK 0x00001F00u
+#define DFY_EC_TAIL_ADD_SHIFT 16u
+#define DFY_EC_TAIL_ADD_MASK 0x00010000u
+
 /* EC_LEAK, FFE_LEAK and DFE_LEAK */
 #define DFY_LEAK_SHIFT_SHIFT 0u
 #define DFY_LEAK_SHIFT_MASK 0x0000001Fu
@@ -269,6 +281,7 @@
 #define DFY_LOSS_TIME_RESET 0x00000020u
 #define DFY_LEVEL_MIN_RESET 0x00000080u
 #define DFY_FAR_END_THRESH_RESET 0x00000190u
+#define DFY_EC_TAIL_RESET 0x00000000u
 
 /* Gear reset values, DFY_GEAR_<schedule>_<gear>_RESET */
 #define DFY_GEAR_EC_TRAIN_0_RESET 0x00400007u

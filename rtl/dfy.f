@@ -16,6 +16,8 @@ rtl/dfy_fe_agc.sv
 rtl/dfy_frontend.sv
 rtl/dfy_ec_coef_bank.sv
 rtl/dfy_ec_chain.sv
+rtl/dfy_ec_tail.sv
+rtl/dfy_ec_correction.sv
 rtl/dfy_echo_canceller.sv
 rtl/dfy_ffe_filter.sv
 rtl/dfy_ffe_adapt.sv

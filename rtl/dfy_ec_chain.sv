@@ -1,78 +1,71 @@
 // Transposed echo filter on the delayed transmit symbols, one ternary add per stage.
-// Stage k holds the partial sum of taps k and up for the sample whose estimate leaves the chain
-// k cycles later, with the rounding constant injected at the tail. On a master slip every partial
-// sum in flight is moved one stage, so that each estimate from the first sample at the new code on
-// equals the direct-form sum with the shifted coefficients.
+// Each stage adds its coefficient rounded to the chain format, with the rounding bit folded into
+// the carry, and stage k holds the partial sum of taps k and up for the sample whose estimate
+// leaves the chain k cycles later. On a master slip every stage loads the sum of its neighbour,
+// and the output stage adds the tail term and the slip correction before rounding.
 module dfy_ec_chain
   import dfy_pkg::*;
 #(
-    parameter int unsigned TAPS = EC_TAPS
+    parameter int unsigned TAPS   = EC_TAPS,
+    parameter int unsigned TAIL_W = 26,
+    parameter int unsigned FIX_W  = EC_CHAIN_W + 2
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
-    input  sym_t                        history       [TAPS],
+    input  sym_t                        symbol,
     input  logic signed [EC_COEF_W-1:0] coef          [TAPS],
+    input  logic signed [   TAIL_W-1:0] tail_term,
+    input  logic signed [    FIX_W-1:0] correction,
     input  logic                        shift_fwd,
     input  logic                        shift_bwd,
     output logic signed [ SAMPLE_W-1:0] estimate,
     output logic                        estimate_sat_q
 );
 
-  localparam int unsigned SUM_W = EC_COEF_W + $clog2(TAPS + 1);
-  localparam int unsigned OUT_W = SUM_W - EC_COEF_FRAC;
-  localparam logic signed [SUM_W-1:0] Round = SUM_W'(1) <<< (EC_COEF_FRAC - 1);
+  localparam int unsigned SUM_W = EC_CHAIN_W + $clog2(TAPS + 1);
+  localparam int unsigned OUT_SUM_W = TAIL_W + 1;
+  localparam int unsigned OUT_W = OUT_SUM_W - EC_CHAIN_FRAC;
+  localparam int unsigned DROP = EC_COEF_FRAC - EC_CHAIN_FRAC;
+  localparam logic signed [SUM_W-1:0] Round = SUM_W'(1) <<< (EC_CHAIN_FRAC - 1);
 
   if (TAPS < 2) begin : g_taps_check
     $error("dfy_ec_chain needs at least two taps");
   end
 
-  // One's complement of the coefficient for -1, zero for 0; the carry is the symbol's sign bit.
-  // A leftover illegal code (2'b10) also sums to zero this way.
-  function automatic logic signed [SUM_W-1:0] flip(input logic signed [EC_COEF_W-1:0] value,
-                                                   input sym_t symbol);
-    logic signed [SUM_W-1:0] wide;
-    wide = SUM_W'(value);
-    return (symbol[0] ? wide : '0) ^ {SUM_W{symbol[1]}};
-  endfunction
-
-  function automatic sym_t negate(input sym_t symbol);
-    return symbol ^ {symbol[0], 1'b0};
-  endfunction
+  if (OUT_SUM_W <= SUM_W || OUT_SUM_W <= FIX_W) begin : g_width_check
+    $error("dfy_ec_chain output sum narrower than its operands");
+  end
 
   logic signed [SUM_W-1:0] partial_q[1:TAPS-1];
-  logic signed [SUM_W-1:0] upstream[TAPS];
   logic signed [SUM_W-1:0] stage_sum[TAPS];
-  sym_t symbol;
 
-  assign symbol = history[0];
+  // Stage terms: the coefficient's top bits, one's complemented for -1, with the rounding bit
+  // and the two's complement carry merged into one carry-in. Only the largest coefficients
+  // would round past the chain range, so they drop the rounding bit.
+  for (genvar k = 0; k < TAPS; k++) begin : g_stage
+    logic signed [EC_CHAIN_W-1:0] upper;
+    logic top_end;
+    logic round_up;
+    logic signed [SUM_W-1:0] term;
+    logic carry;
+    logic signed [SUM_W-1:0] upstream;
 
-  // Upstream partial sum of each stage, the tail starts from the rounding constant
-  for (genvar k = 0; k < TAPS - 1; k++) begin : g_upstream
-    assign upstream[k] = partial_q[k+1];
-  end
-  assign upstream[TAPS-1] = Round;
+    assign upper = coef[k][EC_COEF_W-1:DROP];
+    assign top_end = !coef[k][EC_COEF_W-1] && (&coef[k][EC_COEF_W-2:DROP-1]);
+    assign round_up = coef[k][DROP-1] && !top_end;
+    assign term = (symbol[0] ? SUM_W'(upper) : '0) ^ {SUM_W{symbol[1]}};
+    assign carry = symbol[0] ? (symbol[1] ^ round_up) : symbol[1];
 
-  // Estimate stage, never realigned
-  assign stage_sum[0] = upstream[0] + flip(coef[0], symbol) + SUM_W'(symbol[1]);
+    if (k == TAPS - 1) begin : g_tail
+      assign upstream = Round;
+    end else begin : g_body
+      assign upstream = partial_q[k+1];
+    end
 
-  // Partial-sum stages. A forward slip takes the sum the stage below would have formed and
-  // removes the old last tap, which leaves the filter.
-  for (genvar k = 1; k < TAPS; k++) begin : g_stage
-    logic signed [SUM_W-1:0] operand;
-    logic signed [EC_COEF_W-1:0] weight;
-    sym_t tail_symbol;
-
-    assign operand = shift_fwd ? partial_q[k] : upstream[k];
-    assign weight = shift_fwd ? coef[k-1] : coef[k];
-    assign tail_symbol = shift_fwd ? negate(history[TAPS-k]) : SYM_ZERO;
-    assign stage_sum[k] = operand + flip(
-        weight, symbol
-    ) + flip(
-        coef[TAPS-1], tail_symbol
-    ) + SUM_W'(symbol[1]) + SUM_W'(tail_symbol[1]);
+    assign stage_sum[k] = upstream + term + SUM_W'(carry);
   end
 
-  // Stage registers. A backward slip loads each stage with the sum of the stage above it.
+  // Stage registers: forward slip from the stage below, backward from the stage above
   for (genvar k = 1; k < TAPS; k++) begin : g_register
     logic signed [SUM_W-1:0] from_above;
 
@@ -85,6 +78,8 @@ module dfy_ec_chain
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         partial_q[k] <= Round;
+      end else if (shift_fwd) begin
+        partial_q[k] <= stage_sum[k-1];
       end else if (shift_bwd) begin
         partial_q[k] <= from_above;
       end else begin
@@ -93,13 +88,15 @@ module dfy_ec_chain
     end
   end
 
-  // Output rounding and saturation to SAMPLE: in range when the bits above the sign agree
+  // Output stage: tail term and slip correction, rounding and saturation to SAMPLE
+  logic signed [OUT_SUM_W-1:0] output_sum;
   logic signed [OUT_W-1:0] scaled;
   logic signed [SAMPLE_W-1:0] clipped;
   logic [OUT_W-SAMPLE_W:0] top_bits;
   logic estimate_sat;
 
-  assign scaled = OUT_W'(stage_sum[0] >>> EC_COEF_FRAC);
+  assign output_sum = OUT_SUM_W'(stage_sum[0]) + OUT_SUM_W'(tail_term) + OUT_SUM_W'(correction);
+  assign scaled = OUT_W'(output_sum >>> EC_CHAIN_FRAC);
   assign top_bits = scaled[OUT_W-1:SAMPLE_W-1];
   assign estimate_sat = (top_bits != '0) && (top_bits != '1);
 

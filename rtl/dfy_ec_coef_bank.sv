@@ -1,7 +1,9 @@
 // Echo canceller coefficients. Every tap takes its delayed-LMS step each cycle; leakage visits
-// one tap per leak step in round robin and replaces that tap's LMS step in that cycle. Then
-// come, from weakest to strongest, the cold-start clear, the one-tap shift of a master slip and
-// the force port. The snapshot shadow and its registered readback are kept here as well.
+// one tap per leak step in round robin, with the tail gain as the last position, and replaces
+// that coefficient's LMS step in that cycle. Then come, from weakest to strongest, the
+// cold-start clear, the one-tap shift of a master slip (a backward one fills the last tap from
+// the tail gain) and the force port. The snapshot shadow and its registered readback, tail gain
+// included, are kept here as well.
 module dfy_ec_coef_bank
   import dfy_pkg::*;
 #(
@@ -10,7 +12,7 @@ module dfy_ec_coef_bank
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic signed [ EC_COEF_W-1:0] step,
-    input  sym_t                         regressor  [TAPS],
+    input  sym_t                         regressor    [TAPS],
     input  logic                         update_en,
     input  logic                         leak_step,
     input  logic        [   SHIFT_W-1:0] leak_shift,
@@ -22,30 +24,38 @@ module dfy_ec_coef_bank
     input  logic signed [ EC_COEF_W-1:0] force_value,
     input  logic                         snap_req,
     input  logic        [COEF_IDX_W-1:0] read_index,
-    output logic signed [ EC_COEF_W-1:0] coef       [TAPS],
+    input  logic signed [ EC_COEF_W-1:0] gain,
+    input  logic signed [ EC_COEF_W-1:0] gain_kept,
+    input  logic signed [ EC_COEF_W-1:0] gain_shadow,
+    output logic                         leak_gain,
+    output logic signed [ EC_COEF_W-1:0] leak_amount_q,
+    output logic signed [ EC_COEF_W-1:0] coef         [TAPS],
+    output logic signed [ EC_COEF_W-1:0] last_next,
     output logic        [    WORD_W-1:0] read_data,
     output logic                         coef_sat_q
 );
 
   localparam int unsigned RAW_W = EC_COEF_W + 1;
   localparam int unsigned TAP_IDX_W = $clog2(TAPS);
-  localparam logic [TAP_IDX_W-1:0] LastTap = TAP_IDX_W'(TAPS - 1);
+  localparam int unsigned LEAK_IDX_W = $clog2(TAPS + 1);
+  localparam logic [LEAK_IDX_W-1:0] GainPosition = LEAK_IDX_W'(TAPS);
   localparam logic signed [EC_COEF_W-1:0] CoefMax = {1'b0, {(EC_COEF_W - 1) {1'b1}}};
   localparam logic signed [EC_COEF_W-1:0] CoefMin = {1'b1, {(EC_COEF_W - 1) {1'b0}}};
 
-  // Leak pointer and the amount for the tap it points to, read one cycle ahead. The amount is
-  // dropped after a force, restart or slip, which may have replaced the value it was read from.
-  logic [TAP_IDX_W-1:0] leak_ptr_q;
-  logic [TAP_IDX_W-1:0] leak_ptr_next;
-  logic signed [EC_COEF_W-1:0] leak_amount_q;
+  // Leak pointer and the amount for the coefficient it points to, read one cycle ahead. The
+  // amount is dropped after a force, restart or slip, which may have replaced the value it was
+  // read from.
+  logic [LEAK_IDX_W-1:0] leak_ptr_q;
+  logic [LEAK_IDX_W-1:0] leak_ptr_next;
   logic signed [EC_COEF_W-1:0] leak_read;
 
   always_comb begin
     leak_ptr_next = leak_ptr_q;
-    if (leak_step) leak_ptr_next = (leak_ptr_q == LastTap) ? '0 : leak_ptr_q + 1'b1;
+    if (leak_step) leak_ptr_next = (leak_ptr_q == GainPosition) ? '0 : leak_ptr_q + 1'b1;
   end
 
-  assign leak_read = coef[leak_ptr_next];
+  assign leak_read = (leak_ptr_next == GainPosition) ? gain : coef[leak_ptr_next[TAP_IDX_W-1:0]];
+  assign leak_gain = leak_step && leak_ptr_q == GainPosition;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
@@ -71,7 +81,7 @@ module dfy_ec_coef_bank
     logic signed [RAW_W-1:0] increment;
     logic signed [RAW_W-1:0] raw;
 
-    assign leak_here = leak_step && leak_ptr_q == TAP_IDX_W'(k);
+    assign leak_here = leak_step && leak_ptr_q == LEAK_IDX_W'(k);
     assign sign = (update_en && !leak_here) ? regressor[k] : SYM_ZERO;
 
     // One's complement and carry for a negative step, as in the filter chain
@@ -118,7 +128,7 @@ module dfy_ec_coef_bank
     end
 
     if (k == TAPS - 1) begin : g_tail
-      assign from_tail = '0;
+      assign from_tail = gain_kept;
     end else begin : g_tail_body
       assign from_tail = updated[k+1];
     end
@@ -142,6 +152,10 @@ module dfy_ec_coef_bank
         coef[k] <= next;
       end
     end
+
+    if (k == TAPS - 1) begin : g_last
+      assign last_next = next;
+    end
   end
 
   // Snapshot shadow, taken before this cycle's update and force. It is data only: the register
@@ -154,10 +168,12 @@ module dfy_ec_coef_bank
     end
   end
 
-  // Readback, sign-extended, zero beyond the last tap
+  // Readback, sign-extended, zero beyond the last tap except for the tail gain
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_data <= '0;
+    end else if (32'(read_index) == EC_TAIL_INDEX) begin
+      read_data <= WORD_W'(gain_shadow);
     end else if (32'(read_index) < TAPS) begin
       read_data <= WORD_W'(shadow_q[read_index[TAP_IDX_W-1:0]]);
     end else begin

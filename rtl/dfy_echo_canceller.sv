@@ -1,9 +1,10 @@
-// Echo canceller: an 80-tap transposed filter on the transmit symbols behind a fixed bulk delay,
-// adapted by delayed LMS on every tap from the echo residual (training) or the slicer error
-// (tracking). Here we keep the symbol history that feeds the filter and both regressor windows,
-// scale the error by the gear's power-of-two step, time the leakage, gate adaptation on freeze,
+// Echo canceller: an 80-tap transposed filter on the transmit symbols behind a fixed bulk delay
+// and a one-pole tail section past the last tap, adapted by delayed LMS from the echo residual
+// (training) or the slicer error (tracking). Here we keep the symbol history that feeds the
+// filter, the tail and both regressor windows, count the bubbles that forward slips leave in the
+// error stream, scale the error by the gear's step, time the leakage, gate adaptation on freeze,
 // mode and local transmit activity, and delay the master slips to the first sample taken at the
-// new code, where the filter chain and the coefficients shift by one tap together.
+// new code, where the chain and the coefficients shift by one tap together.
 module dfy_echo_canceller
   import dfy_pkg::*;
 #(
@@ -77,8 +78,8 @@ module dfy_echo_canceller
     end
   end
 
-  // Tracking regressor window, aligned to the FFE main-tap cursor
-  sym_t track_q[TAPS];
+  // Tracking regressor window, aligned to the FFE main-tap cursor, one entry longer for a bubble
+  sym_t track_q[TAPS+1];
   localparam int unsigned HISTORY_IDX_W = $clog2(HISTORY_LEN);
   logic [HISTORY_IDX_W-1:0] track_tap;
 
@@ -86,12 +87,40 @@ module dfy_echo_canceller
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int k = 0; k < TAPS; k++) track_q[k] <= SYM_ZERO;
+      for (int k = 0; k <= TAPS; k++) track_q[k] <= SYM_ZERO;
     end else begin
       track_q[0] <= history_q[track_tap];
-      for (int k = 1; k < TAPS; k++) track_q[k] <= track_q[k-1];
+      for (int k = 1; k <= TAPS; k++) track_q[k] <= track_q[k-1];
     end
   end
+
+  // Bubble record. The error stream carries one invalid cycle for every sample dropped at a
+  // forward slip, and each valid error remembers whether one came right before it. A bubble among
+  // the samples from the main tap to the newest moves the error's sample one symbol back.
+  localparam int unsigned BUBBLE_LEN = MAIN_POS_MAX - 1;
+  logic valid_prev_q;
+  logic [BUBBLE_LEN-1:0] bubble_q;
+  logic [BUBBLE_LEN-1:0] bubble_span;
+  logic bubble;
+  logic step_bubble_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_prev_q <= 1'b0;
+      bubble_q <= '0;
+    end else begin
+      valid_prev_q <= err.valid;
+      if (err.valid) bubble_q <= {bubble_q[BUBBLE_LEN-2:0], !valid_prev_q};
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < BUBBLE_LEN; j++) begin
+      bubble_span[j] = bubble_q[j] && (j + 2 <= int'(cfg.ffe.main_pos));
+    end
+  end
+
+  assign bubble = (cfg.ffe.main_pos != '0) && (!valid_prev_q || (|bubble_span));
 
   // Error selection and step scaling: round(e * 2^(EC_COEF_FRAC - shift)), half up
   logic train_mode;
@@ -100,6 +129,7 @@ module dfy_echo_canceller
   logic signed [STEP_W-1:0] error_wide;
   logic signed [STEP_W-1:0] error_rounded;
   logic signed [EC_COEF_W-1:0] step_q;
+  logic step_valid;
   logic step_valid_q;
   logic step_train_q;
 
@@ -109,16 +139,19 @@ module dfy_echo_canceller
   assign error_wide = STEP_W'(error_in) <<< EC_COEF_FRAC;
   assign error_rounded = (loop.shift == '0) ? error_wide :
       error_wide + (STEP_W'(1) <<< (loop.shift - 1'b1));
+  assign step_valid = train_mode || (track_mode && err.valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step_q       <= '0;
-      step_valid_q <= 1'b0;
-      step_train_q <= 1'b0;
+      step_q        <= '0;
+      step_valid_q  <= 1'b0;
+      step_train_q  <= 1'b0;
+      step_bubble_q <= 1'b0;
     end else begin
-      step_q       <= EC_COEF_W'(error_rounded >>> loop.shift);
-      step_valid_q <= train_mode || (track_mode && err.valid);
-      step_train_q <= train_mode;
+      step_q        <= EC_COEF_W'(error_rounded >>> loop.shift);
+      step_valid_q  <= step_valid;
+      step_train_q  <= train_mode;
+      step_bubble_q <= bubble;
     end
   end
 
@@ -179,74 +212,135 @@ module dfy_echo_canceller
   sym_t regressor[TAPS];
 
   for (genvar k = 0; k < TAPS; k++) begin : g_regressor
-    assign regressor[k] = step_train_q ? history_q[k+TRAIN_DELAY] : track_q[k];
+    assign regressor[k] = step_train_q ? history_q[k+TRAIN_DELAY] :
+        step_bubble_q ? track_q[k+1] : track_q[k];
   end
 
-  // Force value, saturated to the accumulator
-  localparam logic signed [WORD_W-1:0] ForceMax = WORD_W'((1 <<< (EC_COEF_W - 1)) - 1);
-  localparam logic signed [WORD_W-1:0] ForceMin = -ForceMax - 1;
-  logic signed [WORD_W-1:0] force_word;
+  // Force value, clamped to the accumulator
   logic signed [EC_COEF_W-1:0] force_value;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic force_clamped;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic force_gain;
 
-  assign force_word = loop.force_data;
+  dfy_force_clamp #(
+      .ACC_W(EC_COEF_W)
+  ) u_force_clamp (
+      .force_data(loop.force_data),
+      .value     (force_value),
+      .clamped   (force_clamped)
+  );
 
-  always_comb begin
-    if (force_word > ForceMax) begin
-      force_value = EC_COEF_W'(ForceMax);
-    end else if (force_word < ForceMin) begin
-      force_value = EC_COEF_W'(ForceMin);
-    end else begin
-      force_value = EC_COEF_W'(force_word);
-    end
-  end
+  assign force_gain = loop.force_valid && (32'(loop.force_index) == EC_TAIL_INDEX);
 
-  // Coefficients and filter
+  // Coefficients, tail section, slip correction and filter
+  localparam int unsigned TAIL_W = 26;
+  localparam int unsigned FIX_W = EC_CHAIN_W + 2;
   logic signed [EC_COEF_W-1:0] coef[TAPS];
-  sym_t chain_history[TAPS];
+  logic signed [EC_COEF_W-1:0] last_next;
+  logic signed [EC_COEF_W-1:0] gain;
+  logic signed [EC_COEF_W-1:0] gain_kept;
+  logic signed [EC_COEF_W-1:0] gain_shadow;
+  logic signed [EC_COEF_W-1:0] leak_amount;
+  logic leak_gain;
+  logic signed [TAIL_W-1:0] tail_term;
+  logic signed [FIX_W-1:0] correction;
   logic coef_sat_q;
+  logic gain_sat_q;
   logic estimate_sat_q;
-
-  for (genvar k = 0; k < TAPS; k++) begin : g_chain_history
-    assign chain_history[k] = history_q[k];
-  end
 
   dfy_ec_coef_bank #(
       .TAPS(TAPS)
   ) u_coef_bank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .step         (step_q),
+      .regressor    (regressor),
+      .update_en    (update_en),
+      .leak_step    (leak_step),
+      .leak_shift   (cfg.ec.leak_shift),
+      .restart      (loop.restart),
+      .shift_fwd    (shift_fwd),
+      .shift_bwd    (shift_bwd),
+      .force_valid  (loop.force_valid),
+      .force_index  (loop.force_index),
+      .force_value  (force_value),
+      .snap_req     (loop.snap_req),
+      .read_index   (loop.read_index),
+      .gain         (gain),
+      .gain_kept    (gain_kept),
+      .gain_shadow  (gain_shadow),
+      .leak_gain    (leak_gain),
+      .leak_amount_q(leak_amount),
+      .coef         (coef),
+      .last_next    (last_next),
+      .read_data    (loop.read_data),
+      .coef_sat_q   (coef_sat_q)
+  );
+
+  dfy_ec_tail #(
+      .TAIL_W (TAIL_W),
+      .ERROR_W(ERROR_W)
+  ) u_tail (
       .clk        (clk),
       .rst_n      (rst_n),
-      .step       (step_q),
-      .regressor  (regressor),
-      .update_en  (update_en),
-      .leak_step  (leak_step),
-      .leak_shift (cfg.ec.leak_shift),
+      .k1         (cfg.ec.tail_k1),
+      .k2         (cfg.ec.tail_k2),
+      .add        (cfg.ec.tail_add),
+      .symbol     (history_q[TAPS-4]),
+      .tail_term  (tail_term),
+      .error      (error_in),
+      .error_valid(step_valid),
+      .train      (train_mode),
+      .main_pos   (cfg.ffe.main_pos),
+      .bubble     (bubble),
+      .shift      (loop.shift),
+      .adapt_en   (adapt_en),
+      .leak_here  (leak_gain),
+      .leak_amount(leak_amount),
       .restart    (loop.restart),
-      .shift_fwd  (shift_fwd),
-      .shift_bwd  (shift_bwd),
-      .force_valid(loop.force_valid),
-      .force_index(loop.force_index),
+      .force_valid(force_gain),
       .force_value(force_value),
       .snap_req   (loop.snap_req),
-      .read_index (loop.read_index),
-      .coef       (coef),
-      .read_data  (loop.read_data),
-      .coef_sat_q (coef_sat_q)
+      .gain       (gain),
+      .gain_kept  (gain_kept),
+      .gain_shadow(gain_shadow),
+      .gain_sat_q (gain_sat_q)
+  );
+
+  dfy_ec_correction #(
+      .TAPS (TAPS),
+      .FIX_W(FIX_W)
+  ) u_correction (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .shift_fwd    (shift_fwd),
+      .shift_bwd    (shift_bwd),
+      .last_tap     (coef[TAPS-1]),
+      .last_tap_next(last_next),
+      .symbol_inner (history_q[TAPS-1]),
+      .symbol_outer (history_q[TAPS]),
+      .correction   (correction)
   );
 
   dfy_ec_chain #(
-      .TAPS(TAPS)
+      .TAPS  (TAPS),
+      .TAIL_W(TAIL_W),
+      .FIX_W (FIX_W)
   ) u_chain (
       .clk           (clk),
       .rst_n         (rst_n),
-      .history       (chain_history),
+      .symbol        (history_q[0]),
       .coef          (coef),
+      .tail_term     (tail_term),
+      .correction    (correction),
       .shift_fwd     (shift_fwd),
       .shift_bwd     (shift_bwd),
       .estimate      (echo.estimate),
       .estimate_sat_q(estimate_sat_q)
   );
 
-  // Saturation event, in the cycle after the saturating add; both flags come from flops
-  assign loop.sat_event = coef_sat_q || estimate_sat_q;
+  // Saturation event, in the cycle after the saturating add; every flag comes from a flop
+  assign loop.sat_event = coef_sat_q || gain_sat_q || estimate_sat_q;
 
 endmodule

@@ -67,7 +67,8 @@ module dfy_regs_coef_window
 
   always_comb begin
     setup_target = '0;
-    setup_target[LOOP_EC] = ec_offset < REG_WORD_W'(EC_TAP_COUNT);
+    setup_target[LOOP_EC] = (ec_offset < REG_WORD_W'(EC_TAP_COUNT)) ||
+        (ec_offset == REG_WORD_W'(EC_TAIL_INDEX));
     setup_target[LOOP_FFE] = ffe_offset < REG_WORD_W'(FFE_TAP_COUNT);
     setup_target[LOOP_DFE] = dfe_offset < REG_WORD_W'(DFE_TAP_COUNT);
     setup_target[LOOP_AGC] = setup_word == reg_word(REG_AGC_GAIN);

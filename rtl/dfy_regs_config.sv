@@ -91,6 +91,9 @@ module dfy_regs_config
       ec_cfg.bulk_delay <= EC_BULK_DEF;
       ec_cfg.leak_shift <= LEAK_SHIFT_DEF;
       ec_cfg.leak_interval <= LEAK_INTERVAL_DEF;
+      ec_cfg.tail_k1 <= '0;
+      ec_cfg.tail_k2 <= '0;
+      ec_cfg.tail_add <= 1'b0;
 
       ffe_cfg.main_pos <= FFE_MAIN_POS_DEF;
       ffe_cfg.main_value <= FFE_MAIN_VALUE_DEF;
@@ -162,6 +165,13 @@ module dfy_regs_config
         ): begin
           ec_cfg.leak_shift <= wdata[LEAK_SHIFT_LSB+:SHIFT_W];
           ec_cfg.leak_interval <= wdata[LEAK_INTERVAL_LSB+:LEAK_INTERVAL_W];
+        end
+        reg_word(
+            REG_EC_TAIL
+        ): begin
+          ec_cfg.tail_k1  <= wdata[EC_TAIL_K1_LSB+:EC_TAIL_K1_W];
+          ec_cfg.tail_k2  <= wdata[EC_TAIL_K2_LSB+:EC_TAIL_K2_W];
+          ec_cfg.tail_add <= wdata[EC_TAIL_ADD];
         end
         reg_word(
             REG_FFE_CFG
@@ -244,6 +254,13 @@ module dfy_regs_config
       reg_word(REG_MANUAL_MODE): rdata = manual_word(manual_cfg);
       reg_word(REG_EC_CFG): rdata[EC_CFG_BULK_LSB+:EC_BULK_W] = ec_cfg.bulk_delay;
       reg_word(REG_EC_LEAK): rdata = leak_word(ec_cfg.leak_shift, ec_cfg.leak_interval);
+      reg_word(
+          REG_EC_TAIL
+      ): begin
+        rdata[EC_TAIL_K1_LSB+:EC_TAIL_K1_W] = ec_cfg.tail_k1;
+        rdata[EC_TAIL_K2_LSB+:EC_TAIL_K2_W] = ec_cfg.tail_k2;
+        rdata[EC_TAIL_ADD] = ec_cfg.tail_add;
+      end
       reg_word(
           REG_FFE_CFG
       ): begin

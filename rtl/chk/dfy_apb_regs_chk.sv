@@ -95,7 +95,8 @@ module dfy_apb_regs_chk
 
   a_ec_force_index :
   assert property (@(posedge clk) disable iff (!rst_n)
-    force_valid[LOOP_EC] |-> force_index < COEF_IDX_W'(EC_TAP_COUNT));
+    force_valid[LOOP_EC] |-> force_index < COEF_IDX_W'(EC_TAP_COUNT) ||
+      force_index == COEF_IDX_W'(EC_TAIL_INDEX));
 
   a_ffe_force_index :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,7 +108,8 @@ module dfy_apb_regs_chk
 
   a_read_index_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ec_read_index < COEF_IDX_W'(EC_TAP_COUNT) && ffe_read_index < COEF_IDX_W'(FFE_TAP_COUNT) &&
+    (ec_read_index < COEF_IDX_W'(EC_TAP_COUNT) || ec_read_index == COEF_IDX_W'(EC_TAIL_INDEX)) &&
+      ffe_read_index < COEF_IDX_W'(FFE_TAP_COUNT) &&
       dfe_read_index < COEF_IDX_W'(DFE_TAP_COUNT));
 
   a_snapshot_counted :

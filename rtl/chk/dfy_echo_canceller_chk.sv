@@ -3,52 +3,74 @@ module dfy_echo_canceller_chk
   import dfy_pkg::*;
 #(
     parameter int unsigned TAPS = EC_TAPS,
-    parameter int unsigned SUM_W = EC_COEF_W + $clog2(TAPS + 1),
-    parameter int unsigned TAP_IDX_W = $clog2(TAPS)
+    parameter int unsigned SUM_W = EC_CHAIN_W + $clog2(TAPS + 1),
+    parameter int unsigned LEAK_IDX_W = $clog2(TAPS + 1),
+    parameter int unsigned TAIL_W = 26,
+    parameter int unsigned FIX_W = EC_CHAIN_W + 2,
+    parameter int unsigned UR_W = EC_TAIL_U_W - EC_TAIL_U_FRAC + 4
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input sym_t                         tx_symbol,
-    input logic signed [  SAMPLE_W-1:0] estimate,
-    input loop_mode_e                   mode,
-    input logic                         freeze,
-    input logic                         restart,
-    input logic                         force_valid,
-    input logic        [COEF_IDX_W-1:0] force_index,
-    input logic        [    WORD_W-1:0] force_data,
-    input logic                         snap_req,
-    input logic        [COEF_IDX_W-1:0] read_index,
-    input logic        [    WORD_W-1:0] read_data,
-    input logic                         sat_event,
-    input logic                         tx_active,
-    input logic                         tx_illegal,
-    input logic        [ EC_BULK_W-1:0] bulk_delay,
-    input logic        [ FFE_POS_W-1:0] main_pos,
-    input logic        [   SHIFT_W-1:0] leak_shift,
-    input logic                         role_master,
-    input logic                         slip_fwd,
-    input logic                         slip_bwd,
-    input logic signed [ EC_COEF_W-1:0] coef       [    TAPS],
-    input logic signed [     SUM_W-1:0] partial    [1:TAPS-1],
-    input logic signed [ EC_COEF_W-1:0] step,
-    input logic                         step_train,
-    input sym_t                         regressor  [    TAPS],
-    input logic                         update_en,
-    input logic                         leak_step,
-    input logic        [ TAP_IDX_W-1:0] leak_ptr,
-    input logic signed [ EC_COEF_W-1:0] leak_amount,
-    input logic                         shift_fwd,
-    input logic                         shift_bwd
+    input logic                           clk,
+    input logic                           rst_n,
+    input sym_t                           tx_symbol,
+    input logic signed [    SAMPLE_W-1:0] estimate,
+    input loop_mode_e                     mode,
+    input logic                           freeze,
+    input logic                           restart,
+    input logic                           force_valid,
+    input logic        [  COEF_IDX_W-1:0] force_index,
+    input logic        [      WORD_W-1:0] force_data,
+    input logic                           snap_req,
+    input logic        [  COEF_IDX_W-1:0] read_index,
+    input logic        [      WORD_W-1:0] read_data,
+    input logic                           sat_event,
+    input logic                           err_valid,
+    input logic                           tx_active,
+    input logic                           tx_illegal,
+    input logic        [   EC_BULK_W-1:0] bulk_delay,
+    input logic        [   FFE_POS_W-1:0] main_pos,
+    input logic        [     SHIFT_W-1:0] leak_shift,
+    input logic        [EC_TAIL_K1_W-1:0] tail_k1,
+    input logic        [EC_TAIL_K2_W-1:0] tail_k2,
+    input logic                           tail_add,
+    input logic                           role_master,
+    input logic                           slip_fwd,
+    input logic                           slip_bwd,
+    input logic signed [   EC_COEF_W-1:0] coef          [    TAPS],
+    input logic signed [       SUM_W-1:0] partial       [1:TAPS-1],
+    input logic signed [   EC_COEF_W-1:0] step,
+    input sym_t                           regressor     [    TAPS],
+    input logic                           update_en,
+    input logic                           leak_step,
+    input logic        [  LEAK_IDX_W-1:0] leak_ptr,
+    input logic signed [   EC_COEF_W-1:0] leak_amount,
+    input logic                           shift_fwd,
+    input logic                           shift_bwd,
+    input logic signed [   EC_COEF_W-1:0] gain,
+    input logic signed [     EC_COEF_W:0] gain_step,
+    input logic                           gain_update,
+    input logic                           gain_leak,
+    input logic signed [ EC_TAIL_U_W-1:0] tail_state,
+    input logic signed [        UR_W-1:0] tail_regressor,
+    input logic signed [      TAIL_W-1:0] tail_term,
+    input logic signed [       FIX_W-1:0] correction
 );
 
   localparam int unsigned BULK_MAX = (1 << EC_BULK_W) - 1;
-  localparam int unsigned TRACK_DELAY_MAX = LAT_FE + LAT_FFE_PIPE + (1 << FFE_POS_W) - 1 + LAT_DFE;
-  localparam int unsigned TX_HIST = BULK_MAX + TRACK_DELAY_MAX + TAPS + 1;
+  localparam int unsigned MAIN_POS_MAX = (1 << FFE_POS_W) - 1;
+  localparam int unsigned TRACK_LAT = LAT_FE + LAT_FFE_PIPE + LAT_DFE;
+  localparam int unsigned TX_HIST = BULK_MAX + TRACK_LAT + MAIN_POS_MAX + TAPS + 4;
+  localparam int unsigned ERR_LINE = MAIN_POS_MAX + 1;
+  localparam int unsigned UR_LINE = TRACK_LAT + MAIN_POS_MAX + 8;
+  localparam int unsigned TAIL_SETTLE = 1 << 17;
   localparam longint CoefMax = (64'sd1 <<< (EC_COEF_W - 1)) - 1;
   localparam longint CoefMin = -CoefMax - 1;
+  localparam longint ChainMax = (64'sd1 <<< (EC_CHAIN_W - 1)) - 1;
   localparam longint SampleMax = (64'sd1 <<< (SAMPLE_W - 1)) - 1;
   localparam longint SampleMin = -SampleMax - 1;
-  localparam longint Round = 64'sd1 <<< (EC_COEF_FRAC - 1);
+  localparam longint TailMax = (64'sd1 <<< (TAIL_W - 1)) - 1;
+  localparam longint TailMin = -TailMax - 1;
+  localparam longint Round = 64'sd1 <<< (EC_CHAIN_FRAC - 1);
+  localparam longint OneSymbol = 64'sd1 <<< EC_TAIL_U_FRAC;
 
   function automatic sym_t clean(input sym_t symbol);
     return (symbol == SYM_ILLEGAL) ? SYM_ZERO : symbol;
@@ -68,27 +90,145 @@ module dfy_echo_canceller_chk
     return value;
   endfunction
 
+  function automatic longint floor_div(input longint value, input int unsigned shift);
+    return value >>> shift;
+  endfunction
+
+  function automatic longint chain_round(input longint value);
+    return clamp(floor_div(value + 32, EC_COEF_FRAC - EC_CHAIN_FRAC), -ChainMax - 1, ChainMax);
+  endfunction
+
+  // Tail recursion written from the magnitudes: |u| shrinks by ceil(|u| / 2^k1) and moves by
+  // floor(|u| / 2^k2)
+  function automatic longint tail_next(input longint state, input int unsigned k1,
+                                       input int unsigned k2, input logic add, input sym_t symbol);
+    longint magnitude;
+    longint first;
+    longint second;
+    longint sign;
+    if (k1 == 0) return 0;
+    sign = (state < 0) ? -1 : 1;
+    magnitude = (state < 0) ? -state : state;
+    first = (magnitude + (64'sd1 <<< k1) - 1) >>> k1;
+    second = (k2 > k1) ? (magnitude >>> k2) : 0;
+    return state - sign * first + (add ? sign * second : -sign * second) + signed_term(
+        OneSymbol, symbol
+    );
+  endfunction
+
   // Own transmit history: tx_hist_q[j] holds s[c-1-j]
-  sym_t tx_hist_q[TX_HIST];
+  sym_t   tx_hist_q[TX_HIST];
+  longint cycle_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int j = 0; j < TX_HIST; j++) tx_hist_q[j] <= SYM_ZERO;
+      cycle_q <= 0;
     end else begin
       tx_hist_q[0] <= clean(tx_symbol);
       for (int j = 1; j < TX_HIST; j++) tx_hist_q[j] <= tx_hist_q[j-1];
+      cycle_q <= cycle_q + 1;
     end
   end
 
-  // Expected coefficient after this cycle's update and leakage, in wide arithmetic
+  // Configuration held steady: counts cycles since the bulk delay, main tap or pole changed
+  logic [EC_BULK_W-1:0] bulk_prev_q;
+  logic [FFE_POS_W-1:0] main_pos_prev_q;
+  logic [EC_TAIL_K1_W+EC_TAIL_K2_W:0] pole_prev_q;
+  int unsigned stable_q;
+  int unsigned pole_stable_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bulk_prev_q <= '0;
+      main_pos_prev_q <= '0;
+      pole_prev_q <= '0;
+      stable_q <= 0;
+      pole_stable_q <= 0;
+    end else begin
+      bulk_prev_q <= bulk_delay;
+      main_pos_prev_q <= main_pos;
+      pole_prev_q <= {tail_k1, tail_k2, tail_add};
+      if (bulk_prev_q != bulk_delay || main_pos_prev_q != main_pos) begin
+        stable_q <= 0;
+      end else if (stable_q < TX_HIST) begin
+        stable_q <= stable_q + 1;
+      end
+      if (bulk_prev_q != bulk_delay || pole_prev_q != {tail_k1, tail_k2, tail_add}) begin
+        pole_stable_q <= 0;
+      end else if (pole_stable_q < TAIL_SETTLE) begin
+        pole_stable_q <= pole_stable_q + 1;
+      end
+    end
+  end
+
+  // Own tail recursion in the unit's time frame; it follows the unit's state while the bulk
+  // delay changes, because a history with another delay would never agree again
+  longint tail_q;
+  longint tail_expected;
+  logic   tail_tracking;
+
+  assign tail_tracking = stable_q >= TAPS + 4;
+  assign tail_expected = tail_next(
+      tail_q, int'(tail_k1), int'(tail_k2), tail_add, tx_hist_q[int'(bulk_delay)+TAPS-4]
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_q <= 0;
+    end else if (!tail_tracking) begin
+      tail_q <= tail_next(
+          longint'(tail_state),
+          int'(tail_k1),
+          int'(tail_k2),
+          tail_add,
+          tx_hist_q[int'(bulk_delay)+TAPS-4]
+      );
+    end else begin
+      tail_q <= tail_expected;
+    end
+  end
+
+  a_tail_state_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_tracking |-> longint'(tail_state) ==
+      tail_q);
+
+  // Tight bound once the pole has settled, the bound of the slowest pole at any time
+  longint tail_bound;
+
+  assign tail_bound = (64'sd1 <<< ((pole_stable_q >= TAIL_SETTLE - 1) ? int'(tail_k1) + 13 :
+      (1 << EC_TAIL_K1_W) + 12)) + OneSymbol;
+
+  a_tail_state_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      longint'(tail_state) <= tail_bound && longint'(tail_state) >= -tail_bound);
+
+  a_tail_off_clears_state :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_k1 == '0 |=> tail_state == '0);
+
+  // Rounded tail state, by age: ur_line_q[j] holds round(u state of j cycles ago)
+  longint ur_line_q[UR_LINE];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < UR_LINE; j++) ur_line_q[j] <= 0;
+    end else begin
+      ur_line_q[0] <= floor_div(tail_q + 128, 8);
+      for (int j = 1; j < UR_LINE; j++) ur_line_q[j] <= ur_line_q[j-1];
+    end
+  end
+
+  // Coefficient arithmetic: taps and gain saturate, never wrap
   longint expected[TAPS];
   logic [TAPS-1:0] out_of_range;
+  longint gain_expected;
+  logic gain_out_of_range;
 
   always_comb begin
     for (int k = 0; k < TAPS; k++) begin
       longint raw;
       raw = longint'(coef[k]);
-      if (leak_step && leak_ptr == TAP_IDX_W'(k)) begin
+      if (leak_step && leak_ptr == LEAK_IDX_W'(k)) begin
         raw -= longint'(leak_amount);
       end else if (update_en) begin
         raw += signed_term(longint'(step), regressor[k]);
@@ -98,7 +238,18 @@ module dfy_echo_canceller_chk
     end
   end
 
-  // Coefficient arithmetic: saturates, never wraps
+  always_comb begin
+    longint raw;
+    raw = longint'(gain);
+    if (gain_leak) begin
+      raw -= longint'(leak_amount);
+    end else if (gain_update) begin
+      raw += longint'(gain_step);
+    end
+    gain_out_of_range = (raw > CoefMax) || (raw < CoefMin);
+    gain_expected = clamp(raw, CoefMin, CoefMax);
+  end
+
   for (genvar k = 0; k < TAPS; k++) begin : g_coef
     logic   plain_q;
     longint expected_q;
@@ -118,37 +269,65 @@ module dfy_echo_canceller_chk
     assert property (@(posedge clk) disable iff (!rst_n) plain_q |-> longint'(coef[k]) == expected_q);
   end
 
-  a_sat_event_on_saturation :
-  assert property (@(posedge clk) disable iff (!rst_n) |out_of_range |=> sat_event);
+  logic   gain_plain_q;
+  longint gain_expected_q;
 
-  // Partial sums stay within the range their taps can reach, so none can wrap
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_plain_q <= 1'b0;
+      gain_expected_q <= 0;
+    end else begin
+      gain_plain_q <= !(force_valid && force_index == COEF_IDX_W'(EC_TAIL_INDEX)) && !restart;
+      gain_expected_q <= gain_expected;
+    end
+  end
+
+  a_tail_gain_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_plain_q |-> longint'(gain) ==
+      gain_expected_q);
+
+  a_sat_event_on_saturation :
+  assert property (@(posedge clk) disable iff (!rst_n) (|out_of_range) || gain_out_of_range |=>
+      sat_event);
+
+  // Gain adapts only inside the gate and with the tail section on
+  logic adapt_off;
+  assign adapt_off = freeze || mode == MODE_HOLD || !tx_active;
+
+  a_tail_off_keeps_gain :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_k1 == '0 |-> !gain_update && !gain_leak);
+
+  a_gain_gated :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_off |-> !gain_update && !gain_leak);
+
+  // Partial sums stay within the range their rounded taps can reach, so none can wrap
   for (genvar k = 1; k < TAPS; k++) begin : g_partial
-    localparam longint Reach = (longint'(TAPS) - longint'(k)) <<< (EC_COEF_W - 1);
+    localparam longint Reach = (longint'(TAPS) - longint'(k)) <<< (EC_CHAIN_W - 1);
 
     a_partial_sum_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
         longint'(partial[k]) - Round <= Reach && longint'(partial[k]) - Round >= -Reach);
   end
 
-  // Pure cycles: coefficients unchanged except by a slip shift
+  // Pure cycles: taps unchanged except by a slip shift, with g into the last tap going backward
   logic signed [EC_COEF_W-1:0] coef_prev_q[TAPS];
+  logic signed [EC_COEF_W-1:0] gain_prev_q;
   logic shift_fwd_prev_q;
   logic shift_bwd_prev_q;
-  logic [EC_BULK_W-1:0] bulk_prev_q;
   logic only_shifted;
   int unsigned quiet_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < TAPS; k++) coef_prev_q[k] <= '0;
+      gain_prev_q <= '0;
       shift_fwd_prev_q <= 1'b0;
       shift_bwd_prev_q <= 1'b0;
-      bulk_prev_q <= '0;
     end else begin
       for (int k = 0; k < TAPS; k++) coef_prev_q[k] <= coef[k];
+      gain_prev_q <= gain;
       shift_fwd_prev_q <= shift_fwd;
       shift_bwd_prev_q <= shift_bwd;
-      bulk_prev_q <= bulk_delay;
     end
   end
 
@@ -159,7 +338,7 @@ module dfy_echo_canceller_chk
       if (shift_fwd_prev_q) begin
         shifted = (k == 0) ? '0 : coef_prev_q[k-1];
       end else if (shift_bwd_prev_q) begin
-        shifted = (k == TAPS - 1) ? '0 : coef_prev_q[k+1];
+        shifted = (k == TAPS - 1) ? gain_prev_q : coef_prev_q[k+1];
       end else begin
         shifted = coef_prev_q[k];
       end
@@ -177,16 +356,36 @@ module dfy_echo_canceller_chk
     end
   end
 
-  // Estimate against the direct form of the coefficients held one cycle earlier, whenever they
-  // were constant (up to slip shifts) while the sample's taps were summed
+  // Estimate of sample c-1 against the direct form of the rounded taps of cycle c plus the tail
+  // term from the own recursion and g of cycle c-2, whenever the taps were constant (up to slip
+  // shifts) while the sample's taps were summed
+  longint gain_prev2_q;
   longint direct_sum;
   logic signed [SAMPLE_W-1:0] direct_q;
   logic direct_valid_q;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_prev2_q <= 0;
+    end else begin
+      gain_prev2_q <= longint'(gain_prev_q);
+    end
+  end
+
+  longint tail_term_expected;
+
+  assign tail_term_expected = clamp(
+      floor_div(gain_prev2_q * ur_line_q[2] + 512, 10), TailMin, TailMax
+  );
+
+  a_tail_term :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_tracking |-> longint'(tail_term) ==
+      tail_term_expected);
+
   always_comb begin
-    direct_sum = Round;
+    direct_sum = Round + tail_term_expected;
     for (int k = 0; k < TAPS; k++) begin
-      direct_sum += signed_term(longint'(coef[k]), tx_hist_q[int'(bulk_delay)+LAT_FE_ECHO-2+k]);
+      direct_sum += signed_term(chain_round(longint'(coef[k])), tx_hist_q[int'(bulk_delay)+k]);
     end
   end
 
@@ -195,56 +394,148 @@ module dfy_echo_canceller_chk
       direct_q <= '0;
       direct_valid_q <= 1'b0;
     end else begin
-      direct_q <= SAMPLE_W'(clamp(direct_sum >>> EC_COEF_FRAC, SampleMin, SampleMax));
-      direct_valid_q <= only_shifted && quiet_q >= TAPS - 1;
+      direct_q <= SAMPLE_W'(clamp(floor_div(direct_sum, EC_CHAIN_FRAC), SampleMin, SampleMax));
+      direct_valid_q <= only_shifted && quiet_q >= TAPS - 1 && tail_tracking;
     end
   end
 
   a_estimate_direct_form :
   assert property (@(posedge clk) disable iff (!rst_n) direct_valid_q |-> estimate == direct_q);
 
-  // Regressor alignment to the error's adc sample, for a bulk delay and main tap held long enough
-  int unsigned stable_q;
-  logic [FFE_POS_W-1:0] main_pos_prev_q;
+  // Correction terms from the table: count, lag and coefficient per direction
+  int fwd_count_q;
+  int fwd_lag_q;
+  longint fwd_coef_q;
+  int bwd_count_q;
+  int bwd_lag_q;
+  longint bwd_coef_q;
+  logic bwd_load_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stable_q <= 0;
-      main_pos_prev_q <= '0;
+      fwd_count_q <= 0;
+      fwd_lag_q   <= TAPS;
+      fwd_coef_q  <= 0;
+      bwd_count_q <= 0;
+      bwd_lag_q   <= TAPS - 1;
+      bwd_load_q  <= 1'b0;
     end else begin
-      main_pos_prev_q <= main_pos;
-      if (bulk_prev_q != bulk_delay || main_pos_prev_q != main_pos) begin
-        stable_q <= 0;
-      end else if (stable_q < TX_HIST) begin
-        stable_q <= stable_q + 1;
+      bwd_load_q <= shift_bwd;
+      if (shift_fwd) begin
+        fwd_count_q <= TAPS - 1;
+        fwd_lag_q   <= TAPS;
+        fwd_coef_q  <= chain_round(longint'(coef[TAPS-1]));
+        if (bwd_count_q > 0) bwd_lag_q <= TAPS;
+      end else if (shift_bwd) begin
+        bwd_count_q <= TAPS - 1;
+        bwd_lag_q   <= TAPS - 1;
+        if (fwd_count_q > 0) begin
+          fwd_count_q <= (fwd_count_q > 2) ? fwd_count_q - 2 : 0;
+          fwd_lag_q   <= TAPS - 1;
+        end
+      end
+      if (!shift_fwd && fwd_count_q > 0 && !(shift_bwd && fwd_count_q > 0)) begin
+        fwd_count_q <= fwd_count_q - 1;
+      end
+      if (!shift_bwd && !shift_fwd && bwd_count_q > 0) begin
+        bwd_count_q <= bwd_count_q - 1;
       end
     end
   end
 
-  for (genvar k = 0; k < TAPS; k++) begin : g_regressor
-    int unsigned train_lag;
-    int unsigned track_lag;
-    assign train_lag = LAT_FE_RESIDUAL + int'(bulk_delay) + k;
-    assign track_lag = LAT_FE + lat_ffe(int'(main_pos)) + LAT_DFE + int'(bulk_delay) + k;
+  // The backward coefficient is the new last tap, which shows one cycle after the slip
+  longint bwd_coef_now;
+  longint correction_expected;
 
-    a_regressor_aligned :
-    assert property (@(posedge clk) disable iff (!rst_n) update_en && stable_q >= TX_HIST - 1 |->
-        regressor[k] == tx_hist_q[step_train ? train_lag : track_lag]);
+  assign bwd_coef_now = bwd_load_q ? chain_round(longint'(coef[TAPS-1])) : bwd_coef_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bwd_coef_q <= 0;
+    end else begin
+      bwd_coef_q <= bwd_coef_now;
+    end
   end
+
+  always_comb begin
+    correction_expected = 0;
+    if (fwd_count_q > 0) begin
+      correction_expected -= signed_term(fwd_coef_q, tx_hist_q[int'(bulk_delay)+fwd_lag_q]);
+    end
+    if (bwd_count_q > 0) begin
+      correction_expected += signed_term(bwd_coef_now, tx_hist_q[int'(bulk_delay)+bwd_lag_q]);
+    end
+  end
+
+  a_correction_terms :
+  assert property (@(posedge clk) disable iff (!rst_n) stable_q >= TAPS + 2 |->
+      longint'(correction) == correction_expected);
+
+  // Error samples: the cycles of the last valid errors, newest first. The error's sample is the
+  // newest sample of the error that came main_pos valid errors earlier.
+  longint err_cycle_q  [ERR_LINE];
+  longint err_cycle_now[ERR_LINE];
+  longint sample_track;
+  logic   one_bubble;
+
+  always_comb begin
+    err_cycle_now[0] = cycle_q;
+    for (int j = 1; j < ERR_LINE; j++) err_cycle_now[j] = err_cycle_q[j-1];
+    sample_track = err_cycle_now[main_pos] - longint'(TRACK_LAT);
+    one_bubble = cycle_q - err_cycle_now[main_pos] <= longint'(main_pos) + 1 &&
+        err_cycle_now[main_pos] > longint'(TX_HIST);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < ERR_LINE; j++) err_cycle_q[j] <= -longint'(TX_HIST);
+    end else if (err_valid) begin
+      for (int j = 0; j < ERR_LINE; j++) err_cycle_q[j] <= err_cycle_now[j];
+    end
+  end
+
+  // Registered with the step: the error's sample, whether it is checkable
+  longint sample_q;
+  logic   sample_ok_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sample_q <= 0;
+      sample_ok_q <= 1'b0;
+    end else begin
+      sample_q <= (mode == MODE_TRAIN) ? cycle_q - longint'(LAT_FE_RESIDUAL) : sample_track;
+      sample_ok_q <= stable_q >= TX_HIST - 1 && (mode == MODE_TRAIN || (err_valid && one_bubble));
+    end
+  end
+
+  for (genvar k = 0; k < TAPS; k++) begin : g_regressor
+    a_regressor_aligned :
+    assert property (@(posedge clk) disable iff (!rst_n) update_en && sample_ok_q |->
+        regressor[k] == tx_hist_q[int'(cycle_q - 1 - sample_q) + int'(bulk_delay) + k]);
+  end
+
+  // Tail regressor of g, one cycle after the error: rounded state of sample m is the state of
+  // cycle m-2, rounded in cycle m-1
+  a_tail_regressor_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) sample_ok_q && tail_tracking |->
+      longint'(tail_regressor) == ur_line_q[int'(cycle_q - sample_q)+1]);
 
   // Force wins over the update and the slip shift of the same coefficient
   logic force_q;
-  logic [TAP_IDX_W-1:0] force_index_q;
+  logic force_gain_q;
+  logic [COEF_IDX_W-1:0] force_index_q;
   longint force_value_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       force_q <= 1'b0;
+      force_gain_q <= 1'b0;
       force_index_q <= '0;
       force_value_q <= 0;
     end else begin
       force_q <= force_valid && (32'(force_index) < TAPS);
-      force_index_q <= force_index[TAP_IDX_W-1:0];
+      force_gain_q <= force_valid && (32'(force_index) == EC_TAIL_INDEX);
+      force_index_q <= force_index;
       force_value_q <= clamp(longint'($signed(force_data)), CoefMin, CoefMax);
     end
   end
@@ -253,13 +544,15 @@ module dfy_echo_canceller_chk
   assert property (@(posedge clk) disable iff (!rst_n) force_q |->
       longint'(coef[force_index_q]) == force_value_q);
 
-  // Freeze, HOLD and a silent transmitter keep every coefficient
-  logic adapt_off;
+  a_force_gain_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) force_gain_q |-> longint'(gain) ==
+      force_value_q);
+
+  // Freeze, HOLD and a silent transmitter keep every tap and the gain
   logic coef_changed;
-  assign adapt_off = freeze || mode == MODE_HOLD || !tx_active;
 
   always_comb begin
-    coef_changed = 1'b0;
+    coef_changed = gain != gain_prev_q;
     for (int k = 0; k < TAPS; k++) begin
       if (coef[k] != coef_prev_q[k]) coef_changed = 1'b1;
     end
@@ -279,20 +572,25 @@ module dfy_echo_canceller_chk
   a_no_update_when_off :
   assert property (@(posedge clk) disable iff (!rst_n) adapt_off |-> !update_en && !leak_step);
 
-  // Restart clears every tap that is not forced in the same cycle
+  // Restart clears every tap and the gain that are not forced in the same cycle
   for (genvar k = 0; k < TAPS; k++) begin : g_restart
     a_restart_clears :
     assert property (@(posedge clk) disable iff (!rst_n) restart && !(force_valid &&
         force_index == COEF_IDX_W'(k)) |=> coef[k] == '0);
   end
 
-  // Slip shift: one tap toward the tail (forward) or the head (backward), vacated tap zero
+  a_restart_clears_gain :
+  assert property (@(posedge clk) disable iff (!rst_n) restart && !(force_valid &&
+      force_index == COEF_IDX_W'(EC_TAIL_INDEX)) |=> gain == '0);
+
+  // Slip shift: one tap toward the tail (forward) or the head (backward)
   logic slip_check_q;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slip_check_q <= 1'b0;
     end else begin
-      slip_check_q <= (shift_fwd || shift_bwd) && !force_valid && !restart && !update_en && !leak_step;
+      slip_check_q <= (shift_fwd || shift_bwd) && !force_valid && !restart && !update_en &&
+          !leak_step && !gain_update;
     end
   end
 
@@ -316,6 +614,7 @@ module dfy_echo_canceller_chk
 
   // Snapshot and registered readback against an own shadow copy, from the first snapshot on
   logic signed [EC_COEF_W-1:0] shadow_q[TAPS];
+  logic signed [EC_COEF_W-1:0] gain_shadow_q;
   logic shadow_valid_q;
   logic read_check_q;
   logic [WORD_W-1:0] read_expected_q;
@@ -323,16 +622,26 @@ module dfy_echo_canceller_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < TAPS; k++) shadow_q[k] <= '0;
+      gain_shadow_q <= '0;
       shadow_valid_q <= 1'b0;
       read_check_q <= 1'b0;
       read_expected_q <= '0;
     end else begin
       if (snap_req) begin
         for (int k = 0; k < TAPS; k++) shadow_q[k] <= coef[k];
+        gain_shadow_q  <= gain;
         shadow_valid_q <= 1'b1;
       end
-      read_check_q <= shadow_valid_q || (32'(read_index) >= TAPS);
-      read_expected_q <= (32'(read_index) < TAPS) ? WORD_W'(shadow_q[read_index[TAP_IDX_W-1:0]]) : '0;
+      if (32'(read_index) == EC_TAIL_INDEX) begin
+        read_check_q <= shadow_valid_q;
+        read_expected_q <= WORD_W'(gain_shadow_q);
+      end else if (32'(read_index) < TAPS) begin
+        read_check_q <= shadow_valid_q;
+        read_expected_q <= WORD_W'(shadow_q[read_index]);
+      end else begin
+        read_check_q <= 1'b1;
+        read_expected_q <= '0;
+      end
     end
   end
 

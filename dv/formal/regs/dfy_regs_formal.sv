@@ -139,7 +139,8 @@ module dfy_regs_formal
   always_comb begin
     expect_force = '0;
     expect_index = '0;
-    if (in_window(word, reg_word(REG_EC_COEF_BASE), REG_WORD_W'(EC_TAPS))) begin
+    if (in_window(word, reg_word(REG_EC_COEF_BASE), REG_WORD_W'(EC_TAPS)) ||
+        word == reg_word(REG_EC_COEF_BASE) + REG_WORD_W'(EC_TAIL_INDEX)) begin
       expect_force[LOOP_EC] = 1'b1;
       expect_index = COEF_IDX_W'(word - reg_word(REG_EC_COEF_BASE));
     end

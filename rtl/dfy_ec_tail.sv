@@ -1,0 +1,275 @@
+// Echo tail section: a one-pole shift-and-add recursion u on the symbol just past the last tap,
+// scaled by the adapted gain g and added to the estimate. The recursion has no multiplier in its
+// loop. The product g * u and the gradient e * u each sit alone in a pipeline stage, and a delay
+// line of u keeps the tail state of the error's sample for g's delayed LMS update.
+module dfy_ec_tail
+  import dfy_pkg::*;
+#(
+    parameter int unsigned TAIL_W   = 26,
+    parameter int unsigned ERROR_W  = SAMPLE_W,
+    parameter int unsigned LINE_LEN = 28
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic        [EC_TAIL_K1_W-1:0] k1,
+    input  logic        [EC_TAIL_K2_W-1:0] k2,
+    input  logic                           add,
+    input  sym_t                           symbol,
+    output logic signed [      TAIL_W-1:0] tail_term,
+    // gradient
+    input  logic signed [     ERROR_W-1:0] error,
+    input  logic                           error_valid,
+    input  logic                           train,
+    input  logic        [   FFE_POS_W-1:0] main_pos,
+    input  logic                           bubble,
+    input  logic        [     SHIFT_W-1:0] shift,
+    // gain
+    input  logic                           adapt_en,
+    input  logic                           leak_here,
+    input  logic signed [   EC_COEF_W-1:0] leak_amount,
+    input  logic                           restart,
+    input  logic                           force_valid,
+    input  logic signed [   EC_COEF_W-1:0] force_value,
+    input  logic                           snap_req,
+    output logic signed [   EC_COEF_W-1:0] gain,
+    output logic signed [   EC_COEF_W-1:0] gain_kept,
+    output logic signed [   EC_COEF_W-1:0] gain_shadow,
+    output logic                           gain_sat_q
+);
+
+  localparam int unsigned U_W = EC_TAIL_U_W;
+  localparam int unsigned PRODUCT_FRAC = 4;
+  localparam int unsigned ROUND_DROP = EC_TAIL_U_FRAC - PRODUCT_FRAC;
+  localparam int unsigned UR_W = U_W - ROUND_DROP;
+  localparam int unsigned PRODUCT_W = EC_COEF_W + UR_W;
+  localparam int unsigned TAIL_DROP = EC_COEF_FRAC + PRODUCT_FRAC - EC_CHAIN_FRAC;
+  localparam int unsigned GRADIENT_W = ERROR_W + UR_W;
+  localparam int unsigned STEP_W = EC_COEF_W + 1;
+  localparam int unsigned STEP_SHIFT = EC_COEF_FRAC - PRODUCT_FRAC;
+  localparam int unsigned WIDE_W = GRADIENT_W + 4;
+  localparam int unsigned RAW_W = EC_COEF_W + 2;
+  localparam int unsigned TRAIN_ENTRY = LAT_FE_RESIDUAL + 1;
+  localparam int unsigned TRACK_ENTRY = LAT_FE + LAT_FFE_PIPE + LAT_DFE + 1;
+  localparam int unsigned ENTRY_W = $clog2(LINE_LEN + 1);
+  localparam logic signed [U_W-1:0] One = U_W'(1) <<< EC_TAIL_U_FRAC;
+  localparam logic signed [TAIL_W-1:0] TailMax = {1'b0, {(TAIL_W - 1) {1'b1}}};
+  localparam logic signed [TAIL_W-1:0] TailMin = {1'b1, {(TAIL_W - 1) {1'b0}}};
+  localparam logic signed [STEP_W-1:0] StepMax = {1'b0, {(STEP_W - 1) {1'b1}}};
+  localparam logic signed [STEP_W-1:0] StepMin = {1'b1, {(STEP_W - 1) {1'b0}}};
+  localparam logic signed [EC_COEF_W-1:0] CoefMax = {1'b0, {(EC_COEF_W - 1) {1'b1}}};
+  localparam logic signed [EC_COEF_W-1:0] CoefMin = {1'b1, {(EC_COEF_W - 1) {1'b0}}};
+
+  if (TRACK_ENTRY + (1 << FFE_POS_W) > LINE_LEN) begin : g_line_check
+    $error("dfy_ec_tail delay line shorter than the tracking lag");
+  end
+
+  // Recursion: u - sign(u) ceil(|u| / 2^k1) +/- sign(u) floor(|u| / 2^k2) + symbol.
+  // Both shifted terms are an arithmetic shift plus a sticky correction, which rounds them so
+  // that u reaches exactly zero after the input stops.
+  logic signed [U_W-1:0] state_q;
+  logic signed [U_W-1:0] first_shifted;
+  logic signed [U_W-1:0] second_shifted;
+  logic first_sticky;
+  logic second_sticky;
+  logic second_on;
+  logic negative;
+  logic signed [U_W-1:0] first_term;
+  logic signed [U_W-1:0] second_term;
+  logic signed [U_W-1:0] input_term;
+  logic signed [U_W-1:0] state_next;
+
+  assign negative = state_q[U_W-1];
+  assign second_on = 32'(k2) > 32'(k1);
+  assign first_shifted = state_q >>> k1;
+  assign second_shifted = state_q >>> k2;
+  assign first_sticky = |(state_q & ((U_W'(1) << k1) - 1'b1));
+  assign second_sticky = |(state_q & ((U_W'(1) << k2) - 1'b1));
+  assign first_term = first_shifted + U_W'(!negative && first_sticky);
+  assign second_term = !second_on ? '0 :
+      add ? second_shifted + U_W'(negative && second_sticky) :
+      -(second_shifted + U_W'(negative && second_sticky));
+
+  always_comb begin
+    case (symbol)
+      SYM_POS: input_term = One;
+      SYM_NEG: input_term = -One;
+      default: input_term = '0;
+    endcase
+  end
+
+  assign state_next = (k1 == '0) ? '0 : state_q - first_term + second_term + input_term;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= '0;
+    end else begin
+      state_q <= state_next;
+    end
+  end
+
+  // Rounded state for the product and the gradient
+  logic signed [UR_W-1:0] rounded_q;
+  logic signed [ U_W-1:0] round_sum;
+
+  assign round_sum = state_q + (U_W'(1) <<< (ROUND_DROP - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rounded_q <= '0;
+    end else begin
+      rounded_q <= UR_W'(round_sum >>> ROUND_DROP);
+    end
+  end
+
+  // Tail term: g times rounded u, then rounded to the chain format and clamped
+  logic signed [PRODUCT_W-1:0] product_q;
+  logic signed [PRODUCT_W-1:0] product_sum;
+  logic signed [PRODUCT_W-TAIL_DROP-1:0] product_scaled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      product_q <= '0;
+    end else begin
+      product_q <= PRODUCT_W'(gain) * PRODUCT_W'(rounded_q);
+    end
+  end
+
+  assign product_sum = product_q + (PRODUCT_W'(1) <<< (TAIL_DROP - 1));
+  assign product_scaled = (PRODUCT_W - TAIL_DROP)'(product_sum >>> TAIL_DROP);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_term <= '0;
+    end else if (product_scaled > (PRODUCT_W - TAIL_DROP)'(TailMax)) begin
+      tail_term <= TailMax;
+    end else if (product_scaled < (PRODUCT_W - TAIL_DROP)'(TailMin)) begin
+      tail_term <= TailMin;
+    end else begin
+      tail_term <= TAIL_W'(product_scaled);
+    end
+  end
+
+  // Delay line of the rounded state: entry j holds it from j cycles ago
+  logic signed [UR_W-1:0] line_q[1:LINE_LEN];
+  logic [ENTRY_W-1:0] entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 1; j <= LINE_LEN; j++) line_q[j] <= '0;
+    end else begin
+      line_q[1] <= rounded_q;
+      for (int j = 2; j <= LINE_LEN; j++) line_q[j] <= line_q[j-1];
+    end
+  end
+
+  assign entry = train ? ENTRY_W'(TRAIN_ENTRY) :
+      ENTRY_W'(TRACK_ENTRY) + ENTRY_W'(main_pos) + ENTRY_W'(bubble);
+
+  // Gradient pipeline: operands, product, scaled step
+  logic signed [ERROR_W-1:0] error_q;
+  logic signed [UR_W-1:0] regressor_q;
+  logic [SHIFT_W-1:0] step_shift;
+  logic [SHIFT_W-1:0] shift1_q;
+  logic [SHIFT_W-1:0] shift2_q;
+  logic valid1_q;
+  logic valid2_q;
+  logic valid3_q;
+  logic signed [GRADIENT_W-1:0] gradient_q;
+  logic signed [STEP_W-1:0] step_q;
+
+  assign step_shift = (32'(shift) > 32'(k1) + EC_TAIL_SHIFT_MARGIN) ? shift :
+      SHIFT_W'(32'(k1) + EC_TAIL_SHIFT_MARGIN);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_q <= '0;
+      regressor_q <= '0;
+      shift1_q <= '0;
+      shift2_q <= '0;
+      valid1_q <= 1'b0;
+      valid2_q <= 1'b0;
+      valid3_q <= 1'b0;
+      gradient_q <= '0;
+    end else begin
+      error_q <= error;
+      regressor_q <= line_q[entry];
+      shift1_q <= step_shift;
+      valid1_q <= error_valid;
+      gradient_q <= GRADIENT_W'(error_q) * GRADIENT_W'(regressor_q);
+      shift2_q <= shift1_q;
+      valid2_q <= valid1_q;
+      valid3_q <= valid2_q;
+    end
+  end
+
+  // Step: gradient * 2^(6 - shift), rounded half up below, clamped to 25 bits
+  logic signed [WIDE_W-1:0] gradient_wide;
+  logic signed [WIDE_W-1:0] step_wide;
+  logic [SHIFT_W-1:0] right_shift;
+
+  assign gradient_wide = WIDE_W'(gradient_q);
+  assign right_shift   = shift2_q - SHIFT_W'(STEP_SHIFT);
+
+  always_comb begin
+    if (32'(shift2_q) <= STEP_SHIFT) begin
+      step_wide = gradient_wide <<< (SHIFT_W'(STEP_SHIFT) - shift2_q);
+    end else begin
+      step_wide = (gradient_wide + (WIDE_W'(1) <<< (right_shift - 1'b1))) >>> right_shift;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_q <= '0;
+    end else if (step_wide > WIDE_W'(StepMax)) begin
+      step_q <= StepMax;
+    end else if (step_wide < WIDE_W'(StepMin)) begin
+      step_q <= StepMin;
+    end else begin
+      step_q <= STEP_W'(step_wide);
+    end
+  end
+
+  // Gain: update or leak, saturate, restart, force
+  logic tail_on;
+  logic leak_gain;
+  logic update_gain;
+  logic signed [RAW_W-1:0] increment;
+  logic signed [RAW_W-1:0] raw;
+  logic gain_sat;
+
+  assign tail_on = k1 != '0;
+  assign leak_gain = leak_here && tail_on;
+  assign update_gain = adapt_en && valid3_q && tail_on && !leak_gain;
+  assign increment = leak_gain ? -RAW_W'(leak_amount) : update_gain ? RAW_W'(step_q) : '0;
+  assign raw = RAW_W'(gain) + increment;
+  assign gain_sat = (raw > RAW_W'(CoefMax)) || (raw < RAW_W'(CoefMin));
+
+  always_comb begin
+    if (restart) begin
+      gain_kept = '0;
+    end else if (gain_sat) begin
+      gain_kept = raw[RAW_W-1] ? CoefMin : CoefMax;
+    end else begin
+      gain_kept = EC_COEF_W'(raw);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain <= '0;
+      gain_sat_q <= 1'b0;
+    end else begin
+      gain <= force_valid ? force_value : gain_kept;
+      gain_sat_q <= gain_sat;
+    end
+  end
+
+  // Snapshot shadow, data only like the taps' shadow
+  always_ff @(posedge clk) begin
+    if (rst_n && snap_req) begin
+      gain_shadow <= gain;
+    end
+  end
+
+endmodule
