@@ -260,6 +260,21 @@ module dfy_tb
     apb.read_expect(addr, expected, mask, expect_error);
   endtask
 
+  // EC_TAIL from the profile's coupling corner, as software writes it after reset. The pole can
+  // be programmed off the line's real corner (+tail_corner_div=1.2 programs corner / 1.2).
+  real tail_corner_div = 1.0;
+
+  task automatic program_ec_tail();
+    logic [31:0] word;
+    if (u_line.hp_corner_hz <= 0.0) fail("EC_TAIL needs a profile with hp_corner_hz");
+    void'($value$plusargs("tail_corner_div=%f", tail_corner_div));
+    word = ec_tail_word(u_line.hp_corner_hz / tail_corner_div);
+    apb_write(REG_EC_TAIL, word);
+    apb_read_expect(REG_EC_TAIL, word);
+    u_recorder.note("ec_tail_word", $sformatf("0x%05h", word));
+    u_recorder.note("ec_tail_corner_hz", $sformatf("%.0f", u_line.hp_corner_hz / tail_corner_div));
+  endtask
+
   `include "dfy_test_fixed.sv"
   `include "dfy_test_rand_reset.sv"
   `include "dfy_test_reset.sv"

@@ -51,6 +51,7 @@ task automatic echo_train_run();
   u_phy.free_run(1'b1, 1'b0);
 
   apply_reset();
+  program_ec_tail();
   foreach (modes[k]) modes[k] = MODE_HOLD;
   modes[LOOP_EC]  = MODE_TRAIN;
   modes[LOOP_BW]  = MODE_TRAIN;
