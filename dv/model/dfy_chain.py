@@ -26,21 +26,39 @@ def echo_estimate(scenario, tx_symbols):
 PACKAGE = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "dfy_pkg.sv"
 
 
-def gear_shifts(schedule, package=PACKAGE):
-    """Default shifts of one gear schedule, gear 0 first, from the package's gear table."""
-    for line in package.read_text().splitlines():
+def gear_rows(schedule, package=PACKAGE):
+    """(shift, dwell) of gears 0 to 3 of one schedule from the package's default gear table."""
+    lines = package.read_text().splitlines()
+    for index, line in enumerate(lines):
         if line.strip().startswith(schedule + ":"):
-            shifts = [int(value) for value in re.findall(r"gear\((?:5'd)?(\d+)", line)]
-            return tuple(reversed(shifts))
+            body = " ".join(lines[index : index + 7])
+            rows = re.findall(r"gear\(5'd(\d+),\s*5'd\d+,\s*16'd(\d+)\)", body)[:4]
+            if len(rows) == 4:
+                return [(int(shift), int(dwell)) for shift, dwell in reversed(rows)]
     raise ValueError(f"no {schedule} row in {package}")
 
 
+def step_offset(shift, prescale):
+    """Mean that the step scaler's rounding constant adds to the error, in error LSBs.
+
+    For s > K the scaler rounds e 2^(K-s) half up on a grid finer than one LSB, and averaged over the
+    residues that adds half an error LSB. For s <= K the step is exact.
+    """
+    return 0.5 if shift > prescale else 0.0
+
+
 def offset_estimate(samples, mode, gear, start=0.0):
-    """Offset loop in SAMPLE units: ofs[m+1] = ofs[m] + 2^-shift (sample[m] - ofs[m]), from start."""
+    """Offset in SAMPLE units that the corrected sample m sees: acc after the updates up to m - 2.
+
+    acc += 2^-s (o + c) with o = sample - offset, and c the step rounding's mean.
+    """
     if mode == 0:
         return np.zeros(len(samples))
-    step = 2.0 ** -gear_shifts("SCHED_OFS")[gear]
-    return start + signal.lfilter([0.0, step], [1.0, -(1.0 - step)], samples - start)
+    shift = gear_rows("SCHED_OFS")[gear][0]
+    step = 2.0**-shift
+    drive = step * (np.asarray(samples, float) - start + step_offset(shift, 10))
+    settled = signal.lfilter([1.0], [1.0, -1.0, step], drive)
+    return start + np.concatenate([[0.0, 0.0], settled[:-2]])
 
 
 def front_end(scenario, adc, tx_symbols):

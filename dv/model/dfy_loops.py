@@ -1,52 +1,145 @@
-"""Echo canceller and baseline-wander loops in echo training, far end silent."""
+"""Adaptation loops: step rule, gear schedules, echo tail pole and echo training."""
 
 import numpy as np
 from scipy import signal
 
-from dfy_chain import gear_shifts
+from dfy_chain import gear_rows, step_offset
+from dfy_channel import SYMBOL_PERIOD
 from dfy_design import EC_TAPS
+
+# Pre-scale K of each loop's step scaler, from the unit documents
+STEP_PRESCALE = {"ec": 10, "ffe": 13, "dfe": 6, "agc": 11, "bw": 10, "ofs": 10}
+
+EC_TAIL_K1_BITS = 4
+EC_TAIL_K2_BITS = 5
+EC_TAIL_SHIFT_MARGIN = 3
 
 # Training residual reaches the canceller LAT_FE_RESIDUAL cycles after its sample
 TRAIN_DELAY = 3
 
 
-def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True):
-    """Residual in ADC LSBs of the canceller plus wander correction, gears stepped as the test does.
-
-    The canceller is the delayed LMS of the unit document, w_k += 2^-s r[m] s[m - bulk - k], with the
-    residual of the sample TRAIN_DELAY + 1 cycles back. The wander correction is a first-order LMS on
-    the same residual, bw += 2^-s r, subtracted with the estimate.
-    """
-    ec_shifts = gear_shifts("SCHED_EC_TRAIN")
-    bw_shifts = gear_shifts("SCHED_BW")
-    count = len(tx_symbols)
-    gear_of = np.full(count, len(gear_cycles), dtype=int)
+def gear_shift_per_cycle(schedule, count, start_gear=0):
+    """Shift in every cycle for a loop that starts on start_gear and steps as the sequencer does."""
+    rows = gear_rows(schedule)
+    shifts = np.full(count, rows[3][0], dtype=int)
     edge = 0
-    for gear, cycles in enumerate(gear_cycles):
+    for gear in range(start_gear, 3):
+        length = max(1, 16 * rows[gear][1])
+        shifts[edge : edge + length] = rows[gear][0]
+        edge += length
+    return shifts[:count]
+
+
+def ec_tail_word(corner_hz):
+    """EC_TAIL word whose 2^-K1 -/+ 2^-K2 is nearest to 1 - exp(-2 pi f_c T) in relative error."""
+    target = 1.0 - np.exp(-2 * np.pi * corner_hz * SYMBOL_PERIOD)
+    best = (np.inf, 1, 0, 0)
+    for k1 in range(1, 1 << EC_TAIL_K1_BITS):
+        for k2 in range(0, 1 << EC_TAIL_K2_BITS):
+            if k2 and k2 <= k1:
+                continue
+            for add in (0, 1):
+                if k2 == 0 and add:
+                    continue
+                value = 2.0**-k1
+                if k2:
+                    value = value - 2.0**-k2 if add else value + 2.0**-k2
+                error = abs(value - target) / target
+                if error < best[0]:
+                    best = (error, k1, k2, add)
+    _, k1, k2, add = best
+    return k1 | (k2 << 8) | (add << 16)
+
+
+class TailPole:
+    """Pole of the tail section from an EC_TAIL word."""
+
+    def __init__(self, word):
+        self.k1 = word & 0xF
+        self.k2 = (word >> 8) & 0x1F
+        self.add = (word >> 16) & 1
+
+    @property
+    def enabled(self):
+        return self.k1 != 0
+
+    @property
+    def pole(self):
+        if not self.enabled:
+            return 0.0
+        value = 1.0 - 2.0**-self.k1
+        if self.k2 and self.k2 > self.k1:
+            value += 2.0**-self.k2 if self.add else -(2.0**-self.k2)
+        return value
+
+    def shift(self, loop_shift):
+        return max(loop_shift, self.k1 + EC_TAIL_SHIFT_MARGIN)
+
+    def regressor(self, symbols, bulk):
+        """u[m] = a u[m-1] + s[m - B - TAPS], zero while the section is off."""
+        if not self.enabled:
+            return np.zeros(len(symbols))
+        lag = bulk + EC_TAPS
+        delayed = np.concatenate([np.zeros(lag), symbols[: len(symbols) - lag]])
+        return signal.lfilter([1.0], [1.0, -self.pole], delayed)
+
+    def response(self, length):
+        """Tail section's echo response per unit g at lags B + TAPS onwards."""
+        return self.pole ** np.arange(length) if self.enabled else np.zeros(length)
+
+
+def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
+    """Residual in ADC LSBs after the canceller, the tail section and the training wander correction.
+
+    The loops run in SAMPLE units with the unit documents' timing: tap k of est[m] has seen the residuals
+    up to m - k - 4, the tail gain those up to m - 4, and the wander correction those up to m - 2. The
+    gears step as the echo_train test steps them.
+    """
+    ec_rows = gear_rows("SCHED_EC_TRAIN")
+    bw_rows = gear_rows("SCHED_BW")
+    count = len(tx_symbols)
+    gear_of = np.full(count, 3, dtype=int)
+    edge = 0
+    for gear, cycles in enumerate(gear_cycles[:3]):
         gear_of[edge : edge + cycles] = gear
         edge += cycles
-    gear_of = np.minimum(gear_of, 3)
+
+    tail = TailPole(tail_word)
+    pad = bulk + EC_TAPS + TRAIN_DELAY + 2
+    symbols = np.concatenate([np.zeros(pad), np.asarray(tx_symbols, float)])
+    u = np.concatenate([np.zeros(pad), tail.regressor(np.asarray(tx_symbols, float), bulk)])
+    target = 4.0 * np.asarray(echo, float)
 
     taps = np.zeros(EC_TAPS)
-    history = np.zeros(EC_TAPS + bulk + TRAIN_DELAY + 2)
-    pending = []
+    partial = np.zeros(count + EC_TAPS + 1)
+    gain = 0.0
     correction = 0.0
     residual = np.zeros(count)
     for m in range(count):
-        history = np.roll(history, 1)
-        history[0] = tx_symbols[m]
-        regressor = history[bulk : bulk + EC_TAPS]
-        value = echo[m] - taps @ regressor - correction
-        residual[m] = value
+        # Taps of cycle m + 1 carry the updates of the residuals up to sample m - 4
+        source = m - TRAIN_DELAY - 1
+        if source >= 0:
+            shift = ec_rows[gear_of[m]][0]
+            step = 2.0**-shift * (residual[source] + step_offset(shift, STEP_PRESCALE["ec"]))
+            first = pad + source - bulk
+            taps += step * symbols[first - EC_TAPS + 1 : first + 1][::-1]
+            if tail.enabled:
+                tail_shift = tail.shift(shift)
+                gain += 2.0**-tail_shift * (residual[source] + step_offset(tail_shift, STEP_PRESCALE["ec"])) \
+                    * u[pad + source]
 
-        # Delayed update
-        pending.append((value, regressor.copy()))
-        if len(pending) > TRAIN_DELAY:
-            error, old_regressor = pending.pop(0)
-            taps += 2.0 ** -ec_shifts[gear_of[m]] * error * old_regressor
-        if wander:
-            correction += 2.0 ** -bw_shifts[gear_of[m]] * value
-    return residual
+        # Transposed chain: every tap adds its term for the newest symbol
+        newest = symbols[pad + m - bulk]
+        if newest:
+            partial[m : m + EC_TAPS] += taps * newest
+        estimate = np.floor(partial[m] + gain * u[pad + m] + 0.5)
+
+        # Training wander correction has seen the residuals up to m - 2
+        if wander and m >= 2:
+            shift = bw_rows[gear_of[m]][0]
+            correction += 2.0**-shift * (residual[m - 2] + step_offset(shift, STEP_PRESCALE["bw"]))
+        residual[m] = target[m] - estimate - correction
+    return residual / 4.0
 
 
 def synthetic_echo(profile, symbols, seed):

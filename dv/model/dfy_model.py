@@ -11,12 +11,16 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 from dfy_chain import run_fixed, slicer_snr_db  # noqa: E402
 from dfy_channel import TICKS_PER_UI, Profile, simulate_line  # noqa: E402
-from dfy_loops import synthetic_echo, train_echo  # noqa: E402
+from dfy_loops import TailPole, ec_tail_word, synthetic_echo, train_echo  # noqa: E402
+from dfy_receiver import ReceiverConfig, least_squares_start, run_tracking  # noqa: E402
 from dfy_design import (  # noqa: E402
     AGC_GAIN_ONE,
     EC_COEF_FRAC,
+    EC_BULK,
     EC_TAPS,
     FFE_ACC_SHIFT,
+    FFE_MAIN_POS,
+    SLICER_LEVEL,
     Scenario,
     solve_ideal,
     wiener_taps,
@@ -28,6 +32,7 @@ SNR_TARGET_DB = 21.0
 SNR_MATCH_DB = 0.5
 ERLE_TARGET_DB = 40.0
 TAP_ERROR_TARGET_DB = -35.0
+STEADY_MIN_WINDOW = 20000
 
 
 class Report:
@@ -241,15 +246,25 @@ def command_echo_model(args):
     else:
         tx_symbols, echo = synthetic_echo(profile, args.symbols, args.seed)
     gear_cycles = [int(value) for value in args.gears.split(",")]
-    residual = train_echo(tx_symbols, echo, gear_cycles, wander=not args.no_wander)
+    tail_word = tail_word_of(args.ec_tail, profile)
+    residual = train_echo(tx_symbols, echo, gear_cycles, wander=not args.no_wander, tail_word=tail_word)
     window = slice(len(echo) - args.window, len(echo))
     erle = 10 * np.log10(np.var(echo[window]) / np.var(residual[window]))
     tail = profile.echo_lags(0)[EC_TAPS + 2 :]
-    print(f"echo-model {profile.name}: {len(echo)} symbols, gears {gear_cycles} then gear 3")
+    print(f"echo-model {profile.name}: {len(echo)} symbols, gears {gear_cycles} then gear 3, "
+          f"EC_TAIL {tail_word:#x}")
     report.info("echo beyond the taps", f"{np.sqrt(2 / 3 * np.sum(tail**2)):.3f} LSB rms")
     report.info("residual", f"{np.std(residual[window]):.3f} LSB rms")
     report.figure("model ERLE", erle, f">= {ERLE_TARGET_DB:.0f} dB", erle >= ERLE_TARGET_DB)
     return report.finish()
+
+
+def tail_word_of(setting, profile):
+    if setting == "auto":
+        return ec_tail_word(profile.hp_corner_hz)
+    if setting == "off":
+        return 0
+    return int(setting, 0)
 
 
 def command_synth(args):
@@ -320,6 +335,81 @@ def command_check_fixed(args):
     return report.finish()
 
 
+def command_check_steady(args):
+    report = Report("check-steady")
+    profile = Profile(args.profile)
+    rec = pathlib.Path(args.rec)
+    for name in ("adc.txt", "err.txt"):
+        if not (rec / name).exists():
+            report.fail(f"no {name} in {rec}")
+    if report.misses:
+        return report.finish()
+    adc = read_columns(rec / "adc.txt", 3)
+    err = read_columns(rec / "err.txt", 3)
+    config = ReceiverConfig(main_pos=args.main_pos, slicer_level=args.slicer_level,
+                            bulk_delay=args.bulk_delay, tail_word=tail_word_of(args.ec_tail, profile))
+    count = len(adc)
+    level = config.slicer_level
+    print(f"check-steady {profile.name} {args.role}: {count} ADC lines, {len(err)} error lines, "
+          f"EC_TAIL {config.tail_word:#x}, train {args.train}, skip {args.skip}")
+
+    # Recording rules
+    if count < args.skip + STEADY_MIN_WINDOW or args.train > count:
+        report.fail(f"record of {count} lines is shorter than --skip + {STEADY_MIN_WINDOW} or --train")
+        return report.finish()
+    if len(err) != count:
+        report.fail(f"{count - len(err)} clocks without a valid error: the stream is not continuous")
+        return report.finish()
+    if adc.shape[1] >= 4:
+        steps = np.abs(np.diff(adc[:, 3]))
+        wraps = int(np.sum(steps > 64))
+        if args.role == "master" and wraps:
+            report.fail(f"{wraps} master slips in the record, which the model does not follow")
+            return report.finish()
+        report.info("pi_code range", f"{int(adc[:, 3].min())} to {int(adc[:, 3].max())}, {wraps} wraps")
+
+    # Decision whose cursor is ADC line m
+    samples = 4.0 * adc[:, 0]
+    tx_symbols = adc[:, 1]
+    cursor_lag = LAT_ADC_TO_ERR + config.main_pos
+    decisions = np.zeros(count)
+    decisions[: count - cursor_lag] = err[cursor_lag:, 1]
+    correlation = [abs(np.dot(err[lag : args.train, 1], samples[: args.train - lag])) for lag in range(64)]
+    best = int(np.argmax(correlation))
+    report.info("cursor lag (err line - adc line)", f"{cursor_lag}, largest far-end correlation at {best}")
+    if correlation[cursor_lag] < 0.5 * correlation[best]:
+        report.fail("decisions do not line up with the samples at the cursor lag")
+        return report.finish()
+
+    start = least_squares_start(samples, tx_symbols, decisions, config, args.train)
+    report.info("start: AGC gain, tail gain, offset", f"{start.gain:.4f}, {start.tail_gain:.1f}, "
+                f"{start.offset:.1f} SAMPLE")
+    model = run_tracking(samples, tx_symbols, start, config)
+    report.info("model AGC gain at the end", f"{model['gain'][-1]:.4f}")
+
+    # err line i holds the RTL's output for the model's index i - LAT_ADC_TO_ERR
+    first = args.skip
+    last = count - LAT_ADC_TO_ERR
+    rtl = err[first + LAT_ADC_TO_ERR : last + LAT_ADC_TO_ERR]
+    model_z = model["z"][first:last]
+    difference = np.sqrt(np.mean((rtl[:, 0] - model_z) ** 2))
+    agreement = np.mean(rtl[:, 1] == model["d"][first:last])
+    rtl_snr = slicer_snr_db(rtl[:, 1], rtl[:, 2], level)
+    model_snr = slicer_snr_db(model["d"][first:last], model["e"][first:last], level)
+
+    report.info("measured symbols", last - first)
+    report.figure("RTL slicer SNR", rtl_snr, f">= {SNR_TARGET_DB:.1f} dB", rtl_snr >= SNR_TARGET_DB)
+    report.figure("model slicer SNR", model_snr, "(reference)", True)
+    report.figure("RTL - model SNR", rtl_snr - model_snr, f"within +/-{SNR_MATCH_DB} dB",
+                  abs(rtl_snr - model_snr) <= SNR_MATCH_DB)
+    report.info("slicer input rms difference", f"{difference:.2f} Z LSB")
+    report.info("decision agreement", f"{agreement:.6f}")
+    summary = read_summary(rec / "summary.txt")
+    if "snr_db" in summary:
+        report.info("testbench snr_db (summary.txt)", summary["snr_db"])
+    return report.finish()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
@@ -366,7 +456,20 @@ def main():
     echo_model.add_argument("--gears", default="1024,2048,4096", help="cycles of gears 0 to 2")
     echo_model.add_argument("--window", type=int, default=20000)
     echo_model.add_argument("--no-wander", action="store_true", help="canceller alone")
+    echo_model.add_argument("--ec-tail", default="auto", help="EC_TAIL word, auto (from the corner) or off")
     echo_model.set_defaults(run=command_echo_model)
+
+    steady = commands.add_parser("check-steady", help="full-duplex tracking: RTL slicer SNR against the model")
+    steady.add_argument("--profile", required=True)
+    steady.add_argument("--role", choices=["master", "slave"], required=True)
+    steady.add_argument("--rec", required=True, help="recording folder (adc.txt, err.txt, summary.txt)")
+    steady.add_argument("--train", type=int, default=20000, help="lines for the least-squares start")
+    steady.add_argument("--skip", type=int, default=40000, help="lines left out before the SNR is measured")
+    steady.add_argument("--ec-tail", default="auto", help="EC_TAIL word, auto (from the corner) or off")
+    steady.add_argument("--main-pos", type=int, default=FFE_MAIN_POS)
+    steady.add_argument("--slicer-level", type=int, default=SLICER_LEVEL)
+    steady.add_argument("--bulk-delay", type=int, default=EC_BULK)
+    steady.set_defaults(run=command_check_steady)
 
     synth = commands.add_parser("synth", help="write a recording from the model's line model")
     synth.add_argument("--profile", required=True)
