@@ -161,6 +161,7 @@ def run_tracking(samples, tx_symbols, start, config):
     gain_out = np.zeros(count)
     sample_list = np.asarray(samples, float).tolist()
     u_list = u[pad:].tolist()
+    symbol_list = symbols.tolist()
     errors = [0.0] * count
     decision_list = [0.0] * (count + 1)
 
@@ -182,10 +183,12 @@ def run_tracking(samples, tx_symbols, start, config):
                 tail_gain += tail_step[m] * (error + tail_offset[m]) * u[pad + j - p]
 
         # Transposed chain and tail term
-        newest = symbols[pad + m - bulk]
-        if newest:
-            partial[m : m + EC_TAPS] += taps * newest
-        estimate = math.floor(partial[m] + tail_gain * u_list[m] + 0.5)
+        newest = symbol_list[pad + m - bulk]
+        if newest > 0:
+            partial[m : m + EC_TAPS] += taps
+        elif newest < 0:
+            partial[m : m + EC_TAPS] -= taps
+        estimate = math.floor(float(partial[m]) + tail_gain * u_list[m] + 0.5)
         residual = min(max(value - estimate, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
 
         # AGC: decision-directed error of index m - 10
@@ -202,7 +205,8 @@ def run_tracking(samples, tx_symbols, start, config):
         j = m - FFE_DELAY
         if j >= 0:
             ffe -= ffe_step[m] * (errors[j] + ffe_offset[m]) / 512.0 * x_sign[pad + j - FFE_TAPS + 1 : pad + j + 1][::-1]
-            np.clip(ffe, -FFE_COEF_LIMIT, FFE_COEF_LIMIT, out=ffe)
+            np.minimum(ffe, FFE_COEF_LIMIT, out=ffe)
+            np.maximum(ffe, -FFE_COEF_LIMIT, out=ffe)
             ffe[p] = 1.0
         y = math.floor(4.0 * float(ffe @ x_line[pad + m - FFE_TAPS + 1 : pad + m + 1][::-1]))
         y = min(max(y, -Z_LIMIT), Z_LIMIT - 1)
@@ -217,12 +221,15 @@ def run_tracking(samples, tx_symbols, start, config):
             increment = dfe_step[m] * (errors[j] + dfe_offset[m])
             first = pad + j - p - 1
             dfe += increment * decisions[first - DFE_TAPS + 1 : first + 1][::-1]
-            np.clip(dfe, -DFE_TAP_LIMIT, DFE_TAP_LIMIT, out=dfe)
+            np.minimum(dfe, DFE_TAP_LIMIT, out=dfe)
+            np.maximum(dfe, -DFE_TAP_LIMIT, out=dfe)
         previous = decision_list[m - p - 1] if m - p - 1 >= 0 else 0.0
-        if previous:
-            feedback[m : m + DFE_TAPS] += dfe * previous
+        if previous > 0:
+            feedback[m : m + DFE_TAPS] += dfe
+        elif previous < 0:
+            feedback[m : m + DFE_TAPS] -= dfe
 
-        z = min(max(y - wander - feedback[m], -Z_LIMIT), Z_LIMIT - 1)
+        z = min(max(y - wander - float(feedback[m]), -Z_LIMIT), Z_LIMIT - 1)
         decision = 1.0 if z > threshold else (-1.0 if z < -threshold else 0.0)
         decisions[pad + m - p] = decision
         if m >= p:
