@@ -504,7 +504,8 @@ module dfy_echo_canceller_chk
       sample_ok_q <= 1'b0;
     end else begin
       sample_q <= (mode == MODE_TRAIN) ? cycle_q - longint'(LAT_FE_RESIDUAL) : sample_track;
-      sample_ok_q <= stable_q >= TX_HIST - 1 && (mode == MODE_TRAIN || (err_valid && one_bubble));
+      sample_ok_q <= stable_q >= TX_HIST - 1 && main_pos_prev_q == main_pos &&
+          bulk_prev_q == bulk_delay && (mode == MODE_TRAIN || (err_valid && one_bubble));
     end
   end
 
