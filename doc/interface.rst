@@ -153,7 +153,7 @@ In the master it moves the far-end symbol grid by one symbol against ``clk`` (a 
 The placeholder goes through a four-entry elastic buffer at the output. A later forward slip drains one entry
 instead of making a bubble at ``rx_valid``. Four net backward slips fill the buffer, which counts as a link
 loss and starts a retrain. Slips are counted in both directions. The master's echo canceller shifts its taps
-by one at every slip, so the echo estimate stays exact. A wrap hysteresis (``TR_CFG.HYSTERESIS``, 8 codes by
+by one at every slip and corrects the estimates already in flight, so the echo estimate stays exact. A wrap hysteresis (``TR_CFG.HYSTERESIS``, 8 codes by
 default) keeps phase dither around the wrap from causing repeated slips.
 
 Receive stream
@@ -217,9 +217,9 @@ retrain. A slave that starts from reset must reach the quality threshold within 
 of window 1 with the far-end crystal anywhere within +/-200 ppm. The sequencer document gives every state and
 its exit condition.
 
-A retrain keeps the echo taps and the timing integrator and restarts the FFE, DFE, AGC, baseline wander and
+A retrain keeps the echo taps, the echo tail gain and the timing integrator and restarts the FFE, DFE, AGC, baseline wander and
 offset loops from their defaults. When ``role_master`` differs from the role of the previous training, the
-retrain is a cold start for the timing integrator, the phase, the slip state and the echo taps.
+retrain is a cold start for the timing integrator, the phase, the slip state, the echo taps and the tail gain.
 
 Resets
 ------

@@ -10,7 +10,7 @@ power-of-two steps, and the sequencer picks each loop's mode and step from gear 
 
     adc_data -> frontend: offset -> (- echo estimate) -> AGC ----> FFE ----> DFE + slicer -> sequencer -> rx_symbol
                                ^                          |                  ^     |         (elastic buffer)
-    tx_symbol -> echo canceller (80-tap transposed) ------+                  |     |
+    tx_symbol -> echo canceller (80 taps + tail) ---------+                  |     |
                                                           +-> timing recovery -> pi_code
                                                           baseline wander --+     |
                 error bus (decision, slicer input, error) <-----------------------+--> every loop, MSE, timing
@@ -31,7 +31,8 @@ Units
        master bubble
    * - Echo canceller
      - ``dfy_echo_canceller``
-     - 80 taps behind a bulk delay, transposed ternary add/subtract, delayed LMS, slip tap shift
+     - 80 taps behind a bulk delay, transposed ternary add/subtract, one-pole tail section, delayed LMS,
+       slip tap shift with an output correction
    * - FFE
      - ``dfy_ffe``
      - 16 taps with registered multipliers, anchored main tap, delayed LMS
@@ -104,7 +105,11 @@ Number formats
      - FFE output, slicer input and error, in quarter X LSBs. Symbol levels are +/-512 by default.
    * - Echo coefficient
      - s24, 10 frac
-     - SAMPLE units, so 1024 is one SAMPLE LSB.
+     - SAMPLE units, so 1024 is one SAMPLE LSB. The tail gain has the same format. The filter chain adds
+       each coefficient rounded to s18, 4 frac.
+   * - Echo tail state
+     - s30, 12 frac
+     - Symbol units, so 4096 is one symbol.
    * - FFE coefficient
      - s16, 14 frac
      - 16384 is 1.0. Held in a 24-bit accumulator whose top 16 bits are used.
@@ -165,16 +170,18 @@ that a value on the unit's input during cycle m gives its result in the output r
 So a sample reaches ``rx_symbol`` 12 + p clocks after it is on ``adc_data``, and the timing loop, including
 the AFE, closes in about 15 + p clocks. The receive stream carries a valid bit from the front end on. FFE and
 DFE delay lines, all receive-side adaptation, the MSE estimator and the timing detector advance only on valid
-samples. The echo canceller's transmit delay line advances every clock, because the echo is synchronous to
-``clk``.
+samples. The echo canceller's transmit delay line and its tail recursion advance every clock, because the
+echo is synchronous to ``clk``. The echo canceller pairs each tracking error with its symbols across bubbles by
+counting the invalid cycles on the error bus.
 
 Clock target
 ------------
 
 The block is timed at 14.88 ns (T x 127/128, because the phase interpolator can shorten one period by one
 step) on IHP SG13G2 at the slow and fast corners. A multiply takes most of a cycle there, so every multiplier
-has registered inputs and a registered output, the DFE feedback loop is a single multiplexer, and the echo
-canceller's transposed chain has one add per stage.
+has registered inputs and a registered output, the DFE feedback loop is a single multiplexer, the echo
+canceller's transposed chain has one add per stage, and its tail recursion is a shift-and-add with no
+multiplier in the loop.
 
 Units
 -----
