@@ -93,7 +93,11 @@ module dfy_ec_coef_bank
       end
     end
 
-    assign raw = RAW_W'(coef[k]) + increment + RAW_W'(sign[1] || leak_here);
+    // The carry rides below the LSB, so the add maps to one adder
+    logic signed [RAW_W:0] carried;
+
+    assign carried = {RAW_W'(coef[k]), 1'b1} + {increment, sign[1] || leak_here};
+    assign raw = carried[RAW_W:1];
     assign tap_sat[k] = raw[RAW_W-1] != raw[RAW_W-2];
 
     always_comb begin
