@@ -290,8 +290,11 @@ m = c - 12 - p, and with one bubble among those p+1 samples it is one sample ear
 
 A bubble is a sample that the front end marks invalid at a forward slip. The FFE and DFE pass the front end's
 valid flag through a fixed pipeline, so ``err.valid`` is low in exactly the cycle that would have carried the
-bubble's error, ``LAT_FFE_PIPE`` + ``LAT_DFE`` = 6 cycles after the bubble leaves the front end. The unit
-keeps its own record of bubbles from ``err.valid``, in the order of the valid errors:
+bubble's error, ``LAT_FFE_PIPE`` + ``LAT_DFE`` = 6 cycles after the bubble leaves the front end. Nothing else
+lowers ``err.valid`` outside reset, so the unit counts every cycle with ``err.valid`` low as a bubble. A source
+that drops an error for any other reason (a unit testbench, for example) must drop the sample with it, or the
+next p errors pair with symbols one sample too old. The unit keeps its own record of bubbles from
+``err.valid``, in the order of the valid errors:
 
 * V_prev(c) = ``err.valid`` in cycle c-1 (reset clears it).
 * Bubble line H_0 to H_13: at every edge c+1 with ``err.valid`` in cycle c, H_0 takes not V_prev(c) and H_j
