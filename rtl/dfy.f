@@ -16,6 +16,7 @@ rtl/dfy_fe_agc.sv
 rtl/dfy_frontend.sv
 rtl/dfy_ec_coef_bank.sv
 rtl/dfy_ec_chain.sv
+rtl/dfy_ec_mult.sv
 rtl/dfy_ec_tail.sv
 rtl/dfy_ec_correction.sv
 rtl/dfy_echo_canceller.sv

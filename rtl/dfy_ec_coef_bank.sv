@@ -94,10 +94,9 @@ module dfy_ec_coef_bank
     end
 
     // The carry rides below the LSB, so the add maps to one adder
-    logic signed [RAW_W:0] carried;
+    logic unused_low;
 
-    assign carried = {RAW_W'(coef[k]), 1'b1} + {increment, sign[1] || leak_here};
-    assign raw = carried[RAW_W:1];
+    assign {raw, unused_low} = {RAW_W'(coef[k]), 1'b1} + {increment, sign[1] || leak_here};
     assign tap_sat[k] = raw[RAW_W-1] != raw[RAW_W-2];
 
     always_comb begin

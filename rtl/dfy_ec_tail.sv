@@ -126,11 +126,22 @@ module dfy_ec_tail
   logic signed [PRODUCT_W-1:0] product_sum;
   logic signed [PRODUCT_W-TAIL_DROP-1:0] product_scaled;
 
+  logic signed [PRODUCT_W-1:0] product;
+
+  dfy_ec_mult #(
+      .A_W(EC_COEF_W),
+      .B_W(UR_W)
+  ) u_product (
+      .a      (gain),
+      .b      (rounded_q),
+      .product(product)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       product_q <= '0;
     end else begin
-      product_q <= PRODUCT_W'(gain) * PRODUCT_W'(rounded_q);
+      product_q <= product;
     end
   end
 
@@ -177,6 +188,17 @@ module dfy_ec_tail
   logic signed [GRADIENT_W-1:0] gradient_q;
   logic signed [STEP_W-1:0] step_q;
 
+  logic signed [GRADIENT_W-1:0] gradient;
+
+  dfy_ec_mult #(
+      .A_W(UR_W),
+      .B_W(ERROR_W)
+  ) u_gradient (
+      .a      (regressor_q),
+      .b      (error_q),
+      .product(gradient)
+  );
+
   assign step_shift = (32'(shift) > 32'(k1) + EC_TAIL_SHIFT_MARGIN) ? shift :
       SHIFT_W'(32'(k1) + EC_TAIL_SHIFT_MARGIN);
 
@@ -195,7 +217,7 @@ module dfy_ec_tail
       regressor_q <= line_q[entry];
       shift1_q <= step_shift;
       valid1_q <= error_valid;
-      gradient_q <= GRADIENT_W'(error_q) * GRADIENT_W'(regressor_q);
+      gradient_q <= gradient;
       shift2_q <= shift1_q;
       valid2_q <= valid1_q;
       valid3_q <= valid2_q;
