@@ -751,46 +751,130 @@ Checker
    * - ``a_coef_saturates``, ``a_tail_gain_saturates``
      - on every tap and on g without force, restart or shift, the next value equals the wide sum (w + r Δ,
        g + Δg or the leak) clamped to 24 bits, so no coefficient wraps
-   * - ``a_tail_state_bounded``
-     - \|U\| <= 2^(K1+13) + 4096 while K1 is constant, and U = 0 one cycle after K1 = 0, so u never wraps
    * - ``a_sat_event_on_saturation``
-     - an out-of-range sum raises ``sat_event`` in the next cycle
+     - an out-of-range sum of a tap or of g raises ``sat_event`` in the next cycle
+   * - ``a_tail_state_matches``
+     - U equals the checker's own recursion, written from the magnitudes; after a change of the bulk delay
+       the checker takes the unit's state again for 84 cycles
+   * - ``a_tail_state_bounded``
+     - \|U\| <= 2^(K1+13) + 4096 once the pole has been constant for 2^17 cycles, and <= 2^28 + 4096 at any
+       time, so u never wraps
+   * - ``a_tail_off_clears_state``, ``a_tail_off_keeps_gain``
+     - with K1 = 0, U is 0 in the next cycle and g neither updates nor leaks
+   * - ``a_tail_term``
+     - T equals the rounded, clamped product of g two cycles earlier and the checker's rounded state
    * - ``a_partial_sum_bounded``
      - \|P_k - 8\| <= (80 - k) 2^17 for every stage, so no partial sum wraps
    * - ``a_estimate_direct_form``
      - when the taps have not changed (apart from slip shifts) for 79 cycles, the estimate equals the direct
-       form of the rounded taps plus T over the checker's own symbol history, with T from the checker's own
-       tail recursion and g of cycle n-1, and the ``LAT_FE_ECHO`` alignment; this also checks the slip
-       realignment and the output correction
+       form of the rounded taps plus T over the checker's own symbol history, with the ``LAT_FE_ECHO``
+       alignment; this also checks the slip realignment and the output correction
    * - ``a_correction_terms``
-     - each correction term is applied in exactly the cycles and at the lags of the table above
+     - the correction equals the checker's own copy of the table in `Output correction`_
    * - ``a_regressor_aligned``
      - every regressor used in a tap update equals s[m - B - k] for the error's sample, with m from
-       ``LAT_FE_RESIDUAL`` or from the checker's own count of valid errors, across bubbles
+       ``LAT_FE_RESIDUAL`` in training and, in tracking, from the cycle of the error that came p valid errors
+       earlier, whenever at most one bubble lies in between
    * - ``a_tail_regressor_aligned``
-     - every u_r used in an update of g equals the rounded tail state of the same error sample
-   * - ``a_force_wins``
+     - every u_r used in an update of g equals the checker's rounded tail state of the same error sample
+   * - ``a_force_wins``, ``a_force_gain_wins``
      - a force to tap i or to g shows in the next cycle, whatever else happened
-   * - ``a_freeze_keeps_state``, ``a_tx_off_keeps_taps``, ``a_no_update_when_off``
+   * - ``a_freeze_keeps_state``, ``a_tx_off_keeps_taps``, ``a_no_update_when_off``, ``a_gain_gated``
      - freeze, HOLD or a silent transmitter leave every tap and g unchanged and raise no update or leak step
-   * - ``a_tail_off_keeps_gain``
-     - with K1 = 0 g changes only by force or restart, and U is 0
-   * - ``a_restart_clears``, ``a_slip_shifts_taps``
+   * - ``a_restart_clears``, ``a_restart_clears_gain``, ``a_slip_shifts_taps``
      - restart clears the taps and g that are not forced; a slip shift without update, leak or force moves
        every tap by one, and a backward one loads tap 79 from g
    * - ``a_slip_timing``, ``a_slip_from_master``, ``a_slips_exclusive``, ``a_shift_one_way``
      - a master slip shifts exactly 2 cycles later and only a master slip shifts
    * - ``a_leak_only_when_enabled``, ``a_readback``, ``a_tx_illegal``
-     - leak steps only with ℓ > 0; ``read_data`` against the checker's own shadow; the illegal-code flag
+     - leak steps only with ℓ > 0; ``read_data`` against the checker's own shadow, g included; the
+       illegal-code flag
 
 Verification
 ------------
 
-The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly and compares the unit with
-a cycle-level model written from this document. The results of the runs on this version are listed below once
-they have been made.
+The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly, runs a cycle-level model
+written from this document next to the unit and compares ``estimate``, ``read_data``, ``sat_event`` and
+``tx_illegal`` in every cycle. The checker is bound in every run. Each test runs from random initial state
+(``+verilator+rand+reset+2``) with seed 7. On this version all 13 tests ran. Twelve pass with the unit equal
+to the model in every compared cycle (``ec_train``, ``ec_slip``, ``ec_slip_overlap``, ``ec_track_slip``,
+``ec_tail``, ``ec_tail_decay``, ``ec_leak``, ``ec_freeze``, ``ec_tx_off``, ``ec_force``, ``ec_snapshot``,
+``ec_reset``). ``ec_track`` converges at shift 12 (ERLE 59.7 dB at G = 32, p = 15) and fails at shift 11
+(5.3 dB). Its stimulus drops 3 % of the errors without dropping their samples, which this document counts as
+bubbles (see `Regressors`_), so a third of the updates pair the error with symbols one sample too old. The unit
+and the model agree in that run as well.
+
+The top-level echo tests ran with the checkers bound and no assertion fired:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Result
+   * - ``make test-top-echo``, len15_con3 (400 kHz corner)
+     - ERLE 50.2 dB
+   * - ``make test-top-echo``, len05_con2
+     - ERLE 41.5 dB
+   * - ``make test-top-corner``, echo_taps len10_con3 (150 kHz corner)
+     - ERLE 44.2 dB (35.4 dB before the tail section), 80-tap error -47.6 dB against the applied lags
+   * - ``make test-top-corner``, echo_taps len15_con4 (300 kHz corner)
+     - ERLE 51.8 dB (38.9 dB before), 80-tap error -56.1 dB
+   * - ``make test-top-corner``, wander runs and ADC clipping
+     - pass
+
+The model's combined check of taps and tail against the applied echo misses in both echo_taps runs (-29.2 and
+-34.8 dB against -35 dB), because the snapshot file of that test does not record ``EC_TAIL_GAIN`` and the
+model counts g as 0.
 
 Implementation
 --------------
 
-The figures for this version are listed below once synthesis has been run on it.
+Figures from ``make synth`` at full size (80 taps), Yosys mapped to the SG13G2 slow library, before
+placement:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 12 44
+
+   * - Module
+     - Cells
+     - Flops
+     - Contents
+   * - ``dfy_ec_coef_bank``
+     - 38,905
+     - 3,896
+     - 80 accumulators with update, saturation, shift and force (about 430 cells per tap), the snapshot
+       shadow and readback (about 57 per tap), leak pointer and shared leak shifter
+   * - ``dfy_ec_chain``
+     - 21,139
+     - 1,990
+     - 79 stages of 25 bits with the rounding folded into the carry (about 215 cells per stage), the
+       realignment multiplexers (about 49 per stage) and the output stage
+   * - ``dfy_ec_tail``
+     - 8,161
+     - 890
+     - recursion, the two Booth multipliers (2,312 and 1,310 cells), the 28-entry delay line of u_r (about
+       1,700 cells), the step scaling and g
+   * - ``dfy_ec_correction``
+     - 554
+     - 52
+     - two correction terms
+   * - ``dfy_echo_canceller`` itself
+     - 2,121
+     - 453
+     - symbol history, tracking window, bubble record, error scaling, leak timer, slip delay, force clamp
+   * - Total
+     - 70,880
+     - 7,281
+     - 886 cells per tap with the tail section, against the budget of 740
+
+The chain now costs about half of what the 31-bit chain with its three-input stages did (about 515 cells
+per stage). The coefficient bank is unchanged in structure and is the largest part: its 25-bit update adder,
+saturation, the slip shift and force multiplexers and the snapshot shadow alone exceed 400 cells per tap, so
+the unit stays about 146 cells per tap above the budget.
+
+Timing at 14.88 ns, slow corner (1.08 V, 125 C), full top before placement: worst setup slack 1.43 ns. The
+longest path is g into the Booth product of the tail term. The leakage is round robin so that one shared
+shifter serves all taps. A leak on every tap at once would need 80 barrel shifters and a third adder input
+per tap.
