@@ -28,8 +28,9 @@ module dfy_echo_canceller
   localparam int unsigned TRACK_DELAY_BASE = LAT_FE + LAT_FFE_PIPE + LAT_DFE;
   localparam int unsigned MAIN_POS_MAX = (1 << FFE_POS_W) - 1;
 
-  // history_q[i] holds s[c-1-bulk-i]; it feeds the filter (i = 0), the training regressors
-  // (i = k + TRAIN_DELAY) and the tracking window (i = TRACK_DELAY_BASE + main_pos - 1)
+  // history_q[i] holds s[c-1-bulk-i]; it feeds the filter (i = 0), the tail (i = TAPS - 4), the
+  // slip correction (i = TAPS - 1 and TAPS), the training regressors (i = k + TRAIN_DELAY) and
+  // the tracking window (i = TRACK_DELAY_BASE + main_pos - 1)
   localparam int unsigned HISTORY_LEN = (TAPS + TRAIN_DELAY > TRACK_DELAY_BASE + MAIN_POS_MAX) ?
       TAPS + TRAIN_DELAY : TRACK_DELAY_BASE + MAIN_POS_MAX;
 
