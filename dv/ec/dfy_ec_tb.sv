@@ -113,7 +113,8 @@ module dfy_ec_tb;
   int random_residual = 0;
   real err_gain = 1.0;
   real err_noise_rms = 0.0;
-  int err_drop_per_mille = 0;
+  int bubble_per_mille = 0;
+  longint last_bubble = 0;
 
   // Slicer error stream, one entry per sample; a forward slip's repeated sample is a bubble that
   // the FFE skips, so the cursor of the next p outputs is one sample further back
@@ -420,6 +421,12 @@ module dfy_ec_tb;
     sample_error[slot] =
         clip_signed(round_real(err_gain * error_m + err_noise_rms * gaussian()), ERR_W);
     sample_tag[slot] = m;
+
+    // Extra bubbles without a slip, as far apart as forward slips are
+    if (bubble_per_mille > 0 && m - last_bubble >= 128 && $urandom_range(999) < bubble_per_mille) begin
+      bubble_tag[slot] = m;
+      last_bubble = m;
+    end
     cursor = now - ErrorPath;
     if (is_bubble(cursor)) begin
       cursor = -1;
@@ -431,7 +438,7 @@ module dfy_ec_tb;
       if (cursor < 0 || sample_tag[int'(cursor%SampleRing)] != cursor) cursor = -1;
     end
     bus_sample[int'(now%SampleRing)] = cursor;
-    err_bus.valid <= (cursor >= 0) && ($urandom_range(999) >= err_drop_per_mille);
+    err_bus.valid <= cursor >= 0;
     err_bus.error <= (cursor >= 0) ? ERR_W'(sample_error[int'(cursor%SampleRing)]) : '0;
     err_bus.decision <= SYM_ZERO;
     err_bus.slicer_in <= '0;

@@ -41,17 +41,22 @@ endtask
 // DR-6: tracking gears at the largest gain and the longest loop delay (main tap 15)
 task automatic track_run(input int shift, input string label);
   real erle;
+  longint paired_before;
   restart_pulse();
   tick(TAPS + 4);
   sat_count = 0;
+  paired_before = paired_count;
+  pair_check = 1'b1;
   set_mode(MODE_TRACK_FD, shift);
   tick(10000);
   start_measure();
   tick(4000);
   measure = 1'b0;
+  pair_check = 1'b0;
   erle = erle_db();
-  $display("ec_track: %s shift %0d at gain %0.2f, main tap %0d: ERLE %0.1f dB, %0d saturations",
-           label, shift, err_gain, cfg_bus.ffe.main_pos, erle, sat_count);
+  $display(
+      "ec_track: %s shift %0d at gain %0.2f, main tap %0d: ERLE %0.1f dB, %0d saturations, %0d errors paired with their samples",
+      label, shift, err_gain, cfg_bus.ffe.main_pos, erle, sat_count, paired_count - paired_before);
   if (erle < 40.0) fail($sformatf("%s: ERLE %0.1f dB below 40 dB", label, erle));
   if (sat_count != 0) fail($sformatf("%s: saturation", label));
   set_mode(MODE_HOLD, 0);
@@ -66,7 +71,7 @@ task automatic test_track();
   residual_source = RES_ECHO;
   err_gain = MaxGain;
   err_noise_rms = 8.0;
-  err_drop_per_mille = 30;
+  bubble_per_mille = 30;
   cfg_bus.ffe.main_pos = '1;
   tick(2 * TAPS);
   track_run(int'(gears[0].shift), "top tracking gear");
@@ -260,27 +265,36 @@ endtask
 task automatic test_freeze();
   longint taps_before[TAPS];
   longint taps_after[TAPS];
+  longint gain_before;
+  longint gain_after;
   real erle;
 
   tx_on = 1'b1;
   residual_source = RES_ECHO;
   noise_rms = 0.5;
+  set_tail(dfy_tb_pkg::ec_tail_word(150.0e3));
   set_leak(10, 1);
   set_mode(MODE_TRAIN, 8);
   tick(3000);
   loop_bus.freeze = 1'b1;
   tick(1);
   read_taps(taps_before);
+  read_tail(gain_before);
   tick(4000);
   read_taps(taps_after);
+  read_tail(gain_after);
   expect_taps_equal(taps_before, taps_after, "freeze");
+  if (gain_after != gain_before) fail($sformatf("freeze: g %0d then %0d", gain_before, gain_after));
   loop_bus.freeze = 1'b0;
   set_mode(MODE_HOLD, 8);
   tick(1);
   read_taps(taps_before);
+  read_tail(gain_before);
   tick(3000);
   read_taps(taps_after);
+  read_tail(gain_after);
   expect_taps_equal(taps_before, taps_after, "HOLD");
+  if (gain_after != gain_before) fail($sformatf("HOLD: g %0d then %0d", gain_before, gain_after));
   set_mode(MODE_TRAIN, 8);
   tick(3000);
   start_measure();
@@ -289,7 +303,7 @@ task automatic test_freeze();
   erle = erle_db();
   read_taps(taps_after);
   $display(
-      "ec_freeze: taps held over 4000 frozen and 3000 HOLD cycles, ERLE %0.1f dB after release",
+      "ec_freeze: taps and g held over 4000 frozen and 3000 HOLD cycles, ERLE %0.1f dB after release",
       erle);
   if (erle < 40.0) fail("no convergence after release");
   set_leak(0, 256);
@@ -299,10 +313,13 @@ endtask
 task automatic test_tx_off();
   longint taps_before[TAPS];
   longint taps_after[TAPS];
+  longint gain_before;
+  longint gain_after;
   int changed;
 
   tx_on = 1'b1;
   residual_source = RES_ECHO;
+  set_tail(dfy_tb_pkg::ec_tail_word(150.0e3));
   set_leak(6, 1);
   set_mode(MODE_TRAIN, 8);
   tick(4000);
@@ -312,17 +329,23 @@ task automatic test_tx_off();
   tick(TX_ACTIVE_WINDOW + 8);
   if (cfg_bus.tx_active) fail("transmit activity did not drop");
   read_taps(taps_before);
+  read_tail(gain_before);
   tick(30000);
   read_taps(taps_after);
+  read_tail(gain_after);
   expect_taps_equal(taps_before, taps_after, "transmitter off");
+  if (gain_after != gain_before) begin
+    fail($sformatf("transmitter off: g %0d then %0d", gain_before, gain_after));
+  end
   tx_on = 1'b1;
   tick(200);
   read_taps(taps_after);
+  read_tail(gain_after);
   changed = 0;
   for (int k = 0; k < TAPS; k++) if (taps_after[k] != taps_before[k]) changed++;
   $display(
-      "ec_tx_off: taps unchanged over 30000 cycles with the transmitter off, %0d taps moved after it resumed",
-      changed);
+      "ec_tx_off: taps and g unchanged over 30000 cycles with the transmitter off, %0d taps moved after it resumed, g %0d then %0d",
+      changed, gain_before, gain_after);
   if (changed == 0) fail("adaptation did not resume");
   set_leak(0, 256);
 endtask
@@ -378,10 +401,26 @@ task automatic test_force();
   force_tap(TAPS - 1, 999);
   expect_tap(TAPS - 1, 999, "force against backward slip shift");
 
+  // Force of g in the shift cycle of a backward slip: tap 79 takes g from before the force
+  force_tap(EC_TAIL_INDEX, 5555);
+  tick(60);
+  slip(1'b0);
+  tick(LAT_AFE_NOMINAL + LAT_FE_ECHO - 3);
+  force_tap(EC_TAIL_INDEX, -4321);
+  expect_tap(TAPS - 1, 5555, "force of g against backward slip shift");
+  read_tail(value);
+  if (value != -4321) fail($sformatf("g reads %0d after its force, expected -4321", value));
+  force_tap(EC_TAIL_INDEX, CoefMax + 5);
+  read_tail(value);
+  if (value != CoefMax) fail($sformatf("g reads %0d after a force above the range", value));
+  force_tap(EC_TAIL_INDEX, longint'(32'sh8000_0000));
+  read_tail(value);
+  if (value != CoefMin) fail($sformatf("g reads %0d after a force below the range", value));
+
   // An index beyond the last tap is ignored
   force_tap(TAPS + 3, 1234);
   tick(5);
-  $display("ec_force: 44 forces against update, leak, restart and slip shift");
+  $display("ec_force: 48 forces against update, leak, restart and slip shift, 4 of them to g");
   set_leak(0, 256);
 
   // Saturation: full-scale random error at shift 0 drives every tap into both limits
@@ -433,21 +472,44 @@ task automatic test_snapshot();
     tick(37);
   end
 
-  // Reads beyond the last tap return zero
+  // g: the snapshot in the cycle of its force holds the value before it
+  force_tap(EC_TAIL_INDEX, 2222);
+  tick(3);
+  loop_bus.snap_req = 1'b1;
+  loop_bus.force_valid = 1'b1;
+  loop_bus.force_index = COEF_IDX_W'(EC_TAIL_INDEX);
+  loop_bus.force_data = WORD_W'(3333);
+  tick(1);
+  loop_bus.snap_req = 1'b0;
+  loop_bus.force_valid = 1'b0;
+  loop_bus.read_index = COEF_IDX_W'(EC_TAIL_INDEX);
+  tick(1);
+  if (longint'($signed(loop_bus.read_data)) != 2222) fail("snapshot of g holds the forced value");
+  read_tail(held);
+  if (held != 3333) fail("force of g in the snapshot cycle was lost");
+
+  // Reads beyond the last tap return zero, up to the word below g
   loop_bus.read_index = COEF_IDX_W'(TAPS + 10);
   tick(2);
   if (loop_bus.read_data != '0) fail("read beyond the last tap");
-  $display("ec_snapshot: 10 snapshots in the cycle of a force, 5 during adaptation");
+  loop_bus.read_index = COEF_IDX_W'(EC_TAIL_INDEX - 1);
+  tick(2);
+  if (loop_bus.read_data != '0) fail("read of the word below g");
+  $display(
+      "ec_snapshot: 11 snapshots in the cycle of a force (one of g), 5 during adaptation, reads beyond the taps");
 endtask
 
 // Reset in mid-traffic with an access in the first cycle after it, and a cold-start restart
 task automatic test_reset();
   longint values[TAPS];
+  longint gain;
 
   tx_on = 1'b1;
   illegal_per_mille = 10;
   residual_source = RES_ECHO;
+  set_tail(dfy_tb_pkg::ec_tail_word(150.0e3));
   set_mode(MODE_TRAIN, 8);
+  force_tap(EC_TAIL_INDEX, 7000);
   tick(2000);
   read_taps(values);
   tick(100);
@@ -471,9 +533,12 @@ task automatic test_reset();
   for (int k = 0; k < TAPS; k++) begin
     if (values[k] != ((k == 7) ? 12345 : 0)) fail($sformatf("tap %0d after reset", k));
   end
+  read_tail(gain);
+  if (gain != 0) fail($sformatf("g reads %0d after reset", gain));
 
   // Restart clears the taps; the estimate drains within the filter length
   set_mode(MODE_TRAIN, 8);
+  force_tap(EC_TAIL_INDEX, 7000);
   tick(2000);
   restart_pulse();
   set_mode(MODE_HOLD, 8);
@@ -484,7 +549,9 @@ task automatic test_reset();
   end
   read_taps(values);
   for (int k = 0; k < TAPS; k++) if (values[k] != 0) fail("tap after restart");
-  $display("ec_reset: reset in traffic, first-cycle force and snapshot, restart");
+  read_tail(gain);
+  if (gain != 0) fail($sformatf("g reads %0d after restart", gain));
+  $display("ec_reset: reset in traffic, first-cycle force and snapshot, restart; taps and g cleared");
 endtask
 
 // Opposite slips a few clocks apart on static taps, against the direct form
@@ -636,6 +703,7 @@ endtask
 task automatic decay_run(input logic [31:0] word, input int level, input string label);
   longint peak;
   longint zero_at;
+  longint off_at;
   longint bare_checked;
   int window;
   int build;
@@ -668,6 +736,7 @@ task automatic decay_run(input logic [31:0] word, input int level, input string 
   end
   tx_on = 1'b0;
   tx_constant = 0;
+  off_at = now;
 
   // Silent window; near the end a large g makes any leftover in u visible in the estimate
   window = 0;
@@ -694,16 +763,19 @@ task automatic decay_run(input logic [31:0] word, input int level, input string 
   if (model_tail_state != 0 || direct_u != 0) fail($sformatf("%s: u left zero", label));
 
   // Transmitter back on: until its symbols reach the tail input u stays 0
-  bare_checked = direct_checked;
+  bare_checked = 0;
   tx_on = 1'b1;
-  tick(int'(cfg_bus.ec.bulk_delay) + TAPS);
-  bare_checked = direct_checked - bare_checked;
+  while (direct_u == 0 && bare_checked < 2 * TAPS) begin
+    tick(1);
+    bare_checked++;
+  end
+  if (bare_checked < int'(cfg_bus.ec.bulk_delay) + TAPS - 4) begin
+    fail($sformatf("%s: u left zero %0d cycles after the transmitter resumed", label, bare_checked));
+  end
   direct_check = 1'b0;
   $display(
-      "ec_tail_decay: %s, EC_TAIL 0x%05h: peak |u| %0.1f symbols, exactly 0 after %0d silent cycles; %0d estimates equal to the taps' direct form after it",
-      label, word, real'(peak) / real'(1 << EC_TAIL_U_FRAC), zero_at - (now - window -
-                                                                         int'(cfg_bus.ec.bulk_delay) - TAPS),
-      bare_checked);
+      "ec_tail_decay: %s, EC_TAIL 0x%05h: peak |u| %0.1f symbols, exactly 0 %0d cycles after the transmitter stopped, %0d estimates equal to the taps' direct form after it",
+      label, word, real'(peak) / real'(1 << EC_TAIL_U_FRAC), zero_at - off_at, bare_checked);
 endtask
 
 task automatic test_tail_decay();
@@ -755,7 +827,6 @@ task automatic test_track_slip();
   noise_rms = 0.25;
   err_gain = 4.0;
   err_noise_rms = 2.0;
-  err_drop_per_mille = 0;
   timing_bus.role_master = 1'b1;
   load_hp_echo(150.0e3, -30.0);
   set_tail(dfy_tb_pkg::ec_tail_word(150.0e3));
