@@ -42,7 +42,8 @@ module dfy_ec_model
     output int                             coef_out     [TAPS],
     output longint                         tail_gain,
     output longint                         tail_state,
-    output longint                         err_sample
+    output longint                         err_sample,
+    output logic                           regressor_miss
 );
 
   localparam int Ring = 512;
@@ -68,8 +69,9 @@ module dfy_ec_model
   longint shadow[TAPS+1];
   logic shadow_known;
 
-  // Tap step
+  // Tap step and the sample of its error
   longint step;
+  longint step_sample;
   logic step_valid;
   logic step_train;
 
@@ -102,6 +104,11 @@ module dfy_ec_model
   int bwd_count;
   int bwd_lag;
   longint bwd_coef;
+
+  // Cycles since the main-tap position or the bulk delay last changed
+  int settled;
+  int last_pos;
+  int last_bulk;
 
   // Leakage
   int leak_count;
@@ -163,6 +170,10 @@ module dfy_ec_model
     for (int k = 0; k < TAPS; k++) w[k] = 0;
     g = 0;
     step = 0;
+    step_sample = 0;
+    settled = 0;
+    last_pos = -1;
+    last_bulk = -1;
     step_valid = 1'b0;
     step_train = 1'b0;
     for (int j = 0; j < Window; j++) track_window[j] = 0;
@@ -220,6 +231,7 @@ module dfy_ec_model
     logic bwd_now;
     logic tail_on;
     logic bubble;
+    logic miss;
     longint next_w[TAPS];
     longint updated[TAPS];
     longint raw_g;
@@ -244,6 +256,7 @@ module dfy_ec_model
       sat_event  <= 1'b0;
       tx_illegal <= 1'b0;
       err_sample <= -1;
+      regressor_miss <= 1'b0;
       for (int k = 0; k < TAPS; k++) coef_out[k] <= 0;
       tail_gain  <= 0;
       tail_state <= 0;
@@ -290,6 +303,11 @@ module dfy_ec_model
       any_sat = 1'b0;
 
       // Taps: update or leak, saturate, restart
+      if (p != last_pos || int'(bulk_delay) != last_bulk) settled = 0;
+      else if (settled < 1000) settled++;
+      last_pos = p;
+      last_bulk = int'(bulk_delay);
+      miss = 1'b0;
       for (int k = 0; k < TAPS; k++) begin
         longint raw;
         raw = w[k];
@@ -300,6 +318,12 @@ module dfy_ec_model
           if (step_train) regressor = bulk_sym[idx(cycle-k-LAT_FE_RESIDUAL)];
           else regressor = track_window[k+int'(bubble_q)];
           raw = w[k] + regressor * step;
+
+          // The tracking window must hold the symbols of the error's own sample
+          if (!step_train && settled > 200 &&
+              regressor != sym[idx(step_sample-longint'(bulk_delay)-k)]) begin
+            miss = 1'b1;
+          end
         end
         if (raw > CoefMax || raw < CoefMin) any_sat = 1'b1;
         updated[k] = restart ? 0 : clamp(raw, CoefMin, CoefMax);
@@ -405,6 +429,7 @@ module dfy_ec_model
       else step = (error_value * 1024 + (64'sd1 <<< (shift - 1))) >>> shift;
       step_valid = train || (track && err_valid);
       step_train = train;
+      step_sample = error_sample;
 
       // Bubble record, in the order of the valid errors
       bubble_q = bubble;
@@ -443,6 +468,7 @@ module dfy_ec_model
       tail_state <= tail_u;
       sat_event  <= any_sat || est_sat;
       tx_illegal <= tx_symbol == SYM_ILLEGAL;
+      regressor_miss <= miss;
 
       // The filter sees s[t - bulk] in cycle t + 1
       bulk_sym[idx(cycle+1)] = sym[idx(cycle-longint'(bulk_delay))];

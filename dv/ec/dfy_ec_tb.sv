@@ -54,6 +54,7 @@ module dfy_ec_tb;
   longint model_tail_gain;
   longint model_tail_state;
   longint model_err_sample;
+  logic model_regressor_miss;
 
   dfy_ec_model #(
       .TAPS(TAPS)
@@ -92,7 +93,8 @@ module dfy_ec_tb;
       .coef_out     (model_coef),
       .tail_gain    (model_tail_gain),
       .tail_state   (model_tail_state),
-      .err_sample   (model_err_sample)
+      .err_sample   (model_err_sample),
+      .regressor_miss(model_regressor_miss)
   );
 
   // Test state
@@ -310,6 +312,8 @@ module dfy_ec_tb;
                      model_read_data, last_read_index));
     end
     last_read_index = int'(loop_bus.read_index);
+
+    if (model_regressor_miss) fail("a tracking regressor of the model is not the symbol of its sample");
 
     // The model's update of this cycle used the error that was on the bus in the cycle before
     if (pair_check && last_bus_valid) begin

@@ -6,3 +6,4 @@ lint_off -rule WIDTHTRUNC -file "*dv/ec/*"
 lint_off -rule BLKSEQ -file "*dv/ec/*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/ec/*"
 lint_off -rule PROCASSINIT -file "*dv/ec/*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/dfy_tb_pkg.sv"
