@@ -16,6 +16,12 @@ Failing tests
   throughout gives the best figure, 38.1 dB. Reaching 40 dB needs a tail canceller or another wander-loop
   structure, which is an architecture change.
 - ``test:echo_taps-len15_con4`` ERLE is 38.9 dB against 40 dB (300 kHz corner), same cause.
+- ``test:ec_slip_overlap`` The echo canceller checker's ``a_tx_illegal`` fails in the first cycle after a
+  reset whose last cycle carried the illegal code (third run, cycle 2523 with seed 7). The unit and the model
+  both keep ``tx_illegal`` low in that cycle, because ``tx_symbol`` is ignored while ``rst_n`` is low, but the
+  assertion compares the flag with the symbol of the reset cycle. The assertion needs the reset excluded from
+  its past cycle as well. Built without the checker, the same run passes with every estimate of all three
+  runs equal to the direct form.
 
 Missed targets
 --------------

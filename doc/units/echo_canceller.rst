@@ -790,6 +790,74 @@ The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces dire
 a cycle-level model written from this document. The results of the runs on this version are listed below once
 they have been made.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 16 52 32
+
+   * - Test
+     - What it does
+     - Result
+   * - ``ec_train``
+     - known echo (head at lag 3, reflections, slow tail), noise 0.5 SAMPLE rms, 0.5 % illegal codes, the
+       default training gears, tail section off
+     - ERLE 65.8 dB, tap error -69.7 dB, all 32 illegal codes flagged
+   * - ``ec_track``
+     - DR-6: tracking top gear (shift 12) at G_z = 32.0 and p = 15 from zero taps, with a bubble in the error
+       stream about every 160 samples (at least 128 apart); then the smallest allowed shift 11; then the
+       training top gear
+     - ERLE 65.1, 52.2 and 65.3 dB, no saturation, every tracking error paired with its own sample
+   * - ``ec_slip``
+     - DR-4: 64 master slips in random directions (one direction at least 128 cycles apart, opposite ones 1 to
+       150 cycles apart, back-to-back pairs) and 6 slave slips on random static taps at bulk delays 2, 0 and
+       31; then 8 slips while adapting with an echo that moves with the slips
+     - estimate equal to the direct form with shifted taps in 19167 samples; ERLE 66.5 to 67.0 dB after
+       every slip
+   * - ``ec_leak``
+     - zero error with ℓ = 3 on taps up to 2^22; random error (shift 8, ±127) with ℓ = 4
+     - every tap decays monotonically to 0..7; peak 24k against the bound 650k, no growth
+   * - ``ec_freeze``
+     - freeze for 4000 cycles and HOLD for 3000 cycles during training, tail section at 150 kHz, leakage on
+     - taps and g unchanged, ERLE 44.2 dB after release
+   * - ``ec_tx_off``
+     - DR-8: 30000 cycles with the transmitter off, random error, leakage every cycle, tail section at
+       150 kHz
+     - taps and g unchanged; all 80 taps and g move again after the transmitter resumes
+   * - ``ec_force``
+     - 40 tap forces during updates and leakage (in-range, out-of-range and random 32-bit words), force with
+       restart, force in the cycle of each slip shift, force of g in the cycle of a backward shift, g forced
+       beyond both ends of its range, index beyond the taps, saturation at shift 0
+     - force wins in every case, tap 79 takes g from before its force; 1998 saturation events, none wrapped
+   * - ``ec_snapshot``
+     - snapshot in the cycle of a force (10 taps and g), snapshots during adaptation, reads of words 90 and 126
+     - shadow holds the value before the force; words 80 to 126 read 0
+   * - ``ec_reset``
+     - reset in mid-traffic with a force, a snapshot and a read in the first cycle after it; restart; tail
+       section at 150 kHz with g forced before each
+     - state cleared, g 0 after reset and after restart, first-cycle requests taken, estimate 0 within 81
+       cycles of the restart
+   * - ``ec_slip_overlap``
+     - a forward slip followed by a backward one 2, 5 and 40 cycles later and the reverse, on random static
+       taps and g, tail section off, at 150 kHz and at 4 kHz
+     - fails: the checker's ``a_tx_illegal`` fires after the reset that starts the third run (a known issue).
+       The first two runs give 1086 estimates each equal to the direct form with the shifted taps, g and the
+       tail term, and a build without the checker passes all three
+   * - ``ec_tail``
+     - echo with a one-pole high-pass tail at 4 kHz and at 400 kHz, 30 dB below the main echo past the 80 taps;
+       the default training gears with the taps alone, then again with ``EC_TAIL`` from the corner
+     - ERLE 28.9 and 52.8 dB at 4 kHz, 32.3 and 60.9 dB at 400 kHz (target 40 dB); mean g within 0.8 % and
+       0.1 % of the best gain for the register's pole; g never saturates (peak 4461 and 155626)
+   * - ``ec_tail_decay``
+     - u driven to +2600 symbols (4 kHz) and -28 symbols (400 kHz) by constant symbols, then the transmitter
+       off; g raised to 2^21 before u reaches 0, so any remainder shows in the estimate
+     - u exactly 0 after 23187 and 342 cycles, every estimate equal to the direct form, and to the taps alone
+       for the 89 and 86 cycles after the transmitter resumes
+   * - ``ec_track_slip``
+     - master tracking (shift 12, G_z = 4, p = 3 and 15) with the tail section at 150 kHz and leakage, 24 slips
+       per run in opposite pairs 2, 5 and 40 cycles apart, with their bubbles; a snapshot and one coefficient
+       read (all 81 in turn) every cycle
+     - every tracking error paired with its own sample (5790 per run), every tracking regressor the symbol of
+       that sample, every word read equal to the model; ERLE 48.4 dB
+
 Implementation
 --------------
 
