@@ -39,7 +39,7 @@ module dfy_ec_model
     output logic                           read_known,
     output logic                           sat_event,
     output logic                           tx_illegal,
-    output int                             coef_out     [TAPS],
+    output int                             coef_out      [TAPS],
     output longint                         tail_gain,
     output longint                         tail_state,
     output longint                         err_sample,
@@ -250,10 +250,10 @@ module dfy_ec_model
 
     if (!rst_n) begin
       clear_all();
-      estimate   <= '0;
-      read_data  <= '0;
+      estimate <= '0;
+      read_data <= '0;
       read_known <= 1'b1;
-      sat_event  <= 1'b0;
+      sat_event <= 1'b0;
       tx_illegal <= 1'b0;
       err_sample <= -1;
       regressor_miss <= 1'b0;
@@ -320,8 +320,9 @@ module dfy_ec_model
           raw = w[k] + regressor * step;
 
           // The tracking window must hold the symbols of the error's own sample
-          if (!step_train && settled > 200 &&
-              regressor != sym[idx(step_sample-longint'(bulk_delay)-k)]) begin
+          if (!step_train && settled > 200 && regressor != sym[idx(
+                  step_sample-longint'(bulk_delay)-k
+              )]) begin
             miss = 1'b1;
           end
         end
@@ -389,7 +390,7 @@ module dfy_ec_model
       else read_value = 0;
       if (snap_req) begin
         for (int k = 0; k < TAPS; k++) shadow[k] = w[k];
-        shadow[TAPS]  = g;
+        shadow[TAPS] = g;
         shadow_known = 1'b1;
       end
       read_data  <= WORD_W'(read_value);
@@ -398,13 +399,16 @@ module dfy_ec_model
       // Gain step pipeline: scale, multiply, then the regressor and error of this cycle
       gain_valid3 = gain_valid2;
       if (gain_shift2 >= 7) begin
-        gain_step = clamp((gain_product + (64'sd1 <<< (gain_shift2 - 7))) >>> (gain_shift2 - 6),
-                          -StepMax - 1, StepMax);
+        gain_step = clamp(
+          (gain_product + (64'sd1 <<< (gain_shift2 - 7))) >>> (gain_shift2 - 6),
+          -StepMax - 1,
+          StepMax
+        );
       end else begin
         gain_step = clamp(gain_product * (64'sd1 <<< (6 - gain_shift2)), -StepMax - 1, StepMax);
       end
-      gain_valid2  = gain_valid1;
-      gain_shift2  = gain_shift1;
+      gain_valid2 = gain_valid1;
+      gain_shift2 = gain_shift1;
       gain_product = gain_e * gain_u;
 
       // Error, its sample and the bubble count of this cycle
@@ -464,9 +468,9 @@ module dfy_ec_model
         coef_out[k] <= int'(next_w[k]);
       end
       g = next_g;
-      tail_gain  <= next_g;
+      tail_gain <= next_g;
       tail_state <= tail_u;
-      sat_event  <= any_sat || est_sat;
+      sat_event <= any_sat || est_sat;
       tx_illegal <= tx_symbol == SYM_ILLEGAL;
       regressor_miss <= miss;
 

@@ -59,41 +59,41 @@ module dfy_ec_tb;
   dfy_ec_model #(
       .TAPS(TAPS)
   ) u_model (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tx_symbol    (tx_symbol),
-      .residual     (echo_bus.residual),
-      .err_valid    (err_bus.valid),
-      .err_error    (err_bus.error),
-      .mode         (loop_bus.mode),
-      .shift        (loop_bus.shift),
-      .restart      (loop_bus.restart),
-      .freeze       (loop_bus.freeze),
-      .force_valid  (loop_bus.force_valid),
-      .force_index  (loop_bus.force_index),
-      .force_data   (loop_bus.force_data),
-      .snap_req     (loop_bus.snap_req),
-      .read_index   (loop_bus.read_index),
-      .role_master  (timing_bus.role_master),
-      .slip_fwd     (timing_bus.slip_fwd),
-      .slip_bwd     (timing_bus.slip_bwd),
-      .bulk_delay   (cfg_bus.ec.bulk_delay),
-      .main_pos     (cfg_bus.ffe.main_pos),
-      .leak_shift   (cfg_bus.ec.leak_shift),
-      .leak_interval(cfg_bus.ec.leak_interval),
-      .tail_k1      (cfg_bus.ec.tail_k1),
-      .tail_k2      (cfg_bus.ec.tail_k2),
-      .tail_add     (cfg_bus.ec.tail_add),
-      .tx_active    (cfg_bus.tx_active),
-      .estimate     (model_estimate),
-      .read_data    (model_read_data),
-      .read_known   (model_read_known),
-      .sat_event    (model_sat_event),
-      .tx_illegal   (model_tx_illegal),
-      .coef_out     (model_coef),
-      .tail_gain    (model_tail_gain),
-      .tail_state   (model_tail_state),
-      .err_sample   (model_err_sample),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tx_symbol     (tx_symbol),
+      .residual      (echo_bus.residual),
+      .err_valid     (err_bus.valid),
+      .err_error     (err_bus.error),
+      .mode          (loop_bus.mode),
+      .shift         (loop_bus.shift),
+      .restart       (loop_bus.restart),
+      .freeze        (loop_bus.freeze),
+      .force_valid   (loop_bus.force_valid),
+      .force_index   (loop_bus.force_index),
+      .force_data    (loop_bus.force_data),
+      .snap_req      (loop_bus.snap_req),
+      .read_index    (loop_bus.read_index),
+      .role_master   (timing_bus.role_master),
+      .slip_fwd      (timing_bus.slip_fwd),
+      .slip_bwd      (timing_bus.slip_bwd),
+      .bulk_delay    (cfg_bus.ec.bulk_delay),
+      .main_pos      (cfg_bus.ffe.main_pos),
+      .leak_shift    (cfg_bus.ec.leak_shift),
+      .leak_interval (cfg_bus.ec.leak_interval),
+      .tail_k1       (cfg_bus.ec.tail_k1),
+      .tail_k2       (cfg_bus.ec.tail_k2),
+      .tail_add      (cfg_bus.ec.tail_add),
+      .tx_active     (cfg_bus.tx_active),
+      .estimate      (model_estimate),
+      .read_data     (model_read_data),
+      .read_known    (model_read_known),
+      .sat_event     (model_sat_event),
+      .tx_illegal    (model_tx_illegal),
+      .coef_out      (model_coef),
+      .tail_gain     (model_tail_gain),
+      .tail_state    (model_tail_state),
+      .err_sample    (model_err_sample),
       .regressor_miss(model_regressor_miss)
   );
 
@@ -220,8 +220,8 @@ module dfy_ec_tb;
 
   // Pole of an EC_TAIL word
   function automatic real tail_pole_of(input logic [31:0] word);
-    int k1;
-    int k2;
+    int  k1;
+    int  k2;
     real pole;
     k1 = int'(word[EC_TAIL_K1_LSB+:EC_TAIL_K1_W]);
     k2 = int'(word[EC_TAIL_K2_LSB+:EC_TAIL_K2_W]);
@@ -308,18 +308,25 @@ module dfy_ec_tb;
       fail($sformatf("tx_illegal %0b, model expects %0b", cfg_bus.tx_illegal, model_tx_illegal));
     end
     if (!model_only && seen_reset && model_read_known && loop_bus.read_data !== model_read_data) begin
-      fail($sformatf("read_data 0x%0h, model expects 0x%0h (index %0d)", loop_bus.read_data,
-                     model_read_data, last_read_index));
+      fail($sformatf(
+           "read_data 0x%0h, model expects 0x%0h (index %0d)",
+           loop_bus.read_data,
+           model_read_data,
+           last_read_index
+           ));
     end
     last_read_index = int'(loop_bus.read_index);
 
-    if (model_regressor_miss) fail("a tracking regressor of the model is not the symbol of its sample");
+    if (model_regressor_miss)
+      fail("a tracking regressor of the model is not the symbol of its sample");
 
     // The model's update of this cycle used the error that was on the bus in the cycle before
     if (pair_check && last_bus_valid) begin
       if (model_err_sample != last_bus_sample) begin
-        fail($sformatf("tracking error of sample %0d paired with sample %0d", last_bus_sample,
-                       model_err_sample));
+        fail(
+            $sformatf(
+            "tracking error of sample %0d paired with sample %0d", last_bus_sample, model_err_sample
+            ));
       end
       paired_count++;
     end
@@ -349,7 +356,7 @@ module dfy_ec_tb;
     end else begin
       longint target;
       int expected;
-      target = now - LAT_FE_ECHO;
+      target   = now - LAT_FE_ECHO;
       direct_u = tail_step(direct_u, clean_hist(target - longint'(cfg_bus.ec.bulk_delay) - TAPS));
       while (shift_at.size() > 0 && shift_at[0] <= target) begin
         if (shift_dir[0] > 0) begin
@@ -427,7 +434,9 @@ module dfy_ec_tb;
     sample_tag[slot] = m;
 
     // Extra bubbles without a slip, as far apart as forward slips are
-    if (bubble_per_mille > 0 && m - last_bubble >= 128 && $urandom_range(999) < bubble_per_mille) begin
+    if (bubble_per_mille > 0 && m - last_bubble >= 128 && $urandom_range(
+            999
+        ) < bubble_per_mille) begin
       bubble_tag[slot] = m;
       last_bubble = m;
     end
@@ -480,8 +489,8 @@ module dfy_ec_tb;
 
   // EC_TAIL register word into the configuration fields
   task automatic set_tail(input logic [31:0] word);
-    cfg_bus.ec.tail_k1 = word[EC_TAIL_K1_LSB+:EC_TAIL_K1_W];
-    cfg_bus.ec.tail_k2 = word[EC_TAIL_K2_LSB+:EC_TAIL_K2_W];
+    cfg_bus.ec.tail_k1  = word[EC_TAIL_K1_LSB+:EC_TAIL_K1_W];
+    cfg_bus.ec.tail_k2  = word[EC_TAIL_K2_LSB+:EC_TAIL_K2_W];
     cfg_bus.ec.tail_add = word[EC_TAIL_ADD];
   endtask
 
@@ -593,8 +602,8 @@ module dfy_ec_tb;
   endtask
 
   task automatic clear_hp_echo();
-    tail_pole = 0.0;
-    tail_amp = 0.0;
+    tail_pole  = 0.0;
+    tail_amp   = 0.0;
     tail_state = 0.0;
     load_echo(1.0);
   endtask
@@ -636,9 +645,9 @@ module dfy_ec_tb;
     for (int i = 0; i < Ring; i++) sym_hist[i] = 0;
     for (int i = 0; i < SampleRing; i++) begin
       sample_error[i] = 0;
-      sample_tag[i] = -1;
-      bubble_tag[i] = -1;
-      bus_sample[i] = -1;
+      sample_tag[i]   = -1;
+      bubble_tag[i]   = -1;
+      bus_sample[i]   = -1;
     end
   endtask
 

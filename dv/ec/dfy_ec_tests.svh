@@ -551,7 +551,8 @@ task automatic test_reset();
   for (int k = 0; k < TAPS; k++) if (values[k] != 0) fail("tap after restart");
   read_tail(gain);
   if (gain != 0) fail($sformatf("g reads %0d after restart", gain));
-  $display("ec_reset: reset in traffic, first-cycle force and snapshot, restart; taps and g cleared");
+  $display(
+      "ec_reset: reset in traffic, first-cycle force and snapshot, restart; taps and g cleared");
 endtask
 
 // Opposite slips a few clocks apart on static taps, against the direct form
@@ -608,6 +609,7 @@ endtask
 
 // Tail gain on a high-pass coupling tail past the taps, at both corners
 task automatic tail_run(input real corner_hz);
+  localparam real tail_db = -30.0;
   gear_table_t gears;
   logic [31:0] word;
   real erle_off;
@@ -625,7 +627,7 @@ task automatic tail_run(input real corner_hz);
   gears = gear_defaults(SCHED_EC_TRAIN);
   apply_reset(2);
   cfg_bus.ec.bulk_delay = EC_BULK_DEF;
-  load_hp_echo(corner_hz, -30.0);
+  load_hp_echo(corner_hz, tail_db);
   word = dfy_tb_pkg::ec_tail_word(corner_hz);
   tx_on = 1'b1;
   illegal_per_mille = 0;
@@ -642,7 +644,7 @@ task automatic tail_run(input real corner_hz);
   end
   start_measure();
   tick(8192);
-  measure = 1'b0;
+  measure  = 1'b0;
   erle_off = erle_db();
 
   // Same gears from zero with the tail section on
@@ -669,11 +671,13 @@ task automatic tail_run(input real corner_hz);
     tick(1);
     gain_sum += real'(model_tail_gain);
     gain_square += real'(model_tail_gain) ** 2;
+    if (model_tail_gain > peak) peak = model_tail_gain;
+    if (-model_tail_gain > peak) peak = -model_tail_gain;
   end
-  measure = 1'b0;
-  erle_on = erle_db();
+  measure   = 1'b0;
+  erle_on   = erle_db();
   gain_mean = gain_sum / 8192.0;
-  gain_rms = $sqrt(gain_square / 8192.0 - gain_mean * gain_mean);
+  gain_rms  = $sqrt(gain_square / 8192.0 - gain_mean * gain_mean);
   read_tail(gain);
 
   // Best gain for the register's pole against the applied one
@@ -682,13 +686,15 @@ task automatic tail_run(input real corner_hz);
   relative = (gain_mean - expected_gain) / expected_gain;
   $display(
       "ec_tail: corner %0.0f kHz, EC_TAIL 0x%05h, tail %0.1f dB past the taps: ERLE %0.1f dB with the taps alone, %0.1f dB with the tail section (target 40 dB)",
-      corner_hz / 1.0e3, word, -30.0, erle_off, erle_on);
+      corner_hz / 1.0e3, word, tail_db, erle_off, erle_on);
   $display(
       "ec_tail: corner %0.0f kHz: g mean %0.0f, rms %0.0f, best %0.0f (%0.1f %%), last read %0d, peak |g| %0d of %0d, %0d saturations",
       corner_hz / 1.0e3, gain_mean, gain_rms, expected_gain, 100.0 * relative, gain, peak, CoefMax,
       sat_count);
   if (erle_on < 40.0) fail($sformatf("ERLE %0.1f dB below 40 dB at %0.0f kHz", erle_on, corner_hz));
-  if (relative > 0.1 || relative < -0.1) fail("tail gain did not converge");
+  if (relative > 0.1 || relative < -0.1) begin
+    fail($sformatf("tail gain mean %0.0f, expected %0.0f within 10 %%", gain_mean, expected_gain));
+  end
   if (sat_count != 0 || peak >= CoefMax) fail("saturation while training the tail");
   set_mode(MODE_HOLD, 0);
   clear_hp_echo();
@@ -750,7 +756,7 @@ task automatic decay_run(input logic [31:0] word, input int level, input string 
   direct_g = longint'(1) <<< 21;
   force_tap(EC_TAIL_INDEX, direct_g);
   tick(8);
-  direct_from = now;
+  direct_from  = now;
   direct_check = 1'b1;
   while (window < 200000 && zero_at < 0) begin
     tick(1);
@@ -759,7 +765,8 @@ task automatic decay_run(input logic [31:0] word, input int level, input string 
   end
   tick(4 * TAPS);
   window += 4 * TAPS;
-  if (zero_at < 0) fail($sformatf("%s: u still %0d after %0d silent cycles", label, direct_u, window));
+  if (zero_at < 0)
+    fail($sformatf("%s: u still %0d after %0d silent cycles", label, direct_u, window));
   if (model_tail_state != 0 || direct_u != 0) fail($sformatf("%s: u left zero", label));
 
   // Transmitter back on: until its symbols reach the tail input u stays 0
@@ -770,7 +777,8 @@ task automatic decay_run(input logic [31:0] word, input int level, input string 
     bare_checked++;
   end
   if (bare_checked < int'(cfg_bus.ec.bulk_delay) + TAPS - 4) begin
-    fail($sformatf("%s: u left zero %0d cycles after the transmitter resumed", label, bare_checked));
+    fail($sformatf("%s: u left zero %0d cycles after the transmitter resumed", label, bare_checked
+         ));
   end
   direct_check = 1'b0;
   $display(
@@ -795,7 +803,7 @@ task automatic track_slip_run(input int main_pos);
   set_mode(MODE_TRACK_FD, 12);
   tick(2000);
   paired_before = paired_count;
-  sweep_reads = 1'b1;
+  sweep_reads   = 1'b1;
   for (int i = 0; i < 6; i++) begin
     int gap;
     gap = (i % 3 == 0) ? 2 : (i % 3 == 1) ? 5 : 40;
