@@ -16,6 +16,13 @@ Failing tests
   throughout gives the best figure, 38.1 dB. Reaching 40 dB needs a tail canceller or another wander-loop
   structure, which is an architecture change.
 - ``test:echo_taps-len15_con4`` ERLE is 38.9 dB against 40 dB (300 kHz corner), same cause.
+- ``test:ec_tail`` At the 4 kHz corner the echo tail gain oscillates whenever \|u\| rises above about 58
+  symbols, and ERLE over a window of 65536 samples is 12.6 dB against 40 dB (seed 7, largest \|u\| 77.5
+  symbols, g swinging to 152168 around a mean of -790). The unit and the model agree in every cycle. The step
+  rule shift_g = K1 + 3 bounds μ E[u^2], but u changes slowly against the loop delay of 8, so the delayed loop
+  is stable only while μ u^2 < 0.21 for the present u, which at K1 = 11 means \|u\| < 58.5 symbols, about twice
+  the rms of u. A margin of 5 (stable to about 4 times the rms) or a step normalized to u^2 would be needed.
+  The 400 kHz corner passes (58.6 dB).
 - ``test:ec_slip_overlap`` The echo canceller checker's ``a_tx_illegal`` fails in the first cycle after a
   reset whose last cycle carried the illegal code (third run, cycle 2523 with seed 7). The unit and the model
   both keep ``tx_illegal`` low in that cycle, because ``tx_symbol`` is ignored while ``rst_n`` is low, but the

@@ -842,10 +842,13 @@ they have been made.
        The first two runs give 1086 estimates each equal to the direct form with the shifted taps, g and the
        tail term, and a build without the checker passes all three
    * - ``ec_tail``
-     - echo with a one-pole high-pass tail at 4 kHz and at 400 kHz, 30 dB below the main echo past the 80 taps;
-       the default training gears with the taps alone, then again with ``EC_TAIL`` from the corner
-     - ERLE 28.9 and 52.8 dB at 4 kHz, 32.3 and 60.9 dB at 400 kHz (target 40 dB); mean g within 0.8 % and
-       0.1 % of the best gain for the register's pole; g never saturates (peak 4461 and 155626)
+     - echo with a one-pole high-pass tail at 4 kHz and at 400 kHz, 30 dB below the main echo past the 80
+       taps; the default training gears with the taps alone, then again with ``EC_TAIL`` from the corner,
+       measured over 65536 samples of the final gear
+     - fails at 4 kHz (a known issue): ERLE 28.9 dB with the taps alone and 12.6 dB with the tail section,
+       because g oscillates while \|u\| is above about 58 symbols. At 400 kHz ERLE is 32.6 and 58.6 dB (target
+       40 dB) and the mean of g is within 0.1 % of the best gain for the register's pole. g never reaches its
+       accumulator limit (peak 152168 and 207273)
    * - ``ec_tail_decay``
      - u driven to +2600 symbols (4 kHz) and -28 symbols (400 kHz) by constant symbols, then the transmitter
        off; g raised to 2^21 before u reaches 0, so any remainder shows in the estimate

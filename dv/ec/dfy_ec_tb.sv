@@ -317,7 +317,7 @@ module dfy_ec_tb;
     end
     last_read_index = int'(loop_bus.read_index);
 
-    if (model_regressor_miss)
+    if (seen_reset && model_regressor_miss)
       fail("a tracking regressor of the model is not the symbol of its sample");
 
     // The model's update of this cycle used the error that was on the bus in the cycle before

@@ -608,8 +608,9 @@ task automatic test_slip_overlap();
 endtask
 
 // Tail gain on a high-pass coupling tail past the taps, at both corners
-task automatic tail_run(input real corner_hz);
+task automatic tail_run(input real corner_hz, output string problem);
   localparam real tail_db = -30.0;
+  localparam int Window = 65536;
   gear_table_t gears;
   logic [31:0] word;
   real erle_off;
@@ -623,6 +624,7 @@ task automatic tail_run(input real corner_hz);
   real gain_rms;
   longint gain;
   longint peak;
+  longint state_peak;
 
   gears = gear_defaults(SCHED_EC_TRAIN);
   apply_reset(2);
@@ -663,21 +665,25 @@ task automatic tail_run(input real corner_hz);
       if (-model_tail_gain > peak) peak = -model_tail_gain;
     end
   end
-  // g wanders with the short-term fit while u is small, so it is judged by its mean
+  // g wanders with the short-term fit while u is small, so it is judged by its mean. The window
+  // spans about 25 time constants of u at 4 kHz, so u takes its large values as well.
   start_measure();
   gain_sum = 0.0;
   gain_square = 0.0;
-  for (int c = 0; c < 8192; c++) begin
+  state_peak = 0;
+  for (int c = 0; c < Window; c++) begin
     tick(1);
     gain_sum += real'(model_tail_gain);
     gain_square += real'(model_tail_gain) ** 2;
     if (model_tail_gain > peak) peak = model_tail_gain;
     if (-model_tail_gain > peak) peak = -model_tail_gain;
+    if (model_tail_state > state_peak) state_peak = model_tail_state;
+    if (-model_tail_state > state_peak) state_peak = -model_tail_state;
   end
   measure   = 1'b0;
   erle_on   = erle_db();
-  gain_mean = gain_sum / 8192.0;
-  gain_rms  = $sqrt(gain_square / 8192.0 - gain_mean * gain_mean);
+  gain_mean = gain_sum / real'(Window);
+  gain_rms  = $sqrt(gain_square / real'(Window) - gain_mean * gain_mean);
   read_tail(gain);
 
   // Best gain for the register's pole against the applied one
@@ -688,21 +694,37 @@ task automatic tail_run(input real corner_hz);
       "ec_tail: corner %0.0f kHz, EC_TAIL 0x%05h, tail %0.1f dB past the taps: ERLE %0.1f dB with the taps alone, %0.1f dB with the tail section (target 40 dB)",
       corner_hz / 1.0e3, word, tail_db, erle_off, erle_on);
   $display(
-      "ec_tail: corner %0.0f kHz: g mean %0.0f, rms %0.0f, best %0.0f (%0.1f %%), last read %0d, peak |g| %0d of %0d, %0d saturations",
+      "ec_tail: corner %0.0f kHz: g mean %0.0f, rms %0.0f, best %0.0f (%0.1f %%), last read %0d, peak |g| %0d of %0d, %0d saturation events, largest |u| %0.1f symbols",
       corner_hz / 1.0e3, gain_mean, gain_rms, expected_gain, 100.0 * relative, gain, peak, CoefMax,
-      sat_count);
-  if (erle_on < 40.0) fail($sformatf("ERLE %0.1f dB below 40 dB at %0.0f kHz", erle_on, corner_hz));
-  if (relative > 0.1 || relative < -0.1) begin
-    fail($sformatf("tail gain mean %0.0f, expected %0.0f within 10 %%", gain_mean, expected_gain));
+      sat_count, real'(state_peak) / real'(1 << EC_TAIL_U_FRAC));
+  problem = "";
+  if (sat_count != 0 || peak >= CoefMax) begin
+    problem = $sformatf("%0d saturation events at %0.0f kHz, peak |g| %0d", sat_count,
+                        corner_hz / 1.0e3, peak);
   end
-  if (sat_count != 0 || peak >= CoefMax) fail("saturation while training the tail");
+  if (relative > 0.1 || relative < -0.1) begin
+    problem = $sformatf(
+        "mean g %0.0f at %0.0f kHz, expected %0.0f within 10 %%",
+        gain_mean,
+        corner_hz / 1.0e3,
+        expected_gain
+    );
+  end
+  if (erle_on < 40.0) begin
+    problem = $sformatf("ERLE %0.1f dB below 40 dB at %0.0f kHz", erle_on, corner_hz / 1.0e3);
+  end
   set_mode(MODE_HOLD, 0);
   clear_hp_echo();
 endtask
 
+// Both corners run before the verdict
 task automatic test_tail();
-  tail_run(4.0e3);
-  tail_run(400.0e3);
+  string low;
+  string high;
+  tail_run(4.0e3, low);
+  tail_run(400.0e3, high);
+  if (low != "") fail(low);
+  if (high != "") fail(high);
 endtask
 
 // A silent window empties a large tail state exactly, and the taps' direct form comes back
