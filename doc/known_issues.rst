@@ -57,8 +57,5 @@ Features and tests not built yet
   have no test yet.
 - Mutants of the front end and the FFE are not in ``make mutants`` yet. Their adaptive paths (AGC in
   decision-directed mode, FFE adaptation) have no test against a model, so those mutants would survive.
-- After each master forward slip, the echo canceller's tracking update uses a regressor one cycle off for the
-  next p decisions, because its alignment counts clocks while the FFE counts valid samples. The effect is p
-  slightly wrong updates per slip at a tracking step of 2^-12 or smaller.
 - The retrain time after a 1 ms open cable depends on where the PHY control's schedule is when the cable
   closes (about 200k symbols in ``test-top-disturb``). The specification does not state a limit for it.
