@@ -813,8 +813,9 @@ they have been made.
      - estimate equal to the direct form with shifted taps in 19167 samples; ERLE 66.5 to 67.0 dB after
        every slip
    * - ``ec_leak``
-     - zero error with ℓ = 3 on taps up to 2^22; random error (shift 8, ±127) with ℓ = 4
-     - every tap decays monotonically to 0..7; peak 24k against the bound 650k, no growth
+     - zero error with ℓ = 3 on taps up to 2^22 and g at -1734433, tail section at 150 kHz; random error
+       (shift 8, ±127) with ℓ = 4
+     - every tap decays monotonically to 0..7 and g to 0; peak 25k against the bound 650k, no growth
    * - ``ec_freeze``
      - freeze for 4000 cycles and HOLD for 3000 cycles during training, tail section at 150 kHz, leakage on
      - taps and g unchanged, ERLE 44.2 dB after release
@@ -825,8 +826,9 @@ they have been made.
    * - ``ec_force``
      - 40 tap forces during updates and leakage (in-range, out-of-range and random 32-bit words), force with
        restart, force in the cycle of each slip shift, force of g in the cycle of a backward shift, g forced
-       beyond both ends of its range, index beyond the taps, saturation at shift 0
-     - force wins in every case, tap 79 takes g from before its force; 1998 saturation events, none wrapped
+       beyond both ends of its range, restart in both realignment cycles, index beyond the taps, saturation at
+       shift 0
+     - force wins in every case, tap 79 takes g from before its force; 1999 saturation events, none wrapped
    * - ``ec_snapshot``
      - snapshot in the cycle of a force (10 taps and g), snapshots during adaptation, reads of words 90 and 126
      - shadow holds the value before the force; words 80 to 126 read 0

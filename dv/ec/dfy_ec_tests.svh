@@ -194,6 +194,9 @@ endtask
 task automatic test_leak();
   longint values[TAPS];
   longint previous[TAPS];
+  longint gain;
+  longint gain_previous;
+  longint gain_start;
   longint peak;
   longint block_peak[6];
   longint bound;
@@ -201,12 +204,16 @@ task automatic test_leak();
 
   tx_on = 1'b1;
   residual_source = RES_ZERO;
+  set_tail(dfy_tb_pkg::ec_tail_word(150.0e3));
   set_mode(MODE_TRAIN, 7);
   for (int k = 0; k < TAPS; k++) begin
     force_tap(k, longint'($urandom_range(1 << 23)) - (1 << 22));
   end
+  force_tap(EC_TAIL_INDEX, -longint'($urandom_range(1 << 22)) - 1);
   set_leak(3, 1);
   read_taps(previous);
+  read_tail(gain_previous);
+  gain_start = gain_previous;
   peak = 0;
   for (int k = 0; k < TAPS; k++) begin
     longint magnitude;
@@ -225,12 +232,20 @@ task automatic test_leak();
       if ((values[k] < 0) != (previous[k] < 0) && values[k] != 0) fail("leakage changed a sign");
       previous[k] = values[k];
     end
+    read_tail(gain);
+    if (gain < gain_previous || gain > 0) begin
+      fail($sformatf("g %0d then %0d under leakage alone", gain_previous, gain));
+    end
+    gain_previous = gain;
   end
   for (int k = 0; k < TAPS; k++) begin
     if (values[k] < 0 || values[k] > 7) fail($sformatf("tap %0d left at %0d", k, values[k]));
   end
-  $display("ec_leak: zero error, leak shift 3 every cycle: largest tap %0d decayed to %0d..%0d",
-           peak, 0, 7);
+  if (gain != 0) fail($sformatf("g left at %0d", gain));
+  $display(
+      "ec_leak: zero error, leak shift 3 every cycle: largest tap %0d decayed to 0..7, g %0d decayed to 0",
+      peak, gain_start);
+  set_tail(32'h0);
 
   // Random error: random walk of every tap against leakage
   restart_pulse();
@@ -401,9 +416,19 @@ task automatic test_force();
   force_tap(TAPS - 1, 999);
   expect_tap(TAPS - 1, 999, "force against backward slip shift");
 
+  // Restart in the realignment cycle of each direction
+  tick(130);
+  slip(1'b1);
+  tick(LAT_AFE_NOMINAL + LAT_FE_ECHO - 3);
+  restart_pulse();
+  tick(130);
+  slip(1'b0);
+  tick(LAT_AFE_NOMINAL + LAT_FE_ECHO - 3);
+  restart_pulse();
+  tick(130);
+
   // Force of g in the shift cycle of a backward slip: tap 79 takes g from before the force
   force_tap(EC_TAIL_INDEX, 5555);
-  tick(60);
   slip(1'b0);
   tick(LAT_AFE_NOMINAL + LAT_FE_ECHO - 3);
   force_tap(EC_TAIL_INDEX, -4321);
@@ -420,7 +445,8 @@ task automatic test_force();
   // An index beyond the last tap is ignored
   force_tap(TAPS + 3, 1234);
   tick(5);
-  $display("ec_force: 48 forces against update, leak, restart and slip shift, 4 of them to g");
+  $display(
+      "ec_force: 48 forces against update, leak, restart and slip shift, 4 of them to g; restart in both realignment cycles");
   set_leak(0, 256);
 
   // Saturation: full-scale random error at shift 0 drives every tap into both limits
