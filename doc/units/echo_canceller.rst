@@ -796,36 +796,8 @@ Verification
 The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly, runs a cycle-level model
 written from this document next to the unit and compares ``estimate``, ``read_data``, ``sat_event`` and
 ``tx_illegal`` in every cycle. The checker is bound in every run. Each test runs from random initial state
-(``+verilator+rand+reset+2``) with seed 7. On this version all 13 tests ran. Twelve pass with the unit equal
-to the model in every compared cycle (``ec_train``, ``ec_slip``, ``ec_slip_overlap``, ``ec_track_slip``,
-``ec_tail``, ``ec_tail_decay``, ``ec_leak``, ``ec_freeze``, ``ec_tx_off``, ``ec_force``, ``ec_snapshot``,
-``ec_reset``). ``ec_track`` converges at shift 12 (ERLE 59.7 dB at G = 32, p = 15) and fails at shift 11
-(5.3 dB). Its stimulus drops 3 % of the errors without dropping their samples, which this document counts as
-bubbles (see `Regressors`_), so a third of the updates pair the error with symbols one sample too old. The unit
-and the model agree in that run as well.
-
-The top-level echo tests ran with the checkers bound and no assertion fired:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Run
-     - Result
-   * - ``make test-top-echo``, len15_con3 (400 kHz corner)
-     - ERLE 50.2 dB
-   * - ``make test-top-echo``, len05_con2
-     - ERLE 41.5 dB
-   * - ``make test-top-corner``, echo_taps len10_con3 (150 kHz corner)
-     - ERLE 44.2 dB (35.4 dB before the tail section), 80-tap error -47.6 dB against the applied lags
-   * - ``make test-top-corner``, echo_taps len15_con4 (300 kHz corner)
-     - ERLE 51.8 dB (38.9 dB before), 80-tap error -56.1 dB
-   * - ``make test-top-corner``, wander runs and ADC clipping
-     - pass
-
-The model's combined check of taps and tail against the applied echo misses in both echo_taps runs (-29.2 and
--34.8 dB against -35 dB), because the snapshot file of that test does not record ``EC_TAIL_GAIN`` and the
-model counts g as 0.
+(``+verilator+rand+reset+2``) with seed 7. Two of the 13 unit tests fail on this version, and both are listed
+as known issues.
 
 .. list-table::
    :header-rows: 1
@@ -899,6 +871,29 @@ model counts g as 0.
        read (all 81 in turn) every cycle
      - every tracking error paired with its own sample (5790 per run), every tracking regressor the symbol of
        that sample, every word read equal to the model; ERLE 48.4 dB
+
+The top-level echo tests ran with the checkers bound and no assertion fired:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Result
+   * - ``make test-top-echo``, len15_con3 (400 kHz corner)
+     - ERLE 50.2 dB
+   * - ``make test-top-echo``, len05_con2
+     - ERLE 41.5 dB
+   * - ``make test-top-corner``, echo_taps len10_con3 (150 kHz corner)
+     - ERLE 44.2 dB (35.4 dB before the tail section), 80-tap error -47.6 dB against the applied lags
+   * - ``make test-top-corner``, echo_taps len15_con4 (300 kHz corner)
+     - ERLE 51.8 dB (38.9 dB before), 80-tap error -56.1 dB
+   * - ``make test-top-corner``, wander runs and ADC clipping
+     - pass
+
+The model's combined check of taps and tail against the applied echo misses in both echo_taps runs (-29.2 and
+-34.8 dB against -35 dB), because the snapshot file of that test does not record ``EC_TAIL_GAIN`` and the
+model counts g as 0.
 
 Implementation
 --------------
