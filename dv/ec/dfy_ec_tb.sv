@@ -138,7 +138,7 @@ module dfy_ec_tb;
   real tail_state = 0.0;
   int tail_lag = 0;
 
-  // Direct-form reference for the slip test: static taps, shifted from each slip's first sample
+  // Direct-form reference with static taps and g, shifted from the first sample of each slip
   logic direct_check = 1'b0;
   longint direct_from = 0;
   longint direct_checked = 0;
