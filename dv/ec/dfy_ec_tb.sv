@@ -54,45 +54,47 @@ module dfy_ec_tb;
   longint model_tail_gain;
   longint model_tail_state;
   longint model_err_sample;
+  logic model_regressor_miss;
 
   dfy_ec_model #(
       .TAPS(TAPS)
   ) u_model (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tx_symbol    (tx_symbol),
-      .residual     (echo_bus.residual),
-      .err_valid    (err_bus.valid),
-      .err_error    (err_bus.error),
-      .mode         (loop_bus.mode),
-      .shift        (loop_bus.shift),
-      .restart      (loop_bus.restart),
-      .freeze       (loop_bus.freeze),
-      .force_valid  (loop_bus.force_valid),
-      .force_index  (loop_bus.force_index),
-      .force_data   (loop_bus.force_data),
-      .snap_req     (loop_bus.snap_req),
-      .read_index   (loop_bus.read_index),
-      .role_master  (timing_bus.role_master),
-      .slip_fwd     (timing_bus.slip_fwd),
-      .slip_bwd     (timing_bus.slip_bwd),
-      .bulk_delay   (cfg_bus.ec.bulk_delay),
-      .main_pos     (cfg_bus.ffe.main_pos),
-      .leak_shift   (cfg_bus.ec.leak_shift),
-      .leak_interval(cfg_bus.ec.leak_interval),
-      .tail_k1      (cfg_bus.ec.tail_k1),
-      .tail_k2      (cfg_bus.ec.tail_k2),
-      .tail_add     (cfg_bus.ec.tail_add),
-      .tx_active    (cfg_bus.tx_active),
-      .estimate     (model_estimate),
-      .read_data    (model_read_data),
-      .read_known   (model_read_known),
-      .sat_event    (model_sat_event),
-      .tx_illegal   (model_tx_illegal),
-      .coef_out     (model_coef),
-      .tail_gain    (model_tail_gain),
-      .tail_state   (model_tail_state),
-      .err_sample   (model_err_sample)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tx_symbol     (tx_symbol),
+      .residual      (echo_bus.residual),
+      .err_valid     (err_bus.valid),
+      .err_error     (err_bus.error),
+      .mode          (loop_bus.mode),
+      .shift         (loop_bus.shift),
+      .restart       (loop_bus.restart),
+      .freeze        (loop_bus.freeze),
+      .force_valid   (loop_bus.force_valid),
+      .force_index   (loop_bus.force_index),
+      .force_data    (loop_bus.force_data),
+      .snap_req      (loop_bus.snap_req),
+      .read_index    (loop_bus.read_index),
+      .role_master   (timing_bus.role_master),
+      .slip_fwd      (timing_bus.slip_fwd),
+      .slip_bwd      (timing_bus.slip_bwd),
+      .bulk_delay    (cfg_bus.ec.bulk_delay),
+      .main_pos      (cfg_bus.ffe.main_pos),
+      .leak_shift    (cfg_bus.ec.leak_shift),
+      .leak_interval (cfg_bus.ec.leak_interval),
+      .tail_k1       (cfg_bus.ec.tail_k1),
+      .tail_k2       (cfg_bus.ec.tail_k2),
+      .tail_add      (cfg_bus.ec.tail_add),
+      .tx_active     (cfg_bus.tx_active),
+      .estimate      (model_estimate),
+      .read_data     (model_read_data),
+      .read_known    (model_read_known),
+      .sat_event     (model_sat_event),
+      .tx_illegal    (model_tx_illegal),
+      .coef_out      (model_coef),
+      .tail_gain     (model_tail_gain),
+      .tail_state    (model_tail_state),
+      .err_sample    (model_err_sample),
+      .regressor_miss(model_regressor_miss)
   );
 
   // Test state
@@ -113,7 +115,8 @@ module dfy_ec_tb;
   int random_residual = 0;
   real err_gain = 1.0;
   real err_noise_rms = 0.0;
-  int err_drop_per_mille = 0;
+  int bubble_per_mille = 0;
+  longint last_bubble = 0;
 
   // Slicer error stream, one entry per sample; a forward slip's repeated sample is a bubble that
   // the FFE skips, so the cursor of the next p outputs is one sample further back
@@ -135,7 +138,7 @@ module dfy_ec_tb;
   real tail_state = 0.0;
   int tail_lag = 0;
 
-  // Direct-form reference for the slip test: static taps, shifted from each slip's first sample
+  // Direct-form reference with static taps and g, shifted from the first sample of each slip
   logic direct_check = 1'b0;
   longint direct_from = 0;
   longint direct_checked = 0;
@@ -217,8 +220,8 @@ module dfy_ec_tb;
 
   // Pole of an EC_TAIL word
   function automatic real tail_pole_of(input logic [31:0] word);
-    int k1;
-    int k2;
+    int  k1;
+    int  k2;
     real pole;
     k1 = int'(word[EC_TAIL_K1_LSB+:EC_TAIL_K1_W]);
     k2 = int'(word[EC_TAIL_K2_LSB+:EC_TAIL_K2_W]);
@@ -305,16 +308,25 @@ module dfy_ec_tb;
       fail($sformatf("tx_illegal %0b, model expects %0b", cfg_bus.tx_illegal, model_tx_illegal));
     end
     if (!model_only && seen_reset && model_read_known && loop_bus.read_data !== model_read_data) begin
-      fail($sformatf("read_data 0x%0h, model expects 0x%0h (index %0d)", loop_bus.read_data,
-                     model_read_data, last_read_index));
+      fail($sformatf(
+           "read_data 0x%0h, model expects 0x%0h (index %0d)",
+           loop_bus.read_data,
+           model_read_data,
+           last_read_index
+           ));
     end
     last_read_index = int'(loop_bus.read_index);
+
+    if (seen_reset && model_regressor_miss)
+      fail("a tracking regressor of the model is not the symbol of its sample");
 
     // The model's update of this cycle used the error that was on the bus in the cycle before
     if (pair_check && last_bus_valid) begin
       if (model_err_sample != last_bus_sample) begin
-        fail($sformatf("tracking error of sample %0d paired with sample %0d", last_bus_sample,
-                       model_err_sample));
+        fail(
+            $sformatf(
+            "tracking error of sample %0d paired with sample %0d", last_bus_sample, model_err_sample
+            ));
       end
       paired_count++;
     end
@@ -344,7 +356,7 @@ module dfy_ec_tb;
     end else begin
       longint target;
       int expected;
-      target = now - LAT_FE_ECHO;
+      target   = now - LAT_FE_ECHO;
       direct_u = tail_step(direct_u, clean_hist(target - longint'(cfg_bus.ec.bulk_delay) - TAPS));
       while (shift_at.size() > 0 && shift_at[0] <= target) begin
         if (shift_dir[0] > 0) begin
@@ -420,6 +432,14 @@ module dfy_ec_tb;
     sample_error[slot] =
         clip_signed(round_real(err_gain * error_m + err_noise_rms * gaussian()), ERR_W);
     sample_tag[slot] = m;
+
+    // Extra bubbles without a slip, as far apart as forward slips are
+    if (bubble_per_mille > 0 && m - last_bubble >= 128 && $urandom_range(
+            999
+        ) < bubble_per_mille) begin
+      bubble_tag[slot] = m;
+      last_bubble = m;
+    end
     cursor = now - ErrorPath;
     if (is_bubble(cursor)) begin
       cursor = -1;
@@ -431,7 +451,7 @@ module dfy_ec_tb;
       if (cursor < 0 || sample_tag[int'(cursor%SampleRing)] != cursor) cursor = -1;
     end
     bus_sample[int'(now%SampleRing)] = cursor;
-    err_bus.valid <= (cursor >= 0) && ($urandom_range(999) >= err_drop_per_mille);
+    err_bus.valid <= cursor >= 0;
     err_bus.error <= (cursor >= 0) ? ERR_W'(sample_error[int'(cursor%SampleRing)]) : '0;
     err_bus.decision <= SYM_ZERO;
     err_bus.slicer_in <= '0;
@@ -469,8 +489,8 @@ module dfy_ec_tb;
 
   // EC_TAIL register word into the configuration fields
   task automatic set_tail(input logic [31:0] word);
-    cfg_bus.ec.tail_k1 = word[EC_TAIL_K1_LSB+:EC_TAIL_K1_W];
-    cfg_bus.ec.tail_k2 = word[EC_TAIL_K2_LSB+:EC_TAIL_K2_W];
+    cfg_bus.ec.tail_k1  = word[EC_TAIL_K1_LSB+:EC_TAIL_K1_W];
+    cfg_bus.ec.tail_k2  = word[EC_TAIL_K2_LSB+:EC_TAIL_K2_W];
     cfg_bus.ec.tail_add = word[EC_TAIL_ADD];
   endtask
 
@@ -582,8 +602,8 @@ module dfy_ec_tb;
   endtask
 
   task automatic clear_hp_echo();
-    tail_pole = 0.0;
-    tail_amp = 0.0;
+    tail_pole  = 0.0;
+    tail_amp   = 0.0;
     tail_state = 0.0;
     load_echo(1.0);
   endtask
@@ -625,9 +645,9 @@ module dfy_ec_tb;
     for (int i = 0; i < Ring; i++) sym_hist[i] = 0;
     for (int i = 0; i < SampleRing; i++) begin
       sample_error[i] = 0;
-      sample_tag[i] = -1;
-      bubble_tag[i] = -1;
-      bus_sample[i] = -1;
+      sample_tag[i]   = -1;
+      bubble_tag[i]   = -1;
+      bus_sample[i]   = -1;
     end
   endtask
 
