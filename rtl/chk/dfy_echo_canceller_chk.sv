@@ -649,9 +649,11 @@ module dfy_echo_canceller_chk
   a_readback :
   assert property (@(posedge clk) disable iff (!rst_n) read_check_q |-> read_data == read_expected_q);
 
-  // Illegal transmit code flagged one cycle later
+  // Illegal transmit code flagged one cycle later; the cycle after reset shows the reset value
   a_tx_illegal :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_illegal == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> tx_illegal == $past(
       tx_symbol == SYM_ILLEGAL
   ));
 
