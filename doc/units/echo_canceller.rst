@@ -582,36 +582,51 @@ unit LAT_err cycles after that sample and passes three pipeline registers, so th
 
    L_g = \mathrm{LAT\_err} + 5 = 8 \ (\mathrm{training}), \qquad 16 + p \ (\mathrm{tracking})
 
-The regressor u has power E[u^2] = (2/3) / (1 - a^2), which is large for a pole near 1 (about 900 symbols^2 at
-the 4 kHz corner), and the same bound applies with μ E[u^2] in place of μ (2/3). The step rule
-shift_g >= K1 + 3 keeps μ (2/3) <= 0.1 (1 - a^2) for the worst pole of a given K1 (a = 1 - 2^-(K1+1)), so
-μ E[u^2] <= 0.083 per unit of loop gain.
+The regressor u has power E[u^2] = (2/3) / (1 - a^2), which is large for a pole near 1 (about 910 symbols^2 at
+the 4 kHz corner). The step rule shift_g >= K1 + 3 keeps μ (2/3) <= 0.1 (1 - a^2) for the worst pole of a
+given K1, so on average μ E[u^2] <= 0.083 per unit of loop gain, below the delayed-LMS bound of the taps'
+section for L_g = 8 (0.209).
+
+The average is not what limits g, though. u changes over about 2^K1 samples, far slower than the loop delay,
+so the loop sees the present u and is stable only while
+
+.. math::
+
+   2^{-\mathrm{shift}_g}\, G\, u^2 < 2 \sin\frac{\pi}{2\,(2 L_g - 1)}
+
+With shift_g = K1 + n and a = 1 - 2^-K1 (E[u^2] about 2^K1 / 3) the largest stable \|u\| is about
+sqrt(3 x bound x 2^n / G) times the rms of u:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 22 34
+   :widths: 30 14 18 38
 
    * - Case
      - L_g
-     - Bound on μ E[u^2] G
-     - Stable with shift_g = K1 + n for
-   * - Training, G = 1
+     - Bound
+     - Largest stable \|u\| over its rms
+   * - Training, G = 1, n = 3
      - 8
      - 0.209
-     - n >= 2 (the rule gives n >= 3)
-   * - Tracking, p = 3
+     - 2.2 (at 4 kHz, K1 = 11: \|u\| < 58.5 symbols against an rms of 30)
+   * - Training, G = 1, n = 5
+     - 8
+     - 0.209
+     - 4.5
+   * - Tracking, p = 3, n = 3
      - 19
      - 0.085
-     - G <= 2^(n-3)
-   * - Tracking, p = 15
+     - 1.4 / sqrt(G)
+   * - Tracking, p = 15, n = 3
      - 31
      - 0.052
-     - G <= 0.6 x 2^(n-3)
+     - 1.1 / sqrt(G)
 
-Because shift_g is the larger of the gear's shift and K1 + 3, the tracking gears add margin at the higher
-corners (K1 of 5 or 6 against shifts of 12 to 16, n of 6 to 11). At the lowest corners (K1 of 10 or 11) the
-first tracking gear gives n = 3, which is stable for G up to about 1, and the top gear n = 5 or 6, stable for
-G up to about 4 to 8 (p = 3). In training every corner is stable.
+So with the margin of 3, g oscillates in the stretches where \|u\| stays above about twice its rms, which at
+the low corners (K1 of 10 or 11) last for thousands of samples. Because shift_g is the larger of the gear's
+shift and K1 + 3, the tracking gears add margin at the high corners (K1 of 5 or 6 against shifts of 12 to 16,
+n of 6 to 11) but none at the low ones. A margin of 5 in training, or a step scaled by the present u^2, would
+keep g stable to about 4.5 times the rms.
 
 Master slips
 ------------
