@@ -23,12 +23,6 @@ Failing tests
   is stable only while μ u^2 < 0.21 for the present u, which at K1 = 11 means \|u\| < 58.5 symbols, about twice
   the rms of u. A margin of 5 (stable to about 4 times the rms) or a step normalized to u^2 would be needed.
   The 400 kHz corner passes (58.6 dB).
-- ``test:ec_slip_overlap`` The echo canceller checker's ``a_tx_illegal`` fails in the first cycle after a
-  reset whose last cycle carried the illegal code (third run, cycle 2523 with seed 7). The unit and the model
-  both keep ``tx_illegal`` low in that cycle, because ``tx_symbol`` is ignored while ``rst_n`` is low, but the
-  assertion compares the flag with the symbol of the reset cycle. The assertion needs the reset excluded from
-  its past cycle as well. Built without the checker, the same run passes with every estimate of all three
-  runs equal to the direct form.
 
 Missed targets
 --------------

@@ -811,8 +811,8 @@ Verification
 The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly, runs a cycle-level model
 written from this document next to the unit and compares ``estimate``, ``read_data``, ``sat_event`` and
 ``tx_illegal`` in every cycle. The checker is bound in every run. Each test runs from random initial state
-(``+verilator+rand+reset+2``) with seed 7. Two of the 13 unit tests fail on this version, and both are listed
-as known issues.
+(``+verilator+rand+reset+2``) with seed 7. One of the 13 unit tests fails on this version (``ec_tail`` at
+the 4 kHz corner), and it is listed as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -864,9 +864,7 @@ as known issues.
    * - ``ec_slip_overlap``
      - a forward slip followed by a backward one 2, 5 and 40 cycles later and the reverse, on random static
        taps and g, tail section off, at 150 kHz and at 4 kHz
-     - fails: the checker's ``a_tx_illegal`` fires after the reset that starts the third run (a known issue).
-       The first two runs give 1086 estimates each equal to the direct form with the shifted taps, g and the
-       tail term, and a build without the checker passes all three
+     - 3 x 1086 estimates equal to the direct form with the shifted taps, g and the tail term
    * - ``ec_tail``
      - echo with a one-pole high-pass tail at 4 kHz and at 400 kHz, 30 dB below the main echo past the 80
        taps; the default training gears with the taps alone, then again with ``EC_TAIL`` from the corner,
