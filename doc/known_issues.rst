@@ -27,9 +27,10 @@ Failing tests
 Missed targets
 --------------
 
-- Area. ``make synth`` gives 151k cells and 12.1k flops against the plan's 60k to 90k. The echo canceller is
-  85k cells (1,064 per tap against 530 to 740) because the exact chain realignment at a forward slip needs a
-  three-input add in every stage, and the FFE is 31k cells against about 13k.
+- Area. ``make synth`` gives 137k cells and 12.6k flops against the plan's 60k to 90k. The echo canceller is
+  71k cells with its tail section, 886 per tap against at most 740. Its chain is down to about 264 cells per
+  stage, but the coefficient bank (update adder, saturation, slip shift, force and snapshot shadow) alone is
+  about 486 per tap. The FFE is 31k cells against about 13k.
 - Layout. The reduced top (16 echo taps, 8 FFE taps) is about 76k cells, above the 40k at which the
   requirements ask for reduced sizes or unit-by-unit layout, so ``make pnr`` was run only through floorplan.
   No layout was routed, so the routed-netlist test and the Icarus start from X have not been run either.
