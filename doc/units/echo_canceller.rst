@@ -903,6 +903,8 @@ The top-level echo tests ran with the checkers bound and no assertion fired:
      - ERLE 51.8 dB (38.9 dB before), 80-tap error -56.1 dB
    * - ``make test-top-corner``, wander runs and ADC clipping
      - pass
+   * - ``make test-top-regs``
+     - pass, with ``EC_TAIL`` in the read and write table (reset 0, bits 0x00011F0F)
 
 The model's combined check of taps and tail against the applied echo misses in both echo_taps runs (-29.2 and
 -34.8 dB against -35 dB), because the snapshot file of that test does not record ``EC_TAIL_GAIN`` and the

@@ -38,6 +38,7 @@ function automatic void regs_rw_table(ref regs_rw_t entries[$]);
   entries.push_back('{REG_LOSS_TIME, 32'd32, 32'h0000_FFFF});
   entries.push_back('{REG_LEVEL_MIN, 32'd128, 32'h0000_1FFF});
   entries.push_back('{REG_FAR_END_THRESH, 32'd400, 32'h000F_FFFF});
+  entries.push_back('{REG_EC_TAIL, 32'h0000_0000, 32'h0001_1F0F});
 endfunction
 
 // Gear words by schedule, gear 0 to gear 3
@@ -155,7 +156,7 @@ task automatic regs_errors();
   logic [APB_ADDR_W-1:0] unmapped[17] = '{
       12'h02C,
       12'h03C,
-      12'h08C,
+      12'h090,
       12'h0FC,
       12'h180,
       12'h1FC,
@@ -166,7 +167,7 @@ task automatic regs_errors();
       12'h380,
       12'h7FC,
       REG_EC_COEF_BASE + 12'(4 * EC_TAPS),
-      12'h9FC,
+      12'h9F8,
       REG_FFE_COEF_BASE + 12'(4 * FFE_TAPS),
       REG_DFE_COEF_BASE + 12'(4 * DFE_TAPS),
       12'hFFC
