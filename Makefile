@@ -38,7 +38,7 @@ FORMAL_TARGETS :=
 all: lint elab test
 
 help:
-	@echo "lint elab test formal coverage mutants synth pnr model"
+	@echo "lint elab test formal coverage mutants synth pnr accept"
 
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module dfy_top $(LINT_WAIVERS) $(RTL_SRC)
@@ -63,6 +63,7 @@ test:
 	@mkdir -p $(BUILD)/logs
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(UNIT_TESTS) $(TOP_TESTS) 2>&1 | tee $(BUILD)/logs/test.log; \
 		echo $$? > $(BUILD)/logs/test.status
+	@$(PYTHON) dv/scripts/misses.py $(BUILD)/logs/test.log
 	@$(PYTHON) dv/scripts/summary.py $(BUILD)/logs/test.log $$(cat $(BUILD)/logs/test.status)
 
 formal: $(FORMAL_TARGETS)
@@ -75,8 +76,11 @@ mutants:
 		--waived M10
 
 # Coverage: every test once more on coverage builds with shorter runs, then lines and branches of rtl/
+# The acceptance sets run one case per role there, because their figures are judged in make test.
 COV_BUILD := $(BUILD)/cov
-COV_SHORT := TB_FIXED_SYMBOLS=20000 TB_PPM_SYMBOLS=100000
+COV_SHORT := TB_FIXED_SYMBOLS=20000 TB_PPM_SHORT_SYMBOLS=50000 TB_STEADY_SHORT_SYMBOLS=60000 \
+	'ACC_STEADY_TEST_CASES=master-len07_con4 slave-len10_con3' \
+	'ACC_ERLE_TEST_CASES=master-len07_con4 slave-len10_con3-corner_p20'
 
 coverage:
 	@rm -rf $(COV_BUILD)/run && mkdir -p $(COV_BUILD)

@@ -262,11 +262,18 @@ module dfy_tb
 
   // EC_TAIL from the profile's coupling corner, as software writes it after reset. The pole can
   // be programmed off the line's real corner (+tail_corner_div=1.2 programs corner / 1.2).
+  // +ec_tail_reset leaves the register at its reset value, the tail section off, for comparison
+  // runs by hand. No make target uses it.
   real tail_corner_div = 1.0;
 
   task automatic program_ec_tail();
     logic [31:0] word;
     if (u_line.hp_corner_hz <= 0.0) fail("EC_TAIL needs a profile with hp_corner_hz");
+    if ($test$plusargs("ec_tail_reset")) begin
+      $display("EC_TAIL left at its reset value, tail section off (+ec_tail_reset)");
+      u_recorder.note("ec_tail_word", "0x00000");
+      return;
+    end
     void'($value$plusargs("tail_corner_div=%f", tail_corner_div));
     word = ec_tail_word(u_line.hp_corner_hz / tail_corner_div);
     apb_write(REG_EC_TAIL, word);
@@ -284,6 +291,7 @@ module dfy_tb
   `include "dfy_test_slip.sv"
   `include "dfy_test_corner.sv"
   `include "dfy_test_startup.sv"
+  `include "dfy_test_steady.sv"
 `ifdef DFY_HAVE_TEST_REGS
   `include "dfy_test_regs.sv"
 `endif
@@ -328,6 +336,7 @@ module dfy_tb
       "echo_taps", "wander_runs", "agc_clip": test_corner(test);
       "cold_start_slave", "cold_start_master", "loss_burst", "loss_open", "loss_echo_step", "loss_none":
       test_startup(test);
+      "steady": test_steady();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

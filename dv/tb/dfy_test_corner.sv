@@ -34,17 +34,19 @@ endtask
 
 // Echo taps after training
 // The applied echo of tap k is the response at lag B + k through the coupling high-pass, the way
-// the line model builds it in the slave at code 0 (transmit at edge t+1, ADC two cycles late).
+// the line model builds it (transmit at edge t+1, ADC two cycles late). The slave samples the echo
+// at the clock edge, the master at its code.
 task automatic applied_echo_taps(output real applied[EC_TAPS]);
   int length = EC_TAPS + scenario_bulk + 4;
+  int phase = role_master ? scenario_pi_code : 0;
   real lowpass = 0.0;
   real impulse;
   real filtered[];
   filtered = new[length];
   for (int lag = 0; lag < length; lag++) begin
     impulse = 0.0;
-    if (lag >= 3 && (lag - 3) * TicksPerUi < u_line.echo_points)
-      impulse = u_line.echo_resp[(lag-3)*TicksPerUi];
+    if (lag >= 3 && (lag - 3) * TicksPerUi + phase < u_line.echo_points)
+      impulse = u_line.echo_resp[(lag-3)*TicksPerUi+phase];
     lowpass += u_line.hp_alpha * (impulse - lowpass);
     filtered[lag] = (impulse - lowpass) * 512.0;
   end
@@ -53,6 +55,7 @@ endtask
 
 task automatic test_echo_taps();
   logic [31:0] words[EC_TAPS];
+  logic [31:0] tail_word;
   real taps[EC_TAPS];
   real applied[EC_TAPS];
   real error_energy = 0.0;
@@ -63,16 +66,19 @@ task automatic test_echo_taps();
   int worst = 0;
   int fd;
 
+  void'($value$plusargs("target=%s", corner_target));
   echo_train_run();
   apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT));
   snap_line = u_recorder.adc_lines;
   for (int k = 0; k < EC_TAPS; k++) apb_read(REG_EC_COEF_BASE + 12'(4 * k), words[k]);
+  apb_read(REG_EC_COEF_BASE + 12'(4 * EC_TAIL_INDEX), tail_word);
 
+  // Tail gain g after the 80 taps, as the model's echo-taps reads it
   fd = $fopen({out_folder, "ec_taps.txt"}, "w");
   if (fd == 0) fail($sformatf("cannot write ec_taps.txt in %s", out_folder));
   $fwrite(fd, "%0d", snap_line);
   foreach (words[k]) $fwrite(fd, " %0d", $signed(words[k]));
-  $fwrite(fd, "\n");
+  $fwrite(fd, " %0d\n", $signed(tail_word));
   $fclose(fd);
 
   // Window word to ADC LSBs: 10 fraction bits in quarter LSBs
@@ -90,6 +96,8 @@ task automatic test_echo_taps();
       "echo_taps %s: snapshot at adc line %0d, largest tap error at tap %0d (%.3f against %.3f LSB)",
       u_line.profile_name, snap_line, worst, taps[worst], applied[worst]);
   u_recorder.note("worst_tap", $sformatf("%0d", worst));
+  u_recorder.note("tail_gain", $sformatf("%0d", $signed(tail_word)));
+  corner_figure("tail_gain_lsb", real'($signed(tail_word)) / 4096.0, "LSB", "(reported)", 1'b1);
   corner_figure("tap_error_db", tap_error_db, "dB", "<= -35 dB", tap_error_db <= -35.0);
   corner_figure("erle_db", erle_db, "dB", ">= 40 dB", erle_db >= 40.0);
   corner_finish();

@@ -31,9 +31,13 @@ function automatic real residual_power(input int lag, input int first, input int
 endfunction
 
 task automatic test_echo_train();
-  real erle_db;
+  string target = "test-top-echo";
+  real   erle_db;
+  void'($value$plusargs("target=%s", target));
   echo_train_run();
   echo_train_erle(erle_db);
+  $display("  %-36s %10.2f dB   target >= 40 dB  %-4s [make %s]", "erle_db", erle_db,
+           erle_db >= 40.0 ? "ok" : "MISS", target);
   if (erle_db < 40.0) fail($sformatf("ERLE %.2f dB, target 40 dB", erle_db));
 endtask
 
@@ -47,7 +51,11 @@ task automatic echo_train_run();
     u_line.noise_rms = 0.0;
     u_line.xtalk_rms = 0.0;
   end
-  role_master = 1'b0;
+
+  // Slave at code 0 unless a scenario says master
+  if (scenario_path.len() > 0) read_scenario(scenario_path);
+  else scenario_master = 1'b0;
+  role_master = scenario_master;
   u_phy.free_run(1'b1, 1'b0);
 
   apply_reset();
@@ -58,6 +66,12 @@ task automatic echo_train_run();
   modes[LOOP_OFS] = MODE_TRACK;
   apb_write(REG_CTRL, 32'((1 << CTRL_MANUAL) | (1 << CTRL_ENABLE)));
   apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 1024));
+
+  // The master samples the echo at its own code, so we train there
+  if (role_master) begin
+    apb_write(REG_FORCE_PI, force_pi_word(1'b1, scenario_pi_code));
+    wait_code(scenario_pi_code);
+  end
   erle_on = 1'b1;
   u_recorder.start(out_folder, SLICER_LEVEL_DEF);
 
@@ -102,6 +116,7 @@ task automatic echo_train_erle(output real erle_db);
   u_recorder.note("erle_db", $sformatf("%.2f", erle_db));
   u_recorder.note("residual_lag", $sformatf("%0d", best_lag));
   u_recorder.note("echo_rms_lsb", $sformatf("%.2f", $sqrt(echo_power)));
-  $display("echo_train %s: ERLE %.2f dB (echo %.1f LSB rms, residual %.3f LSB rms, lag %0d)",
-           u_line.profile_name, erle_db, $sqrt(echo_power), $sqrt(best_power), best_lag);
+  $display("%s %s %s: ERLE %.2f dB (echo %.1f LSB rms, residual %.3f LSB rms, lag %0d)", test_name,
+           u_line.profile_name, role_master ? "master" : "slave", erle_db, $sqrt(echo_power),
+           $sqrt(best_power), best_lag);
 endtask

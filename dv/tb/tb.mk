@@ -71,20 +71,30 @@ test-top-reset: $(TB_BIN)
 	$(RUN_TEST) pi_force -- $(TB_BIN) +test=pi_force +profile=$(TB_CASES_DIR)/profile_len07_con4.txt \
 		+scenario=$(TB_BUILD)/reset/scenario.txt +symbols=$(TB_RESET_SYMBOLS) +seed=8 +out=$(TB_BUILD)/reset/
 
-# Slave at +/-200 ppm with the timing loop tracking, 1e6 symbols each
+# Slave at +/-200 ppm with the timing loop tracking: 1e6 symbols each in make accept, a shortened run of
+# about 20 wraps in make test
 TB_PPM_SYMBOLS ?= 1000000
+TB_PPM_SHORT_SYMBOLS ?= 100000
 TB_PPM_CASES := p200 m200
 tb_ppm = $(subst p,,$(subst m,-,$(1)))
 
-$(TB_BUILD)/ppm-%/done: $(TB_BIN)
-	@rm -rf $(@D) && mkdir -p $(@D)
-	$(TB_MODEL) ideal --profile $(TB_CASES_DIR)/profile_len05_con2.txt --role slave \
-		--ppm $(call tb_ppm,$*) --phase mm --out $(@D)/scenario.txt
-	$(RUN_TEST) ppm-$* -- $(TB_BIN) +test=ppm +name=ppm-$* +profile=$(TB_CASES_DIR)/profile_len05_con2.txt \
-		+scenario=$(@D)/scenario.txt +gear=1 +symbols=$(TB_PPM_SYMBOLS) +seed=4 +out=$(@D)/
-	@touch $@
+define tb_ppm_run
+@rm -rf $(@D) && mkdir -p $(@D)
+$(TB_MODEL) ideal --profile $(TB_CASES_DIR)/profile_len05_con2.txt --role slave \
+	--ppm $(call tb_ppm,$*) --phase mm --out $(@D)/scenario.txt
+$(RUN_TEST) $(notdir $(@D)) -- $(TB_BIN) +test=ppm +name=$(notdir $(@D)) \
+	+profile=$(TB_CASES_DIR)/profile_len05_con2.txt +scenario=$(@D)/scenario.txt +gear=1 +symbols=$(1) \
+	+seed=4 +out=$(@D)/
+@touch $@
+endef
 
-test-top-ppm: $(addprefix $(TB_BUILD)/ppm-,$(addsuffix /done,$(TB_PPM_CASES)))
+$(TB_BUILD)/ppm-%/done: $(TB_BIN)
+	$(call tb_ppm_run,$(TB_PPM_SYMBOLS))
+
+$(TB_BUILD)/ppm_short-%/done: $(TB_BIN)
+	$(call tb_ppm_run,$(TB_PPM_SHORT_SYMBOLS))
+
+test-top-ppm: $(addprefix $(TB_BUILD)/ppm_short-,$(addsuffix /done,$(TB_PPM_CASES)))
 
 # Echo training with the far end silent: ERLE at the widest coupling corner and on a short cable
 # Noise and crosstalk are off, because the fast wander loop follows their low-frequency part and the

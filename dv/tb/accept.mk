@@ -1,0 +1,84 @@
+# Acceptance: full-duplex steady state after the automatic start-up (use case 1) and ERLE (use case 2)
+
+ACC_ROLES := master slave
+ACC_PROFILES := len01_con2 len03_con3 len05_con2 len07_con4 len10_con3 len12_con2 len15_con3 len15_con4
+ACC_CASES := $(foreach role,$(ACC_ROLES),$(addprefix $(role)-,$(ACC_PROFILES)))
+
+# Case names are role-profile, with -corner_p20 or -corner_m20 when the line's real coupling corner
+# lies 20 % above or below the one EC_TAIL is programmed for
+acc_word = $(word $(2),$(subst -, ,$(1)))
+acc_role = $(call acc_word,$(1),1)
+acc_profile = $(TB_CASES_DIR)/profile_$(call acc_word,$(1),2).txt
+acc_corner_div = $(if $(filter corner_p20,$(call acc_word,$(1),3)),1.2,$(if \
+	$(filter corner_m20,$(call acc_word,$(1),3)),0.8,1.0))
+
+# Use case 1
+# The model needs at least 60,000 recorded lines (40,000 skipped, 20,000 measured). Start-up takes up
+# to 400,000 symbols before the record, so the watchdog is set from the record length.
+TB_STEADY_SYMBOLS ?= 1000000
+TB_STEADY_SHORT_SYMBOLS ?= 100000
+ACC_STEADY_TEST_CASES ?= $(ACC_CASES)
+
+define acc_steady_run
+@rm -rf $(@D) && mkdir -p $(@D)
+$(RUN_TEST) $(notdir $(@D)) -- bash -c '$(TB_BIN) +test=steady +name=$(notdir $(@D)) \
+	+role=$(call acc_role,$*) +profile=$(call acc_profile,$*) +symbols=$(1) +watchdog=$$(($(1) + 600000)) \
+	+seed=21 +target=$(2) +out=$(@D)/; status=$$?; \
+	echo "model check of $(notdir $(@D)), make $(2)"; \
+	$(TB_MODEL) check-steady --profile $(call acc_profile,$*) --role $(call acc_role,$*) \
+	--rec $(@D)/ || status=1; exit $$status'
+@touch $@
+endef
+
+$(TB_BUILD)/steady-%/done: $(TB_BIN)
+	$(call acc_steady_run,$(TB_STEADY_SYMBOLS),accept)
+
+$(TB_BUILD)/steady_short-%/done: $(TB_BIN)
+	$(call acc_steady_run,$(TB_STEADY_SHORT_SYMBOLS),test-top-steady)
+
+# Use case 2
+# Echo training as in echo_taps, in both roles, with EC_TAIL from the programmed corner. Noise and
+# crosstalk are off for the reason given at test-top-echo. The runs are not shortened in make test,
+# because the canceller's slow modes need the 2e5 symbols at the last gear.
+TB_ERLE_SYMBOLS ?= 200000
+ACC_ERLE_TEST_CASES ?= $(ACC_CASES) $(foreach corner,corner_p20 corner_m20,slave-len10_con3-$(corner) \
+	master-len15_con4-$(corner))
+ACC_ERLE_CASES := $(ACC_CASES) $(foreach corner,corner_p20 corner_m20,$(addsuffix -$(corner),$(ACC_CASES)))
+acc_erle_target = $(if $(filter $(1),$(ACC_ERLE_TEST_CASES)),test-top-erle,accept)
+
+$(TB_BUILD)/erle-%/done: $(TB_BIN)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(TB_MODEL) ideal --profile $(call acc_profile,$*) --role $(call acc_role,$*) --echo-training \
+		--out $(@D)/scenario.txt
+	$(RUN_TEST) erle-$* -- bash -c '$(TB_BIN) +test=echo_taps +name=erle-$* \
+		+target=$(call acc_erle_target,$*) +profile=$(call acc_profile,$*) +scenario=$(@D)/scenario.txt \
+		+tail_corner_div=$(call acc_corner_div,$*) +symbols=$(TB_ERLE_SYMBOLS) +seed=12 +quiet \
+		+out=$(@D)/; status=$$?; \
+		tail_word=$$(sed -n "s/^ec_tail_word //p" $(@D)/summary.txt 2>/dev/null); \
+		echo "model checks of erle-$*, make $(call acc_erle_target,$*)"; \
+		$(TB_MODEL) echo-taps --profile $(call acc_profile,$*) --scenario $(@D)/scenario.txt \
+		--rec $(@D)/ --ec-tail $${tail_word:-auto} || status=1; \
+		$(TB_MODEL) erle --profile $(call acc_profile,$*) --scenario $(@D)/scenario.txt \
+		--rec $(@D)/ --quiet || status=1; exit $$status'
+	@touch $@
+
+.PHONY: test-top-steady test-top-erle accept accept-cases
+test-top-steady: $(addprefix $(TB_BUILD)/steady_short-,$(addsuffix /done,$(ACC_STEADY_TEST_CASES)))
+test-top-erle: $(addprefix $(TB_BUILD)/erle-,$(addsuffix /done,$(ACC_ERLE_TEST_CASES)))
+
+TOP_TESTS += test-top-steady test-top-erle
+
+# Every run of 1e6 symbols and the ERLE runs at the mismatched corners, outside make test
+ACC_FULL := $(addprefix $(TB_BUILD)/steady-,$(addsuffix /done,$(ACC_CASES))) \
+	$(addprefix $(TB_BUILD)/ppm-,$(addsuffix /done,$(TB_PPM_CASES))) \
+	$(addprefix $(TB_BUILD)/erle-,$(addsuffix /done,$(ACC_ERLE_CASES))) \
+	test-top-disturb-long
+
+accept-cases: $(ACC_FULL)
+
+accept:
+	@mkdir -p $(BUILD)/logs
+	$(MAKE) --no-print-directory -k -j$(JOBS) accept-cases 2>&1 | tee $(BUILD)/logs/accept.log; \
+		echo $$? > $(BUILD)/logs/accept.status
+	@$(PYTHON) dv/scripts/misses.py $(BUILD)/logs/accept.log
+	@$(PYTHON) dv/scripts/summary.py $(BUILD)/logs/accept.log $$(cat $(BUILD)/logs/accept.status)
