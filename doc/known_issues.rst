@@ -9,13 +9,42 @@ check target.
 Failing tests
 -------------
 
-- ``test:echo_taps-len10_con3`` ERLE is 35.4 dB against the 40 dB target on the profile with the largest
-  coupling tail (150 kHz corner, echo beyond tap 80 at -29.4 dB). The 80 taps are within -53 dB of the applied
-  response, so the canceller is right and the first-order baseline-wander loop removes too little of the tail.
-  Two settings were tried in the model: the default wander gears give 36.1 dB and a wander shift of 3
-  throughout gives the best figure, 38.1 dB. Reaching 40 dB needs a tail canceller or another wander-loop
-  structure, which is an architecture change.
-- ``test:echo_taps-len15_con4`` ERLE is 38.9 dB against 40 dB (300 kHz corner), same cause.
+- ``test:steady_short-master-len01_con2`` RTL slicer SNR 33.9 dB is 0.60 dB below the model's 34.5 dB on the
+  same samples (target within 0.5 dB). Zero symbol errors.
+- ``test:steady_short-master-len03_con3`` RTL 30.6 dB, model 33.0 dB, 2.4 dB apart. Zero symbol errors.
+- ``test:steady_short-master-len05_con2`` RTL 32.4 dB, model 33.4 dB, 1.0 dB apart. Zero symbol errors.
+- ``test:steady_short-master-len07_con4`` RTL 31.3 dB, model 32.6 dB, 1.3 dB apart. Zero symbol errors.
+- ``test:steady_short-master-len10_con3`` RTL 28.2 dB, model 31.5 dB, 3.3 dB apart. Zero symbol errors.
+- ``test:steady_short-master-len12_con2`` ``link_ok`` rose 91,919 symbols after window 1 started, in window 3
+  with the far end silent, and the PCS monitor found no alignment with the far-end symbols.
+- ``test:steady_short-master-len15_con3`` RTL 24.8 dB, model 29.4 dB, 4.6 dB apart. Zero symbol errors.
+- ``test:steady_short-master-len15_con4`` RTL 24.8 dB, model 29.5 dB, 4.7 dB apart. Zero symbol errors.
+- ``test:steady_short-slave-len01_con2`` ``link_ok`` fell again within 2,000 symbols of rising, so no steady
+  state was recorded.
+- ``test:steady_short-slave-len03_con3`` RTL 29.9 dB, model 32.8 dB, 2.9 dB apart. Zero symbol errors.
+- ``test:steady_short-slave-len05_con2`` RTL 32.0 dB, model 32.7 dB, 0.62 dB apart. Zero symbol errors.
+- ``test:steady_short-slave-len07_con4`` RTL 31.0 dB, model 32.6 dB, 1.6 dB apart. Zero symbol errors.
+- ``test:steady_short-slave-len10_con3`` RTL 27.8 dB, model 31.3 dB, 3.5 dB apart. Zero symbol errors.
+- ``test:steady_short-slave-len12_con2`` ``link_ok`` fell again within 2,000 symbols of rising, so no steady
+  state was recorded.
+- ``test:steady_short-slave-len15_con3`` RTL 25.4 dB, model 28.9 dB, 3.4 dB apart. Zero symbol errors.
+- ``test:steady_short-slave-len15_con4`` RTL 23.9 dB, model 28.5 dB, 4.5 dB apart. Zero symbol errors.
+- ``test:steady-slave-len07_con4`` At 1e6 symbols the RTL's 31.2 dB is 1.6 dB below the model's 32.7 dB. Zero
+  symbol errors.
+- ``test:erle-master-len01_con2`` ERLE 23.5 dB and echo taps at -19.6 dB against the applied echo with
+  ``EC_TAIL`` programmed for the 4 kHz corner. The tail section at this slow pole pulls the taps away during
+  training. With ``EC_TAIL`` at its reset value the slave run reaches 38.1 dB and -41.3 dB.
+- ``test:erle-slave-len01_con2`` ERLE 29.3 dB, taps -25.0 dB, same cause as ``erle-master-len01_con2``.
+- ``test:erle-master-len12_con2`` ERLE 6.5 dB, taps -28.5 dB with ``EC_TAIL`` for the 8 kHz corner. With
+  ``EC_TAIL`` at its reset value the slave run reaches 47.0 dB and -60.6 dB.
+- ``test:erle-slave-len12_con2`` ERLE 4.3 dB, taps -26.8 dB, same cause as ``erle-master-len12_con2``.
+- ``test:erle-slave-len07_con4`` The model puts taps and tail together at -34.6 dB against the applied echo,
+  0.4 dB short of -35 dB. The 80 taps alone are at -45.2 dB and the ERLE is 41.2 dB.
+
+The ``steady_short`` misses of the model comparison are all in one direction: the RTL's adaptive steady state is
+0.6 to 4.7 dB worse than the model's on the same ADC samples, most on the long cables, while both decide every
+symbol the same way. The other ``make accept`` cases of use case 1 have not been run, and we expect them to
+miss in the same way. Every figure here was measured with the echo canceller's tail section.
 
 Missed targets
 --------------
@@ -33,13 +62,9 @@ Missed targets
 Features and tests not built yet
 --------------------------------
 
-- Use case 1 as specified (eight profiles in both roles, 1e6 symbols each, adaptive loops, slicer SNR within
-  0.5 dB of the model) has no test yet. The NumPy model covers the fixed chain, the echo canceller and the
-  baseline-wander loop and predicts the timing lock point, but it has no FFE, DFE or AGC adaptation. Today the
-  0.5 dB comparison runs on the fixed-coefficient chain (``test-top-fixed``) and the steady state after a cold
-  start is checked against 21 dB only (``test-top-cold``).
-- The symbol error rate over 1e6 symbols is measured in ``test-top-ppm`` only. ``test-top-disturb-long`` (1e6
-  steady symbols after a cold start) exists outside ``make test`` and has not been run.
+- ``make accept`` has not been run in full. Of its use case 1 cases only ``steady-slave-len07_con4`` has been
+  run at 1e6 symbols, and of the ERLE runs at mismatched corners only those that ``make test`` runs as well.
+  The 1e6-symbol runs of ``ppm`` and ``loss_none-long`` were not rerun after they moved there.
 - Master start-up with the partner's holdover error at its limit (DR-7) and a role change after a loss (DR-9)
   have no test yet.
 - Mutants of the front end and the FFE are not in ``make mutants`` yet. Their adaptive paths (AGC in

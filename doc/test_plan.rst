@@ -150,13 +150,15 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      - Code slew
      - DR-3
    * - ``ppm``
-     - ``test-top-ppm``
-     - Slave at +200 and -200 ppm, 1e6 symbols each, timing loop in TRACK in manual mode, pulled in on gear
+     - ``make accept``, ``test-top-ppm``
+     - Slave at +200 and -200 ppm, 1e6 symbols each (``ppm-p200``, ``ppm-m200`` in ``make accept``), timing
+       loop in TRACK in manual mode, pulled in on gear
        0 for 2,048 symbols and then held at gear 1. The coefficients are the model's ideal ones for the
        Mueller-Muller lock point (``dfy_model.py ideal --phase mm``), not for the pulse peak. Zero symbol
        errors, slicer SNR at least 21 dB, and the mean sampling phase against the far-end symbol grid within
        one code of the model's lock point. The run also reports the wraps in each direction (about 200 net)
-       and the code moves.
+       and the code moves. ``make test`` runs ``ppm_short-p200`` and ``ppm_short-m200`` with 1e5 symbols
+       (about 20 wraps each) and the same checks.
      - Use case 1, phase wrap at +/-200 ppm
      - DR-1, DR-2
    * - ``echo_train``
@@ -165,7 +167,8 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        TRAIN and the offset loop in TRACK, AGC forced to 1.0, FFE main tap only, noise and crosstalk off in
        the line model. Gears 0, 1 and 2 for 1,024, 2,048 and 4,096 cycles, then gear 3 for 200,000. ERLE at
        least 40 dB over the last 20,000 symbols, on the widest coupling corner (``len15_con3``, 400 kHz) and
-       on ``len05_con2``. The residual is the slicer input over four minus the non-echo part of each ADC
+       on ``len05_con2``. ``EC_TAIL`` is written after reset from the profile's coupling corner, as software
+       would. The residual is the slicer input over four minus the non-echo part of each ADC
        sample, at the lag that minimizes it, so it counts the canceller and the wander correction against the
        whole applied echo, tail included. The rounding of the AGC output (1/12 LSB\ :sup:`2`) stays in the
        residual and limits the figure to 43 dB on ``len05_con2``.
@@ -232,10 +235,12 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        80 echo taps, which must lie within -35 dB normalized error of the echo that the line model applied
        (the response at lag 2 + k through the coupling high-pass). ``dfy_model.py echo-taps`` repeats the
        figure and checks the SciPy Wiener solution of the same record against the applied echo, and
-       ``dfy_model.py erle --quiet`` repeats the ERLE. ERLE at least 40 dB, canceller and training wander
-       correction against the whole applied echo, tail included. Measured tap error -53.0 and -57.6 dB
-       (Wiener -64.0 and -65.9 dB), ERLE 35.4 and 38.9 dB, so the ERLE misses its target on both. The model's
-       ``echo-model`` on its own symbols predicts 36.4 and 39.7 dB with the default gears.
+       ``dfy_model.py erle --quiet`` repeats the ERLE. ``EC_TAIL`` is programmed from the profile's corner,
+       the tail gain is read at window index 127 and written after the 80 taps in ``ec_taps.txt``, and the
+       model checks taps and tail together. ERLE at least 40 dB, canceller, tail section and training wander
+       correction against the whole applied echo, tail included. With the tail section we measured a tap
+       error of -47.6 and -56.1 dB, taps and tail at -40.4 and -51.2 dB in the model (Wiener -66.6 and
+       -76.9 dB), and an ERLE of 44.2 and 51.8 dB. Without it the ERLE was 35.4 and 38.9 dB.
      - Use case 2, far end silent during echo training
      - DR-5, DR-6
    * - ``wander_runs``
@@ -294,9 +299,43 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
    * - ``loss_none``
      - ``test-top-disturb``
      - The same run without a disturbance, 1e5 symbols of window 4: no link loss, zero symbol errors.
-       ``test-top-disturb-long`` runs 1e6 symbols and is not part of ``make test``.
+       ``test-top-disturb-long`` runs 1e6 symbols as ``loss_none-long`` in ``make accept``.
      - Use case 4
      - DR-9
+   * - ``steady``
+     - ``make accept``, ``test-top-steady``
+     - Full duplex after the automatic start-up, on all eight profiles in both roles (cases
+       ``steady-<role>-<profile>``). Registers stay at their reset values apart from ``EC_TAIL``, which is
+       written from the profile's corner right after ``rst_n``. The PHY-control model runs windows of
+       30,000, 40,000 and 30,000 symbols and restarts after 30,000 symbols of window 4 without ``link_ok``.
+       The far end starts 0.37 UI off the local clock. From 2,000 symbols after ``link_ok`` rises we record
+       1e6 symbols: ``link_ok`` never falls, the PCS monitor checks at least all but 1,000 of them against the
+       far-end symbols with a symbol error rate below 1e-5, and the slicer SNR from the error bus is at least
+       21 dB. ``dfy_model.py check-steady`` then runs the whole receive algorithm on the same ADC samples and
+       transmit symbols, and the RTL's slicer SNR after its first 40,000 lines must lie within 0.5 dB of the
+       model's. ``make test`` runs the same 16 cases with a record of 1e5 symbols as
+       ``steady_short-<role>-<profile>``, and its output says so. Every missed figure goes on the list that
+       ``make accept`` and ``make test`` print at the end. In the shortened runs 13 of 16 cases linked in
+       full duplex with zero errors and 23.9 to 33.9 dB, but 0.6 to 4.7 dB below the model. The 1e6-symbol
+       run of ``slave-len07_con4`` gave zero errors, 31.2 dB and 1.6 dB below the model.
+     - Use case 1
+     -
+   * - ``erle``
+     - ``test-top-erle``, ``make accept``
+     - The ``echo_taps`` run (2e5 symbols at gear 3, noise and crosstalk off) on all eight profiles in both
+       roles (cases ``erle-<role>-<profile>``). The master forces its code to the scenario's (``dfy_model.py
+       ideal --echo-training``) and trains there, because it samples the echo at its code. Echo taps within
+       -35 dB normalized error of the applied response, taps and tail against the SciPy Wiener solution
+       (``echo-taps``), and ERLE at least 40 dB for the canceller, the tail section and the wander correction
+       against the whole applied echo. The same runs with the line's real corner 20 % above
+       (``-corner_p20``, ``EC_TAIL`` from corner / 1.2) and 20 % below (``-corner_m20``, corner / 0.8) the
+       programmed one. ``make test`` runs the 16 nominal cases and the mismatched corners of
+       ``slave-len10_con3`` and ``master-len15_con4``, ``make accept`` all 48. These runs are not shortened,
+       because the canceller's slow modes need the 2e5 symbols. Measured ERLE 40.6 to 52.5 dB on 12 of the 16
+       nominal cases and 4.3 to 29.3 dB on the 4 and 8 kHz corners, and 44.1 to 51.5 dB at the mismatched
+       corners that ``make test`` runs.
+     - Use case 2
+     - DR-5, DR-6
 
 Coefficient readback during adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -51,8 +51,12 @@ def main():
     elif result.returncode != 0 and all(v == "PASS" for _, v in verdicts):
         verdicts.append((name, "FAIL"))
         print(f"TEST {name} FAIL: exit code {result.returncode} after passing checks")
-    status = 0
+    # A test whose simulation passed and whose model check failed has failed
+    final = {}
     for test, verdict in verdicts:
+        final[test] = "FAIL" if "FAIL" in (verdict, final.get(test)) else "PASS"
+    status = 0
+    for test, verdict in final.items():
         if verdict == "PASS":
             if test in known:
                 print(f"RESULT {test} PASS (listed as known issue, remove the entry)")

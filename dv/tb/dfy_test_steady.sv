@@ -34,6 +34,7 @@ task automatic test_steady();
   real fe_offset = 0.37;
   longint start;
   longint link_time = -1;
+  int link_window = -1;
   longint short_of;
   real ser;
   string reason = "";
@@ -64,7 +65,8 @@ task automatic test_steady();
     u_recorder.write_summary();
     fail($sformatf("no link_ok within %0d symbols of the start of window 1", SteadyLinkTimeout));
   end
-  link_time = edge_count - u_phy.window1_start;
+  link_time   = edge_count - u_phy.window1_start;
+  link_window = int'(u_phy.state);
   wait_cycles(SteadySettle);
   if (!link_ok) fail($sformatf("link_ok fell within %0d symbols of rising", SteadySettle));
 
@@ -86,6 +88,8 @@ task automatic test_steady();
   $display("%s: %s %s, link_ok %0d symbols after window 1, %0d symbols checked, %0d code moves",
            test_name, u_line.profile_name, role, link_time, u_monitor.checked, steady_code_moves);
   steady_figure("link_time_symbols", $sformatf("%0d", link_time), "(reported)", 1'b1);
+  steady_figure("link_up_window", $sformatf("%0d", link_window), "4 (full duplex)",
+                link_window == 4);
   steady_figure("link_ok_falls", $sformatf("%0d", steady_falls), "0", steady_falls == 0);
   steady_figure("symbols_checked", $sformatf("%0d", u_monitor.checked), $sformatf(
                 ">= %0d", symbols - 1000), short_of <= 1000);

@@ -62,23 +62,40 @@ make lint elab formal test coverage mutants
 | `make formal` | SymbiYosys proofs (look-ahead DFE, output buffer, slew limiter, register bank) |
 | `make coverage` | The tests again on coverage builds: line and branch coverage of `rtl/` and the test plan's cover points |
 | `make mutants` | Planted one-line faults (deliberate test bugs) applied to copies, each against its test |
+| `make accept` | The acceptance runs of 1e6 symbols and the ERLE runs at mismatched corners, with the list of missed figures |
 | `make synth` | Full-size synthesis and static timing at the slow and fast corners |
 | `make pnr` | OpenROAD flow on the reduced top (16 echo taps, 8 FFE taps) |
+
+`make accept` is not part of CI. It runs use case 1 on all eight profiles in both roles with 1e6 symbols each,
+the slave at +200 and -200 ppm with 1e6 symbols, the 1e6-symbol steady state after a cold start
+(`test-top-disturb-long`) and the ERLE runs with the coupling corner 20 % off the programmed one. It takes
+about 70 core-minutes, most of it in the 16 use case 1 runs (2 min 40 s each, 1 min of that in the
+model), so give it all the cores you have (`make accept JOBS=8`). `make test` keeps a shortened
+run of each of them: the same cases with 1e5 symbols (`steady_short-*`, `ppm_short-*`, `loss_none`) and the
+ERLE runs at the programmed corner on every profile. Both targets end with a list of the missed figures of
+every failing test.
 
 ## Measured results
 
 Figures below were measured by the named make target on this repository. Open items are in
-`doc/known_issues.rst`.
+`doc/known_issues.rst`. The echo and use case 1 figures were taken with the echo canceller's tail section in
+place. `make accept` was run for one case only, and the 1e6-symbol `ppm` runs were not repeated.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Fixed ideal coefficients, 1e5 symbols on two profiles per role: symbol errors | 0 | 0 | `test-top-fixed` |
 | Same runs: slicer SNR, RTL minus NumPy model | within 0.5 dB | -0.08 to +0.00 dB (SNR 29.0 to 34.9 dB) | `test-top-fixed` |
-| Slave at +200 and -200 ppm, 1e6 symbols each with the timing loop tracking: symbol errors | 0 | 0 (about 200 wraps each) | `test-top-ppm` |
-| Same runs: slicer SNR, lock point against the model's Mueller-Muller prediction | >= 21 dB, 1 code | 33.1 dB, -0.09 to +0.08 codes | `test-top-ppm` |
-| ERLE (canceller plus wander correction, whole applied echo), 400 and 20 kHz corners | >= 40 dB | 42.5 and 40.5 dB | `test-top-echo` |
-| ERLE at the 150 and 300 kHz corners | >= 40 dB | 35.4 and 38.9 dB (missed, see known issues) | `test-top-corner` |
-| Echo taps against the applied response | <= -35 dB | -53.0 and -57.6 dB | `test-top-corner` |
+| Slave at +200 and -200 ppm, shortened to 1e5 symbols each, timing loop tracking: symbol errors | 0 | 0 (about 25 net wraps each) | `test-top-ppm` |
+| Same runs: slicer SNR, lock point against the model's Mueller-Muller prediction | >= 21 dB, 1 code | 33.1 dB, -0.10 and +0.07 codes | `test-top-ppm` |
+| ERLE (canceller, tail section and wander correction, whole applied echo), 400 and 20 kHz corners | >= 40 dB | 50.2 and 41.5 dB | `test-top-echo` |
+| ERLE at the 150 and 300 kHz corners | >= 40 dB | 44.2 and 51.8 dB | `test-top-corner` |
+| Echo taps against the applied response | <= -35 dB | -47.6 and -56.1 dB | `test-top-corner` |
+| ERLE, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 40.6 to 52.5 dB on 12 of 16, 4.3 to 29.3 dB at the 4 and 8 kHz corners (missed) | `test-top-erle` |
+| Same runs: taps and tail against the applied echo (model), SciPy Wiener solution | <= -35 dB | -34.6 to -52.8 dB on the same 12 (one missed), Wiener -62.9 to -76.9 dB on all 16 | `test-top-erle` |
+| Real corner 20 % above and below the programmed one, `slave-len10_con3` and `master-len15_con4`: ERLE, taps and tail | >= 40 dB, <= -35 dB | 44.1 to 51.5 dB, -38.0 to -52.2 dB | `test-top-erle` |
+| Use case 1 shortened to 1e5 symbols, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors and 23.9 to 33.9 dB on 13 of 16, no steady state on three (missed) | `test-top-steady` |
+| Same runs: RTL minus model slicer SNR | within 0.5 dB | -0.60 to -4.67 dB (missed on all 13) | `test-top-steady` |
+| Use case 1 at 1e6 symbols, `steady-slave-len07_con4` only: symbol error rate, slicer SNR, RTL minus model | < 1e-5, >= 21 dB, within 0.5 dB | 0, 31.2 dB, -1.57 dB (missed) | `make accept` (one case) |
 | Slave cold start from random state at -200, 0 and +200 ppm: symbols to `link_ok` | <= 150,000 | 101,904 | `test-top-cold` |
 | Steady state after the cold start, 1e5 symbols: errors and slicer SNR | 0, >= 21 dB | 0, 30.9 dB | `test-top-cold` |
 | Master cold start: slicer SNR in window 4, code moves per 1e5 symbols | >= 21 dB | 31.3 dB, 0 | `test-top-cold` |
