@@ -82,17 +82,17 @@ define tb_ppm_run
 @rm -rf $(@D) && mkdir -p $(@D)
 $(TB_MODEL) ideal --profile $(TB_CASES_DIR)/profile_len05_con2.txt --role slave \
 	--ppm $(call tb_ppm,$*) --phase mm --out $(@D)/scenario.txt
-$(RUN_TEST) $(notdir $(@D)) -- $(TB_BIN) +test=ppm +name=$(notdir $(@D)) \
-	+profile=$(TB_CASES_DIR)/profile_len05_con2.txt +scenario=$(@D)/scenario.txt +gear=1 +symbols=$(1) \
-	+seed=4 +out=$(@D)/
+$(RUN_TEST) $(notdir $(@D)) -- bash -c 'echo "$(notdir $(@D)), $(1) symbols, make $(2)"; \
+	$(TB_BIN) +test=ppm +name=$(notdir $(@D)) +profile=$(TB_CASES_DIR)/profile_len05_con2.txt \
+	+scenario=$(@D)/scenario.txt +gear=1 +symbols=$(1) +seed=4 +out=$(@D)/'
 @touch $@
 endef
 
 $(TB_BUILD)/ppm-%/done: $(TB_BIN)
-	$(call tb_ppm_run,$(TB_PPM_SYMBOLS))
+	$(call tb_ppm_run,$(TB_PPM_SYMBOLS),accept)
 
 $(TB_BUILD)/ppm_short-%/done: $(TB_BIN)
-	$(call tb_ppm_run,$(TB_PPM_SHORT_SYMBOLS))
+	$(call tb_ppm_run,$(TB_PPM_SHORT_SYMBOLS),test-top-ppm)
 
 test-top-ppm: $(addprefix $(TB_BUILD)/ppm_short-,$(addsuffix /done,$(TB_PPM_CASES)))
 
