@@ -40,6 +40,38 @@ Failing tests
 - ``test:erle-slave-len12_con2`` ERLE 4.3 dB, taps -26.8 dB, same cause as ``erle-master-len12_con2``.
 - ``test:erle-slave-len07_con4`` The model puts taps and tail together at -34.6 dB against the applied echo,
   0.4 dB short of -35 dB. The 80 taps alone are at -45.2 dB and the ERLE is 41.2 dB.
+- ``test:erle-master-len01_con2-corner_m20`` ERLE 25.2 dB, 80 taps -21.0 dB, taps and tail -0.8 dB in the
+  model (``make accept``).
+- ``test:erle-master-len01_con2-corner_p20`` ERLE 38.5 dB, 80 taps -37.7 dB, taps and tail -29.3 dB in the
+  model (``make accept``).
+- ``test:erle-master-len05_con2-corner_m20`` ERLE 44.0 dB, 80 taps -49.7 dB, taps and tail -34.8 dB in the
+  model (``make accept``).
+- ``test:erle-master-len05_con2-corner_p20`` ERLE 36.7 dB, 80 taps -35.7 dB, taps and tail -18.7 dB in the
+  model (``make accept``).
+- ``test:erle-master-len12_con2-corner_m20`` ERLE 12.9 dB, 80 taps -34.2 dB, taps and tail -18.6 dB in the
+  model (``make accept``).
+- ``test:erle-master-len12_con2-corner_p20`` ERLE 43.0 dB, 80 taps -41.1 dB, taps and tail -21.1 dB in the
+  model (``make accept``).
+- ``test:erle-slave-len01_con2-corner_m20`` ERLE 22.0 dB, 80 taps -18.2 dB, taps and tail 2.6 dB in the model
+  (``make accept``).
+- ``test:erle-slave-len01_con2-corner_p20`` ERLE 34.9 dB, 80 taps -30.8 dB, taps and tail -10.8 dB in the
+  model (``make accept``).
+- ``test:erle-slave-len03_con3-corner_p20`` ERLE 40.6 dB, 80 taps -43.2 dB, taps and tail -34.99 dB in the
+  model (``make accept``).
+- ``test:erle-slave-len05_con2-corner_m20`` ERLE 41.4 dB, 80 taps -46.6 dB, taps and tail -31.6 dB in the
+  model (``make accept``).
+- ``test:erle-slave-len05_con2-corner_p20`` ERLE 33.0 dB, 80 taps -31.1 dB, taps and tail -13.8 dB in the
+  model (``make accept``).
+- ``test:erle-slave-len12_con2-corner_m20`` ERLE 11.9 dB, 80 taps -29.5 dB, taps and tail -12.1 dB in the
+  model (``make accept``).
+- ``test:erle-slave-len12_con2-corner_p20`` ERLE 37.3 dB, 80 taps -34.3 dB, taps and tail -14.2 dB in the
+  model (``make accept``).
+
+The ``erle`` misses come from the slow coupling corners (4, 8 and 20 kHz on ``len01_con2``, ``len12_con2`` and
+``len05_con2``). There the taps and the tail gain settle away from the applied echo, while the SciPy Wiener solution of the
+same records stays below -49 dB. Every
+other profile meets both targets at all three corners, apart from the model's taps and tail on
+``slave-len07_con4`` and ``slave-len03_con3-corner_p20``, which fall within 0.4 dB of -35 dB.
 
 The ``steady_short`` misses of the model comparison are all in one direction: the RTL's adaptive steady state is
 0.6 to 4.7 dB worse than the model's on the same ADC samples, most on the long cables, while both decide every
@@ -63,8 +95,8 @@ Features and tests not built yet
 --------------------------------
 
 - ``make accept`` has not been run in full. Of its use case 1 cases only ``steady-slave-len07_con4`` has been
-  run at 1e6 symbols, and of the ERLE runs at mismatched corners only those that ``make test`` runs as well.
-  The 1e6-symbol runs of ``ppm`` and ``loss_none-long`` were not rerun after they moved there.
+  run at 1e6 symbols. Its ERLE runs have all been run. The 1e6-symbol runs of ``ppm`` and ``loss_none-long``
+  were not rerun after they moved there.
 - Master start-up with the partner's holdover error at its limit (DR-7) and a role change after a loss (DR-9)
   have no test yet.
 - Mutants of the front end and the FFE are not in ``make mutants`` yet. Their adaptive paths (AGC in

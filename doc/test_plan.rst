@@ -332,8 +332,8 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        programmed one. ``make test`` runs the 16 nominal cases and the mismatched corners of
        ``slave-len10_con3`` and ``master-len15_con4``, ``make accept`` all 48. These runs are not shortened,
        because the canceller's slow modes need the 2e5 symbols. Measured ERLE 40.6 to 52.5 dB on 12 of the 16
-       nominal cases and 4.3 to 29.3 dB on the 4 and 8 kHz corners, and 44.1 to 51.5 dB at the mismatched
-       corners that ``make test`` runs.
+       nominal cases and 4.3 to 29.3 dB on the 4 and 8 kHz corners. At the mismatched corners both targets
+       were met in 19 of 32 cases, and the misses are on the 4, 8 and 20 kHz corners.
      - Use case 2
      - DR-5, DR-6
 
