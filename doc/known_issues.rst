@@ -68,15 +68,16 @@ Failing tests
   model (``make accept``).
 
 The ``erle`` misses come from the slow coupling corners (4, 8 and 20 kHz on ``len01_con2``, ``len12_con2`` and
-``len05_con2``). There the taps and the tail gain settle away from the applied echo, while the SciPy Wiener solution of the
-same records stays below -49 dB. Every
-other profile meets both targets at all three corners, apart from the model's taps and tail on
+``len05_con2``). There the taps and the tail gain settle away from the applied echo, while the SciPy Wiener
+solution of the same records stays below -49 dB. The likely cause is the tail gain's step at slow poles: the
+echo canceller's own test at the 4 kHz corner sees the tail gain oscillate once \|u\| grows past about twice
+its rms. Every other profile meets both targets at all three corners, apart from the model's taps and tail on
 ``slave-len07_con4`` and ``slave-len03_con3-corner_p20``, which fall within 0.4 dB of -35 dB.
 
-The ``steady_short`` misses of the model comparison are all in one direction: the RTL's adaptive steady state is
-0.6 to 4.7 dB worse than the model's on the same ADC samples, most on the long cables, while both decide every
-symbol the same way. The other ``make accept`` cases of use case 1 have not been run, and we expect them to
-miss in the same way. Every figure here was measured with the echo canceller's tail section.
+The ``steady_short`` misses of the model comparison are all in one direction: the RTL's adaptive steady state
+is 0.6 to 4.7 dB worse than the model's on the same ADC samples, most on the long cables, while both decide
+every symbol the same way. The other ``make accept`` cases of use case 1 have not been run, and we expect them
+to miss in the same way. Every figure here was measured with the echo canceller's tail section.
 
 Missed targets
 --------------

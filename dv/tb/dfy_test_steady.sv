@@ -63,12 +63,23 @@ task automatic test_steady();
   while (!link_ok && edge_count - start < SteadyLinkTimeout) @(posedge clk);
   if (!link_ok) begin
     u_recorder.write_summary();
-    fail($sformatf("no link_ok within %0d symbols of the start of window 1", SteadyLinkTimeout));
+    fail($sformatf(
+         "no link_ok within %0d symbols of the start of window 1 (%0d restarts)",
+         SteadyLinkTimeout,
+         u_phy.restart_count
+         ));
   end
   link_time   = edge_count - u_phy.window1_start;
   link_window = int'(u_phy.state);
   wait_cycles(SteadySettle);
-  if (!link_ok) fail($sformatf("link_ok fell within %0d symbols of rising", SteadySettle));
+  if (!link_ok)
+    fail($sformatf(
+         "link_ok fell within %0d symbols of rising (%0d symbols after window 1, window %0d, %0d restarts)",
+         SteadySettle,
+         link_time,
+         link_window,
+         u_phy.restart_count
+         ));
 
   // Record the full-duplex steady state
   u_recorder.start(out_folder, int'(SLICER_LEVEL_DEF));
