@@ -895,20 +895,17 @@ The top-level echo tests ran with the checkers bound and no assertion fired:
      - Result
    * - ``make test-top-echo``, len15_con3 (400 kHz corner)
      - ERLE 50.2 dB
-   * - ``make test-top-echo``, len05_con2
+   * - ``make test-top-echo``, len05_con2 (20 kHz corner)
      - ERLE 41.5 dB
    * - ``make test-top-corner``, echo_taps len10_con3 (150 kHz corner)
-     - ERLE 44.2 dB (35.4 dB before the tail section), 80-tap error -47.6 dB against the applied lags
+     - ERLE 44.2 dB (35.4 dB before the tail section), 80-tap error -47.6 dB against the applied lags, taps
+       and tail -40.4 dB against the whole applied echo in the model
    * - ``make test-top-corner``, echo_taps len15_con4 (300 kHz corner)
-     - ERLE 51.8 dB (38.9 dB before), 80-tap error -56.1 dB
+     - ERLE 51.8 dB (38.9 dB before), 80-tap error -56.1 dB, taps and tail -51.2 dB
    * - ``make test-top-corner``, wander runs and ADC clipping
      - pass
    * - ``make test-top-regs``
      - pass, with ``EC_TAIL`` in the read and write table (reset 0, bits 0x00011F0F)
-
-The model's combined check of taps and tail against the applied echo misses in both echo_taps runs (-29.2 and
--34.8 dB against -35 dB), because the snapshot file of that test does not record ``EC_TAIL_GAIN`` and the
-model counts g as 0.
 
 Implementation
 --------------
