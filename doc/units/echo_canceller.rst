@@ -19,7 +19,8 @@ k reaches the estimate k clocks later, which is why the adaptation loop delay gr
 All 80 coefficients and the tail gain adapt every clock by delayed LMS. In training the error is the echo
 residual that the front end forms while the far end is silent. In tracking it is the slicer error, paired
 with the symbols of the sample that held the FFE main-tap cursor, also across the bubbles of forward slips.
-The step is a power of two set by the sequencer's gear (for the tail gain, no larger than the pole allows),
+The step is a power of two set by the sequencer's gear (for the tail gain, scaled down by the present tail
+state and capped by the pole),
 a round-robin leakage pulls the coefficients toward zero at a programmable rate, and freeze, HOLD and a
 silent local transmitter stop both.
 
@@ -363,12 +364,15 @@ g adapts by delayed LMS on its true gradient, the tail state of the error's samp
 
 .. math::
 
-   \Delta g = e\; u_r[m]\; 2^{-\mathrm{shift}_g}, \qquad \mathrm{shift}_g = \max(\mathrm{loop.shift},\
+   \Delta g = e\; u_r[m]\; 2^{-\mathrm{shift}_g}, \qquad \mathrm{shift}_g = \max(\mathrm{loop.shift} + 2E - 1,\
    K_1 + \mathtt{EC\_TAIL\_SHIFT\_MARGIN}), \quad \mathtt{EC\_TAIL\_SHIFT\_MARGIN} = 3
 
-with the same error, mode, validity, gate, force, snapshot and leakage as the taps but its own step, which the
-pole limits (see `Loop delay and step range`_). The product needs its own pipeline, so g's step reaches g two
-cycles after the taps' step of the same error:
+where E is the bit length of floor(\|u_r[m]\| / 16), the whole-symbol magnitude of the regressor used in that
+update. So 2^(E-1) <= \|u\| < 2^E symbols, and E = 0 for \|u\| below one symbol. For example, u_r = 3200
+(200 symbols) gives E = 8, u_r = -24 (1.5 symbols) gives E = 1 and u_r = 15 gives E = 0. The step is
+normalized to the present u by a power of two and still capped by the pole (see `Loop delay and step
+range`_). Otherwise g has the same error, mode, validity, gate, force, snapshot and leakage as the taps. The
+product needs its own pipeline, so g's step reaches g two cycles after the taps' step of the same error:
 
 .. list-table::
    :header-rows: 1
@@ -378,16 +382,17 @@ cycles after the taps' step of the same error:
      - Registers loaded
    * - c+1
      - E_1 = e(c), M_1 = u_r[m] of the error's sample m (training m = c - 3, tracking m = c - 11 - p(c) -
-       G(c)), H_g1 = shift_g with ``loop.shift`` and K1 of cycle c, V_g1 = V(c+1)
+       G(c)), H_g1 = ``loop.shift`` and C_g1 = K1 + 3 with ``loop.shift`` and K1 of cycle c, V_g1 = V(c+1)
    * - c+2
-     - P_g = E_1 M_1 (36 bits, the multiply alone in its cycle), H_g2 = H_g1, V_g2 = V_g1
+     - P_g = E_1 M_1 (36 bits, the multiply alone in its cycle), H_g2 = max(H_g1 + 2E - 1, C_g1) with E
+       from M_1, V_g2 = V_g1
    * - c+3
      - Δg = clamp_25(floor((P_g + 2^(h-7)) / 2^(h-6))) for h = H_g2 >= 7, clamp_25(P_g 2^(6-h)) for h <= 6,
        V_g3 = V_g2
 
 clamp_25 limits to [-2^24, 2^24 - 1], which changes no saturated result below. u_r[m] is R(m-1), taken in cycle c
 from a delay line whose entry j (1 to 28) holds R(c-j): entry 4 in training, entry 12 + p + G in tracking. Reset clears all of these
-registers.
+registers. Every h of 42 or more gives Δg = 0, so the implementation may limit H_g2 to 42.
 
 In cycle c the next g is built like a tap, with U_g(c) = A(c) and V_g3(c) and K1(c) != 0:
 
@@ -398,8 +403,10 @@ In cycle c the next g is built like a tap, with U_g(c) = A(c) and V_g3(c) and K1
 4. A slip does not change g. A backward slip copies v_g into tap 79 (above).
 5. Force: if ``force_valid`` and ``force_index`` = 127, g takes ``force_data`` clamped to the 24-bit range.
 
-Then g(c+1) = the result. For example, at shift_g = 12 an error of 40 SAMPLE with u_r = 3200 (200 symbols)
-gives P_g = 128000 and Δg = floor((128000 + 32) / 64) = 2000, that is 1.95 SAMPLE per symbol.
+Then g(c+1) = the result. For example, at ``loop.shift`` = 7 and K1 = 6, an error of 40 SAMPLE with
+u_r = 3200 (E = 8) gives shift_g = max(22, 9) = 22, P_g = 128000 and Δg = floor((128000 + 2^15) / 2^16) = 2.
+The same error with u_r = 24 (E = 1) gives shift_g = max(8, 9) = 9, P_g = 960 and Δg = floor((960 + 4) / 8) =
+120.
 
 Leakage
 ~~~~~~~
@@ -582,51 +589,60 @@ unit LAT_err cycles after that sample and passes three pipeline registers, so th
 
    L_g = \mathrm{LAT\_err} + 5 = 8 \ (\mathrm{training}), \qquad 16 + p \ (\mathrm{tracking})
 
-The regressor u has power E[u^2] = (2/3) / (1 - a^2), which is large for a pole near 1 (about 910 symbols^2 at
-the 4 kHz corner). The step rule shift_g >= K1 + 3 keeps μ (2/3) <= 0.1 (1 - a^2) for the worst pole of a
-given K1, so on average μ E[u^2] <= 0.083 per unit of loop gain, below the delayed-LMS bound of the taps'
-section for L_g = 8 (0.209).
-
-The average is not what limits g, though. u changes over about 2^K1 samples, far slower than the loop delay,
-so the loop sees the present u and is stable only while
+u changes over about 2^K1 samples, far slower than this delay, so the loop sees the present u as a constant
+gain and is stable only while
 
 .. math::
 
    2^{-\mathrm{shift}_g}\, G\, u^2 < 2 \sin\frac{\pi}{2\,(2 L_g - 1)}
 
-With shift_g = K1 + n and a = 1 - 2^-K1 (E[u^2] about 2^K1 / 3) the largest stable \|u\| is about
-sqrt(3 x bound x 2^n / G) times the rms of u:
+for the present u. The power-of-two normalization keeps that product in a fixed range. With
+2^(E-1) <= \|u\| < 2^E and shift_g >= ``loop.shift`` + 2E - 1,
+
+.. math::
+
+   2^{-\mathrm{shift}_g}\, G\, u^2 < 2^{-(\mathrm{loop.shift} - 1)}\, G
+
+whatever u is. The taps' own bound asks 2^-shift G < 1.5 x 2 sin(π / (2 (2 L_79 - 1))), so any gear that
+keeps the taps stable keeps g's product below three times that sine, which is inside g's bound:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 18 38
+   :widths: 30 14 20 16 20
 
    * - Case
      - L_g
-     - Bound
-     - Largest stable \|u\| over its rms
-   * - Training, G = 1, n = 3
+     - Bound for g
+     - L_79
+     - Largest product under the taps' bound
+   * - Training
      - 8
      - 0.209
-     - 2.2 (at 4 kHz, K1 = 11: \|u\| < 58.5 symbols against an rms of 30)
-   * - Training, G = 1, n = 5
-     - 8
-     - 0.209
-     - 4.5
-   * - Tracking, p = 3, n = 3
+     - 83
+     - 0.057
+   * - Tracking, p = 0
+     - 16
+     - 0.101
+     - 91
+     - 0.052
+   * - Tracking, p = 3
      - 19
      - 0.085
-     - 1.4 / sqrt(G)
-   * - Tracking, p = 15, n = 3
+     - 94
+     - 0.050
+   * - Tracking, p = 15
      - 31
-     - 0.052
-     - 1.1 / sqrt(G)
+     - 0.051
+     - 106
+     - 0.045
 
-So with the margin of 3, g oscillates in the stretches where \|u\| stays above about twice its rms, which at
-the low corners (K1 of 10 or 11) last for thousands of samples. Because shift_g is the larger of the gear's
-shift and K1 + 3, the tracking gears add margin at the high corners (K1 of 5 or 6 against shifts of 12 to 16,
-n of 6 to 11) but none at the low ones. A margin of 5 in training, or a step scaled by the present u^2, would
-keep g stable to about 4.5 times the rms.
+Tracking at p = 15 has the least margin (1.15x). Wherever the pole does not cap the step, the product lies
+between 2^-(shift+1) G and 2^-(shift-1) G, so g converges at about the rate of a tap at the same gear,
+whatever the corner.
+
+The second term caps the step from the pole. The regressor power is E[u^2] = (2/3) / (1 - a^2), about 910
+symbols^2 at the 4 kHz corner, and shift_g >= K1 + 3 keeps μ (2/3) <= 0.1 (1 - a^2) for the worst pole of a
+given K1. It binds only while \|u\| is small, where the normalized step would be large.
 
 Master slips
 ------------
