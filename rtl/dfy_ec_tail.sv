@@ -51,6 +51,11 @@ module dfy_ec_tail
   localparam int unsigned TRAIN_ENTRY = LAT_FE_RESIDUAL + 1;
   localparam int unsigned TRACK_ENTRY = LAT_FE + LAT_FFE_PIPE + LAT_DFE + 1;
   localparam int unsigned ENTRY_W = $clog2(LINE_LEN + 1);
+  localparam int unsigned WHOLE_W = UR_W - PRODUCT_FRAC;
+  localparam int unsigned LENGTH_W = $clog2(WHOLE_W + 1);
+  localparam int unsigned GAIN_SHIFT_MAX = GRADIENT_W + STEP_SHIFT;
+  localparam int unsigned GAIN_SHIFT_W = $clog2(GAIN_SHIFT_MAX + 1);
+  localparam int unsigned SUM_SHIFT_W = GAIN_SHIFT_W + 1;
   localparam logic signed [U_W-1:0] One = U_W'(1) <<< EC_TAIL_U_FRAC;
   localparam logic signed [TAIL_W-1:0] TailMax = {1'b0, {(TAIL_W - 1) {1'b1}}};
   localparam logic signed [TAIL_W-1:0] TailMin = {1'b1, {(TAIL_W - 1) {1'b0}}};
@@ -179,9 +184,9 @@ module dfy_ec_tail
   // Gradient pipeline: operands, product, scaled step
   logic signed [ERROR_W-1:0] error_q;
   logic signed [UR_W-1:0] regressor_q;
-  logic [SHIFT_W-1:0] step_shift;
   logic [SHIFT_W-1:0] shift1_q;
-  logic [SHIFT_W-1:0] shift2_q;
+  logic [SHIFT_W-1:0] cap1_q;
+  logic [GAIN_SHIFT_W-1:0] shift2_q;
   logic valid1_q;
   logic valid2_q;
   logic valid3_q;
@@ -199,14 +204,42 @@ module dfy_ec_tail
       .product(gradient)
   );
 
-  assign step_shift = (32'(shift) > 32'(k1) + EC_TAIL_SHIFT_MARGIN) ? shift :
-      SHIFT_W'(32'(k1) + EC_TAIL_SHIFT_MARGIN);
+  // Step shift from the regressor's bit length, in parallel with the gradient multiply. A shift
+  // past GAIN_SHIFT_MAX always rounds the step to zero, so it is limited there.
+  logic [UR_W-1:0] magnitude;
+  logic [WHOLE_W-1:0] whole;
+  logic [LENGTH_W-1:0] length;
+  logic [SUM_SHIFT_W-1:0] normalized;
+  logic [GAIN_SHIFT_W-1:0] step_shift;
+
+  assign magnitude = regressor_q[UR_W-1] ? UR_W'(-regressor_q) : UR_W'(regressor_q);
+  assign whole = WHOLE_W'(magnitude >> PRODUCT_FRAC);
+
+  always_comb begin
+    length = '0;
+    for (int i = 0; i < WHOLE_W; i++) begin
+      if (whole[i]) length = LENGTH_W'(i + 1);
+    end
+  end
+
+  assign normalized = SUM_SHIFT_W'(shift1_q) + (SUM_SHIFT_W'(length) << 1);
+
+  always_comb begin
+    if (normalized < SUM_SHIFT_W'(cap1_q) + 1'b1) begin
+      step_shift = GAIN_SHIFT_W'(cap1_q);
+    end else if (normalized > SUM_SHIFT_W'(GAIN_SHIFT_MAX) + 1'b1) begin
+      step_shift = GAIN_SHIFT_W'(GAIN_SHIFT_MAX);
+    end else begin
+      step_shift = GAIN_SHIFT_W'(normalized - 1'b1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       error_q <= '0;
       regressor_q <= '0;
       shift1_q <= '0;
+      cap1_q <= '0;
       shift2_q <= '0;
       valid1_q <= 1'b0;
       valid2_q <= 1'b0;
@@ -215,10 +248,11 @@ module dfy_ec_tail
     end else begin
       error_q <= error;
       regressor_q <= line_q[entry];
-      shift1_q <= step_shift;
+      shift1_q <= shift;
+      cap1_q <= SHIFT_W'(32'(k1) + EC_TAIL_SHIFT_MARGIN);
       valid1_q <= error_valid;
       gradient_q <= gradient;
-      shift2_q <= shift1_q;
+      shift2_q <= step_shift;
       valid2_q <= valid1_q;
       valid3_q <= valid2_q;
     end
@@ -227,14 +261,14 @@ module dfy_ec_tail
   // Step: gradient * 2^(6 - shift), rounded half up below, clamped to 25 bits
   logic signed [WIDE_W-1:0] gradient_wide;
   logic signed [WIDE_W-1:0] step_wide;
-  logic [SHIFT_W-1:0] right_shift;
+  logic [GAIN_SHIFT_W-1:0] right_shift;
 
   assign gradient_wide = WIDE_W'(gradient_q);
-  assign right_shift   = shift2_q - SHIFT_W'(STEP_SHIFT);
+  assign right_shift   = shift2_q - GAIN_SHIFT_W'(STEP_SHIFT);
 
   always_comb begin
     if (32'(shift2_q) <= STEP_SHIFT) begin
-      step_wide = gradient_wide <<< (SHIFT_W'(STEP_SHIFT) - shift2_q);
+      step_wide = gradient_wide <<< (GAIN_SHIFT_W'(STEP_SHIFT) - shift2_q);
     end else begin
       step_wide = (gradient_wide + (WIDE_W'(1) <<< (right_shift - 1'b1))) >>> right_shift;
     end

@@ -808,6 +808,9 @@ Checker
        earlier, whenever at most one bubble lies in between
    * - ``a_tail_regressor_aligned``
      - every u_r used in an update of g equals the checker's rounded tail state of the same error sample
+   * - ``a_tail_step``
+     - Δg equals the rounded, clamped e M_1 2^-shift_g, with shift_g from ``loop.shift`` and K1 of the
+       error's cycle and E from M_1
    * - ``a_force_wins``, ``a_force_gain_wins``
      - a force to tap i or to g shows in the next cycle, whatever else happened
    * - ``a_freeze_keeps_state``, ``a_tx_off_keeps_taps``, ``a_no_update_when_off``, ``a_gain_gated``

@@ -22,6 +22,7 @@ bind dfy_echo_canceller dfy_echo_canceller_chk #(
     .bulk_delay    (cfg.ec.bulk_delay),
     .main_pos      (cfg.ffe.main_pos),
     .leak_shift    (cfg.ec.leak_shift),
+    .loop_shift    (loop.shift),
     .tail_k1       (cfg.ec.tail_k1),
     .tail_k2       (cfg.ec.tail_k2),
     .tail_add      (cfg.ec.tail_add),
@@ -44,6 +45,7 @@ bind dfy_echo_canceller dfy_echo_canceller_chk #(
     .gain_leak     (u_tail.leak_gain),
     .tail_state    (u_tail.state_q),
     .tail_regressor(u_tail.regressor_q),
+    .tail_error    (u_tail.error_q),
     .tail_term     (tail_term),
     .correction    (correction)
 );

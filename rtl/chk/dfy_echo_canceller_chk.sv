@@ -7,7 +7,8 @@ module dfy_echo_canceller_chk
     parameter int unsigned LEAK_IDX_W = $clog2(TAPS + 1),
     parameter int unsigned TAIL_W = 26,
     parameter int unsigned FIX_W = EC_CHAIN_W + 2,
-    parameter int unsigned UR_W = EC_TAIL_U_W - EC_TAIL_U_FRAC + 4
+    parameter int unsigned UR_W = EC_TAIL_U_W - EC_TAIL_U_FRAC + 4,
+    parameter int unsigned ERROR_W = (ERR_W > SAMPLE_W) ? ERR_W : SAMPLE_W
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -29,6 +30,7 @@ module dfy_echo_canceller_chk
     input logic        [   EC_BULK_W-1:0] bulk_delay,
     input logic        [   FFE_POS_W-1:0] main_pos,
     input logic        [     SHIFT_W-1:0] leak_shift,
+    input logic        [     SHIFT_W-1:0] loop_shift,
     input logic        [EC_TAIL_K1_W-1:0] tail_k1,
     input logic        [EC_TAIL_K2_W-1:0] tail_k2,
     input logic                           tail_add,
@@ -51,6 +53,7 @@ module dfy_echo_canceller_chk
     input logic                           gain_leak,
     input logic signed [ EC_TAIL_U_W-1:0] tail_state,
     input logic signed [        UR_W-1:0] tail_regressor,
+    input logic signed [     ERROR_W-1:0] tail_error,
     input logic signed [      TAIL_W-1:0] tail_term,
     input logic signed [       FIX_W-1:0] correction
 );
@@ -520,6 +523,56 @@ module dfy_echo_canceller_chk
   a_tail_regressor_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) sample_ok_q && tail_tracking |->
       longint'(tail_regressor) == ur_line_q[int'(cycle_q - sample_q)+1]);
+
+  // Step of g: shift from the loop shift and K1 of the error's cycle, bit length of the regressor
+  // in the next
+  logic [SHIFT_W-1:0] gain_shift_q;
+  logic [EC_TAIL_K1_W-1:0] gain_k1_q;
+  longint gain_step_expected;
+  longint gain_step_line_q[2];
+  logic [2:0] gain_step_ready_q;
+
+  always_comb begin
+    longint magnitude;
+    longint product;
+    int length;
+    int step_shift;
+    magnitude = (tail_regressor < 0) ? -longint'(tail_regressor) : longint'(tail_regressor);
+    length = 0;
+    for (int i = 0; i < UR_W; i++) if ((magnitude >> 4) >= (64'sd1 <<< i)) length = i + 1;
+    step_shift = int'(gain_shift_q) + 2 * length - 1;
+    if (step_shift < int'(gain_k1_q) + int'(EC_TAIL_SHIFT_MARGIN)) begin
+      step_shift = int'(gain_k1_q) + int'(EC_TAIL_SHIFT_MARGIN);
+    end
+    product = longint'(tail_error) * longint'(tail_regressor);
+    if (step_shift <= 6) begin
+      gain_step_expected = product <<< (6 - step_shift);
+    end else begin
+      gain_step_expected = floor_div(product + (64'sd1 <<< (step_shift - 7)), step_shift - 6);
+    end
+    gain_step_expected =
+        clamp(gain_step_expected, -(64'sd1 <<< EC_COEF_W), (64'sd1 <<< EC_COEF_W) - 1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_shift_q <= '0;
+      gain_k1_q <= '0;
+      gain_step_line_q[0] <= 0;
+      gain_step_line_q[1] <= 0;
+      gain_step_ready_q <= '0;
+    end else begin
+      gain_shift_q <= loop_shift;
+      gain_k1_q <= tail_k1;
+      gain_step_line_q[0] <= gain_step_expected;
+      gain_step_line_q[1] <= gain_step_line_q[0];
+      gain_step_ready_q <= {gain_step_ready_q[1:0], 1'b1};
+    end
+  end
+
+  a_tail_step :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_step_ready_q[2] |->
+      longint'(gain_step) == gain_step_line_q[1]);
 
   // Force wins over the update and the slip shift of the same coefficient
   logic force_q;
