@@ -20,14 +20,14 @@ Failing tests
 - ``test:steady_short-master-len15_con3`` RTL 24.8 dB, model 29.4 dB, 4.6 dB apart. Zero symbol errors.
 - ``test:steady_short-master-len15_con4`` RTL 24.8 dB, model 29.5 dB, 4.7 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len01_con2`` The first two window 4s ended without ``link_ok`` and the PHY control
-  restarted the schedule. In the third, ``link_ok`` rose 1,886 symbols into window 4 and fell again within
+  restarted the schedule. In the third, ``link_ok`` rose about 1,900 symbols into window 4 and fell again within
   2,000 symbols, so no steady state was recorded.
 - ``test:steady_short-slave-len03_con3`` RTL 29.9 dB, model 32.8 dB, 2.9 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len05_con2`` RTL 32.0 dB, model 32.7 dB, 0.62 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len07_con4`` RTL 31.0 dB, model 32.6 dB, 1.6 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len10_con3`` RTL 27.8 dB, model 31.3 dB, 3.5 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len12_con2`` The first two window 4s ended without ``link_ok`` and the PHY control
-  restarted the schedule. In the third, ``link_ok`` rose 1,886 symbols into window 4 and fell again within
+  restarted the schedule. In the third, ``link_ok`` rose about 1,900 symbols into window 4 and fell again within
   2,000 symbols, so no steady state was recorded.
 - ``test:steady_short-slave-len15_con3`` RTL 25.4 dB, model 28.9 dB, 3.4 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len15_con4`` RTL 23.9 dB, model 28.5 dB, 4.5 dB apart. Zero symbol errors.
