@@ -17,6 +17,10 @@ EC_TAIL_SHIFT_MARGIN = 3
 # Training residual reaches the canceller LAT_FE_RESIDUAL cycles after its sample
 TRAIN_DELAY = 3
 
+# The tail gain's step pipeline adds two cycles, and T[n] uses g of cycle n - 1
+TAIL_PIPELINE = 2
+TAIL_PRODUCT_LAG = 2
+
 
 def gear_shift_per_cycle(schedule, count, start_gear=0):
     """Shift in every cycle for a loop that starts on start_gear and steps as the sequencer does."""
@@ -75,6 +79,16 @@ class TailPole:
     def shift(self, loop_shift):
         return max(loop_shift, self.k1 + EC_TAIL_SHIFT_MARGIN)
 
+    def step(self, loop_shift):
+        """Step factor of g and the mean its rounding adds per update, in SAMPLE per symbol.
+
+        The product e u_r is rounded after the multiply, half an LSB of e u_r (1/32) on average, so unlike
+        the taps' rounding it does not average out against a zero-mean regressor.
+        """
+        shift = self.shift(loop_shift)
+        factor = 2.0**-shift
+        return factor, (factor / 32 if shift > 6 else 0.0)
+
     def regressor(self, symbols, bulk):
         """u[m] = a u[m-1] + s[m - B - TAPS], zero while the section is off."""
         if not self.enabled:
@@ -92,7 +106,7 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
     """Residual in ADC LSBs after the canceller, the tail section and the training wander correction.
 
     The loops run in SAMPLE units with the unit documents' timing: tap k of est[m] has seen the residuals
-    up to m - k - 4, the tail gain those up to m - 4, and the wander correction those up to m - 2. The
+    up to m - k - 4, the tail gain those up to m - 8, and the wander correction those up to m - 2. The
     gears step as the echo_train test steps them.
     """
     ec_rows = gear_rows("SCHED_EC_TRAIN")
@@ -123,10 +137,10 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
             step = 2.0**-shift * (residual[source] + step_offset(shift, STEP_PRESCALE["ec"]))
             first = pad + source - bulk
             taps += step * symbols[first - EC_TAPS + 1 : first + 1][::-1]
-            if tail.enabled:
-                tail_shift = tail.shift(shift)
-                gain += 2.0**-tail_shift * (residual[source] + step_offset(tail_shift, STEP_PRESCALE["ec"])) \
-                    * u[pad + source]
+        source = m - TRAIN_DELAY - 1 - TAIL_PIPELINE - TAIL_PRODUCT_LAG
+        if tail.enabled and source >= 0:
+            factor, drift = tail.step(ec_rows[gear_of[source + TRAIN_DELAY]][0])
+            gain += factor * residual[source] * u[pad + source] + drift
 
         # Transposed chain: every tap adds its term for the newest symbol
         newest = symbols[pad + m - bulk]

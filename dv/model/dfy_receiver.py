@@ -8,7 +8,7 @@ from scipy import linalg
 
 from dfy_chain import gear_rows, round_half_up, step_offset
 from dfy_design import DFE_TAPS, EC_TAPS, FFE_TAPS
-from dfy_loops import STEP_PRESCALE, TailPole, gear_shift_per_cycle
+from dfy_loops import STEP_PRESCALE, TAIL_PIPELINE, TAIL_PRODUCT_LAG, TailPole, gear_shift_per_cycle
 
 LAT_FE = 5
 LAT_FFE_PIPE = 4
@@ -29,6 +29,7 @@ DFE_DELAY = 4
 FFE_DELAY = 7
 AGC_DELAY = 10
 EC_DELAY = LAT_FE + LAT_FFE_PIPE + LAT_DFE + 1
+TAIL_DELAY = EC_DELAY + TAIL_PIPELINE + TAIL_PRODUCT_LAG
 
 
 @dataclass
@@ -104,7 +105,8 @@ def run_tracking(samples, tx_symbols, start, config):
     Index m is the ADC line. Entry m of the outputs belongs to the FFE output whose newest sample is
     line m, so its decision is for the cursor on line m - p. Every loop sees the error of index j first at
     the index the unit documents give: offset j + 2 (of its own corrected sample), slicer wander j + 3,
-    DFE j + 4 (tap k of the symbol j + 3 + k), FFE j + 7, AGC j + 10 and echo tap k j + 12 + k. Counted
+    DFE j + 4 (tap k of the symbol j + 3 + k), FFE j + 7, AGC j + 10, echo tap k j + 12 + k and the tail
+    gain j + 16. Counted
     to the error of the cursor that the change reaches, these are the documents' loop delays (AGC 10 + p,
     echo tap k 12 + p + k).
     """
@@ -128,8 +130,7 @@ def run_tracking(samples, tx_symbols, start, config):
         offsets = np.array([step_offset(value, STEP_PRESCALE[name]) for value in values])
         steps[name] = ((2.0 ** -values.astype(float)).tolist(), offsets.tolist())
     ec_step, ec_offset = steps["ec"]
-    tail_step = [2.0 ** -tail.shift(value) for value in shifts["ec"]]
-    tail_offset = [step_offset(tail.shift(value), STEP_PRESCALE["ec"]) for value in shifts["ec"]]
+    tail_steps = [tail.step(value) for value in shifts["ec"]]
     ffe_step, ffe_offset = steps["ffe"]
     dfe_step, dfe_offset = steps["dfe"]
     agc_step, agc_offset = steps["agc"]
@@ -179,8 +180,10 @@ def run_tracking(samples, tx_symbols, start, config):
             error = errors[j]
             cursor = pad + j - p - bulk
             taps += ec_step[m] * (error + ec_offset[m]) * symbols[cursor - EC_TAPS + 1 : cursor + 1][::-1]
-            if tail.enabled:
-                tail_gain += tail_step[m] * (error + tail_offset[m]) * u[pad + j - p]
+        j = m - TAIL_DELAY
+        if tail.enabled and j >= p:
+            factor, drift = tail_steps[j + EC_DELAY - 1]
+            tail_gain += factor * errors[j] * u_list[j - p] + drift
 
         # Transposed chain and tail term
         newest = symbol_list[pad + m - bulk]
