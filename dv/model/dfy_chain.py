@@ -9,6 +9,7 @@ from scipy import signal
 from dfy_channel import SAMPLE_PER_CODE
 
 SAMPLE_LIMIT = 8192.0
+ACC_LIMIT = 1 << 23
 X_LIMIT = 512.0
 Z_LIMIT = 8192.0
 
@@ -47,18 +48,48 @@ def step_offset(shift, prescale):
     return 0.5 if shift > prescale else 0.0
 
 
-def offset_estimate(samples, mode, gear, start=0.0):
-    """Offset in SAMPLE units that the corrected sample m sees: acc after the updates up to m - 2.
+class OffsetLoop:
+    """Offset accumulator in its own integer format: 10 fraction bits in SAMPLE units, 24 bits.
 
-    acc += 2^-s (o + c) with o = sample - offset, and c the step rounding's mean.
+    The corrected sample 4 adc - ofs sits on a grid of four SAMPLE LSBs offset by ofs, so the mean that the
+    step's rounding constant adds depends on the integer part of the offset. Only the exact arithmetic
+    settles where the RTL does.
     """
+
+    def __init__(self, shift, start=0.0):
+        self.shift = shift
+        self.accumulator = int(round(start * 1024))
+        self.history = [0, 0]
+
+    @property
+    def offset(self):
+        return self.accumulator >> 10
+
+    def correct(self, sample):
+        """Corrected sample of this clock; the update it drives shows two samples later."""
+        self.accumulator = min(max(self.accumulator + loop_step(self.history[0], self.shift, 10), -ACC_LIMIT),
+                               ACC_LIMIT - 1)
+        value = min(max(int(sample) - self.offset, -int(SAMPLE_LIMIT)), int(SAMPLE_LIMIT) - 1)
+        self.history = [self.history[1], value]
+        return value
+
+
+def loop_step(value, shift, prescale):
+    """Power-of-two step scaler of the front end and the FFE: value 2^(K-s) rounded half up."""
+    if shift == 0:
+        return value << prescale
+    return ((value << prescale) + (1 << (shift - 1))) >> shift
+
+
+def offset_estimate(samples, mode, gear, start=0.0):
+    """Offset in SAMPLE units that each corrected sample sees, from start."""
     if mode == 0:
         return np.zeros(len(samples))
-    shift = gear_rows("SCHED_OFS")[gear][0]
-    step = 2.0**-shift
-    drive = step * (np.asarray(samples, float) - start + step_offset(shift, 10))
-    settled = signal.lfilter([1.0], [1.0, -1.0, step], drive)
-    return start + np.concatenate([[0.0, 0.0], settled[:-2]])
+    loop = OffsetLoop(gear_rows("SCHED_OFS")[gear][0], start)
+    offsets = np.zeros(len(samples))
+    for index, sample in enumerate(np.asarray(samples).tolist()):
+        offsets[index] = sample - loop.correct(sample)
+    return offsets
 
 
 def front_end(scenario, adc, tx_symbols):

@@ -6,7 +6,7 @@ from dataclasses import dataclass
 import numpy as np
 from scipy import linalg
 
-from dfy_chain import gear_rows, round_half_up, step_offset
+from dfy_chain import OffsetLoop, gear_rows, step_offset
 from dfy_design import DFE_TAPS, EC_TAPS, FFE_TAPS
 from dfy_loops import STEP_PRESCALE, TAIL_PIPELINE, TAIL_PRODUCT_LAG, TailPole, gear_shift_per_cycle
 
@@ -23,7 +23,6 @@ ACC_SAMPLE_LIMIT = 8192.0
 FAR_LAGS = range(-8, 41)
 
 # Index of the error that a loop has seen last, behind the index it serves
-OFS_DELAY = 2
 BW_DELAY = 3
 DFE_DELAY = 4
 FFE_DELAY = 7
@@ -124,7 +123,6 @@ def run_tracking(samples, tx_symbols, start, config):
         "agc": gear_shift_per_cycle("SCHED_AGC", count),
         "bw": gear_shift_per_cycle("SCHED_BW", count),
     }
-    ofs_shift = gear_rows("SCHED_OFS")[3][0]
     steps = {}
     for name, values in shifts.items():
         offsets = np.array([step_offset(value, STEP_PRESCALE[name]) for value in values])
@@ -135,8 +133,6 @@ def run_tracking(samples, tx_symbols, start, config):
     dfe_step, dfe_offset = steps["dfe"]
     agc_step, agc_offset = steps["agc"]
     bw_step, bw_offset = steps["bw"]
-    ofs_step = 2.0**-ofs_shift
-    ofs_offset = step_offset(ofs_shift, STEP_PRESCALE["ofs"])
 
     pad = bulk + EC_TAPS + 32
     symbols = np.concatenate([np.zeros(pad), np.asarray(tx_symbols, float)])
@@ -149,14 +145,13 @@ def run_tracking(samples, tx_symbols, start, config):
 
     taps = np.array(start.echo_taps, float)
     tail_gain = float(start.tail_gain)
-    offset = float(start.offset)
+    offset_loop = OffsetLoop(gear_rows("SCHED_OFS")[3][0], start.offset)
     gain = float(start.gain)
     ffe = np.array(start.ffe, float)
     ffe[p] = 1.0
     dfe = np.array(start.dfe, float)
     wander = float(start.wander)
 
-    corrected = np.zeros(count)
     z_out = np.zeros(count)
     e_out = np.zeros(count)
     gain_out = np.zeros(count)
@@ -167,12 +162,7 @@ def run_tracking(samples, tx_symbols, start, config):
     decision_list = [0.0] * (count + 1)
 
     for m in range(count):
-        # Offset: corrected sample m sees the updates up to sample m - 2
-        if m >= OFS_DELAY:
-            offset += ofs_step * (corrected[m - OFS_DELAY] + ofs_offset)
-            offset = min(max(offset, -ACC_SAMPLE_LIMIT), ACC_SAMPLE_LIMIT)
-        value = sample_list[m] - offset
-        corrected[m] = value
+        value = offset_loop.correct(sample_list[m])
 
         # Echo canceller update from the error of index m - 12, regressor of its cursor sample
         j = m - EC_DELAY
@@ -249,7 +239,7 @@ def run_tracking(samples, tx_symbols, start, config):
         "gain": gain_out,
         "taps": taps,
         "tail_gain": tail_gain,
-        "offset": offset,
+        "offset": offset_loop.accumulator / 1024,
         "ffe": ffe,
         "dfe": dfe,
         "wander": wander,
