@@ -27,6 +27,7 @@ BW_DELAY = 3
 DFE_DELAY = 4
 FFE_DELAY = 7
 AGC_DELAY = 10
+AGC_BLIND_DELAY = 4
 EC_DELAY = LAT_FE + LAT_FFE_PIPE + LAT_DFE + 1
 TAIL_DELAY = EC_DELAY + TAIL_PIPELINE + TAIL_PRODUCT_LAG
 
@@ -37,6 +38,8 @@ class ReceiverConfig:
     slicer_level: int = 512
     bulk_delay: int = 2
     tail_word: int = 0
+    agc_target: int = 100
+    agc_gain_init: float = 1.0
 
 
 @dataclass
@@ -62,78 +65,102 @@ def lagged(values, lags, pad=0.0):
     return columns
 
 
-def least_squares_start(samples, tx_symbols, cursor_decisions, config, train):
+def least_squares_start(samples, tx_symbols, cursor_decisions, config, train, first=0):
     """Echo, tail gain and offset from the ADC samples, then AGC, FFE and DFE from the echo-free residual.
 
     samples are 4 adc_data (SAMPLE units), cursor_decisions[m] the decision whose cursor is sample m.
+    Without decisions the far end stays in the echo fit's noise and the equalizer starts from the
+    defaults of a restart: unit AGC gain, the main tap alone and no DFE taps. The fit uses the lines from
+    first to train.
     """
     tail = TailPole(config.tail_word)
     bulk = config.bulk_delay
     x = samples[:train]
     s = tx_symbols[:train]
-    d = cursor_decisions[:train]
+    rows = slice(first, train)
 
     echo_columns = lagged(s, range(bulk, bulk + EC_TAPS))
     u = tail.regressor(s, bulk)
-    far_columns = lagged(d, FAR_LAGS)
-    columns = [echo_columns, np.ones((train, 1)), far_columns]
+    columns = [echo_columns, np.ones((train, 1))]
+    if cursor_decisions is not None:
+        columns.append(lagged(cursor_decisions[:train], FAR_LAGS))
     if tail.enabled:
         columns.insert(1, u[:, None])
     design = np.hstack(columns)
-    solution = linalg.lstsq(design, x)[0]
+    solution = linalg.lstsq(design[rows], x[rows])[0]
     echo_taps = solution[:EC_TAPS]
     tail_gain = solution[EC_TAPS] if tail.enabled else 0.0
     offset = solution[EC_TAPS + (1 if tail.enabled else 0)]
 
+    if cursor_decisions is None:
+        ffe = np.zeros(FFE_TAPS)
+        ffe[config.main_pos] = 1.0
+        return StartPoint(echo_taps, tail_gain, offset, config.agc_gain_init, ffe, np.zeros(DFE_TAPS), 0.0)
+
+    d = cursor_decisions[:train]
     residual = x - echo_columns @ echo_taps - tail_gain * u - offset
     p = config.main_pos
     target = config.slicer_level * np.concatenate([np.zeros(p), d[: train - p]])
     ffe_columns = lagged(residual, range(FFE_TAPS))
     dfe_columns = -lagged(d, range(p + 1, p + 1 + DFE_TAPS))
     design = np.hstack([ffe_columns, dfe_columns, -np.ones((train, 1))])
-    first = FFE_TAPS + DFE_TAPS + p
+    first = max(first, FFE_TAPS + DFE_TAPS + p)
     weights = linalg.lstsq(design[first:], target[first:])[0]
     gain = weights[p]
     return StartPoint(echo_taps, tail_gain, offset, gain, weights[:FFE_TAPS] / gain,
                       weights[FFE_TAPS : FFE_TAPS + DFE_TAPS], weights[-1])
 
 
-def run_tracking(samples, tx_symbols, start, config):
-    """Whole receive chain with every loop as in LINK_UP, in double precision.
+def phase_shifts(schedule, count, blind_lines, holds_in_blind):
+    """Shift per line: gears from 0 in the blind phase and again from 0 when tracking starts."""
+    tracking = gear_shift_per_cycle(schedule, count - blind_lines)
+    blind = gear_shift_per_cycle(schedule, blind_lines)
+    if holds_in_blind:
+        blind[:] = 0
+    return np.concatenate([blind, tracking])
+
+
+def run_receiver(samples, tx_symbols, start, config, blind_lines=0):
+    """Whole receive chain in double precision, blind for the first blind_lines lines, then as in LINK_UP.
+
+    The blind phase has the loop modes of ACQ_BLIND (FFE and AGC blind, DFE adapting, echo canceller and
+    slicer wander held). At its end every loop restarts its gears from 0 in its LINK_UP mode, as it does
+    on the way through ACQ_DD.
 
     Index m is the ADC line. Entry m of the outputs belongs to the FFE output whose newest sample is
     line m, so its decision is for the cursor on line m - p. Every loop sees the error of index j first at
     the index the unit documents give: offset j + 2 (of its own corrected sample), slicer wander j + 3,
-    DFE j + 4 (tap k of the symbol j + 3 + k), FFE j + 7, AGC j + 10, echo tap k j + 12 + k and the tail
-    gain j + 16. Counted
-    to the error of the cursor that the change reaches, these are the documents' loop delays (AGC 10 + p,
-    echo tap k 12 + p + k).
+    DFE j + 4 (tap k of the symbol j + 3 + k), FFE j + 7, AGC j + 10 (blind: X of line j + 4), echo tap k
+    j + 12 + k and the tail gain j + 16. Counted to the error of the cursor that the change reaches, these
+    are the documents' loop delays (AGC 10 + p, echo tap k 12 + p + k).
     """
     count = len(samples)
+    blind_lines = min(blind_lines, count)
     p = config.main_pos
     level = float(config.slicer_level)
     threshold = float(config.slicer_level // 2)
+    target = float(config.agc_target)
     bulk = config.bulk_delay
     tail = TailPole(config.tail_word)
 
     shifts = {
-        "ec": gear_shift_per_cycle("SCHED_EC_TRACK", count),
-        "ffe": gear_shift_per_cycle("SCHED_FFE", count),
-        "dfe": gear_shift_per_cycle("SCHED_DFE", count),
-        "agc": gear_shift_per_cycle("SCHED_AGC", count),
-        "bw": gear_shift_per_cycle("SCHED_BW", count),
+        "ec": phase_shifts("SCHED_EC_TRACK", count, blind_lines, True),
+        "ffe": phase_shifts("SCHED_FFE", count, blind_lines, False),
+        "dfe": phase_shifts("SCHED_DFE", count, blind_lines, False),
+        "agc": phase_shifts("SCHED_AGC", count, blind_lines, False),
+        "bw": phase_shifts("SCHED_BW", count, blind_lines, True),
     }
     steps = {}
     for name, values in shifts.items():
         offsets = np.array([step_offset(value, STEP_PRESCALE[name]) for value in values])
-        steps[name] = ((2.0 ** -values.astype(float)).tolist(), offsets.tolist())
+        factors = np.where(values > 0, 2.0 ** -values.astype(float), 0.0)
+        steps[name] = (factors.tolist(), offsets.tolist())
     ec_step, ec_offset = steps["ec"]
-    tail_steps = [tail.step(value) for value in shifts["ec"]]
+    tail_steps = [tail.step(value) if value else (0.0, 0.0) for value in shifts["ec"]]
     ffe_step, ffe_offset = steps["ffe"]
     dfe_step, dfe_offset = steps["dfe"]
     agc_step, agc_offset = steps["agc"]
     bw_step, bw_offset = steps["bw"]
-
     pad = bulk + EC_TAPS + 32
     symbols = np.concatenate([np.zeros(pad), np.asarray(tx_symbols, float)])
     u = np.concatenate([np.zeros(pad), tail.regressor(np.asarray(tx_symbols, float), bulk)])
@@ -159,6 +186,7 @@ def run_tracking(samples, tx_symbols, start, config):
     u_list = u[pad:].tolist()
     symbol_list = symbols.tolist()
     errors = [0.0] * count
+    x_list = [0.0] * count
     decision_list = [0.0] * (count + 1)
 
     for m in range(count):
@@ -166,12 +194,12 @@ def run_tracking(samples, tx_symbols, start, config):
 
         # Echo canceller update from the error of index m - 12, regressor of its cursor sample
         j = m - EC_DELAY
-        if j >= 0:
+        if j >= blind_lines:
             error = errors[j]
             cursor = pad + j - p - bulk
             taps += ec_step[m] * (error + ec_offset[m]) * symbols[cursor - EC_TAPS + 1 : cursor + 1][::-1]
         j = m - TAIL_DELAY
-        if tail.enabled and j >= p:
+        if tail.enabled and j >= max(p, blind_lines):
             factor, drift = tail_steps[j + EC_DELAY - 1]
             tail_gain += factor * errors[j] * u_list[j - p] + drift
 
@@ -184,19 +212,27 @@ def run_tracking(samples, tx_symbols, start, config):
         estimate = math.floor(float(partial[m]) + tail_gain * u_list[m] + 0.5)
         residual = min(max(value - estimate, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
 
-        # AGC: decision-directed error of index m - 10
-        j = m - AGC_DELAY
-        if j >= 0:
-            gain -= agc_step[m] * (errors[j] * decision_list[max(j - p, 0)] + agc_offset[m]) / 512.0
-            gain = min(max(gain, 0.0), AGC_GAIN_LIMIT)
+        # AGC: blind on the level of X, decision-directed on the error of index m - 10
+        blind = m < blind_lines
+        if blind:
+            j = m - AGC_BLIND_DELAY
+            if j >= 0:
+                level_error = 4.0 * (abs(x_list[j]) - target)
+                gain -= agc_step[m] * (level_error + agc_offset[m]) / 512.0
+        else:
+            j = m - AGC_DELAY
+            if j >= blind_lines:
+                gain -= agc_step[m] * (errors[j] * decision_list[max(j - p, 0)] + agc_offset[m]) / 512.0
+        gain = min(max(gain, 0.0), AGC_GAIN_LIMIT)
         gain_out[m] = gain
         x = min(max(math.floor(residual * gain / 4.0 + 0.5), -X_LIMIT), X_LIMIT - 1)
         x_line[pad + m] = x
+        x_list[m] = x
         x_sign[pad + m] = 1.0 if x > 0 else (-1.0 if x < 0 else 0.0)
 
-        # FFE: sign-data LMS with the anchored main tap
+        # FFE: sign-data LMS with the anchored main tap, blind on the outer decisions only
         j = m - FFE_DELAY
-        if j >= 0:
+        if j >= 0 and (j >= blind_lines or decision_list[max(j - p, 0)]):
             ffe -= ffe_step[m] * (errors[j] + ffe_offset[m]) / 512.0 * x_sign[pad + j - FFE_TAPS + 1 : pad + j + 1][::-1]
             np.minimum(ffe, FFE_COEF_LIMIT, out=ffe)
             np.maximum(ffe, -FFE_COEF_LIMIT, out=ffe)
@@ -206,7 +242,7 @@ def run_tracking(samples, tx_symbols, start, config):
 
         # Slicer wander and DFE taps
         j = m - BW_DELAY
-        if j >= 0:
+        if j >= blind_lines:
             wander += bw_step[m] * (errors[j] + bw_offset[m])
             wander = min(max(wander, -ACC_SAMPLE_LIMIT), ACC_SAMPLE_LIMIT)
         j = m - DFE_DELAY
