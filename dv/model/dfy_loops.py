@@ -8,7 +8,7 @@ from dfy_channel import SYMBOL_PERIOD
 from dfy_design import EC_TAPS
 
 # Pre-scale K of each loop's step scaler, from the unit documents
-STEP_PRESCALE = {"ec": 10, "ffe": 13, "dfe": 6, "agc": 11, "bw": 10, "ofs": 10}
+STEP_PRESCALE = {"ec": 10, "ffe": 13, "dfe": 6, "agc": 11, "bw": 10}
 
 EC_TAIL_K1_BITS = 4
 EC_TAIL_K2_BITS = 5

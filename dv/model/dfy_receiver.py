@@ -77,7 +77,12 @@ def least_squares_start(samples, tx_symbols, cursor_decisions, config, train, fi
     bulk = config.bulk_delay
     x = samples[:train]
     s = tx_symbols[:train]
-    rows = slice(first, train)
+
+    # The record starts in mid-stream, so leave out the lines whose taps or tail state miss their history
+    settle = bulk + EC_TAPS
+    if tail.enabled:
+        settle += min(int(5 / (1 - tail.pole)), train // 4)
+    rows = slice(max(first, settle), train)
 
     echo_columns = lagged(s, range(bulk, bulk + EC_TAPS))
     u = tail.regressor(s, bulk)
