@@ -3,7 +3,7 @@
 import numpy as np
 from scipy import signal
 
-from dfy_chain import gear_rows, step_offset
+from dfy_chain import SAMPLE_LIMIT, gear_rows, step_offset
 from dfy_channel import SYMBOL_PERIOD
 from dfy_design import EC_TAPS
 
@@ -13,6 +13,7 @@ STEP_PRESCALE = {"ec": 10, "ffe": 13, "dfe": 6, "agc": 11, "bw": 10}
 EC_TAIL_K1_BITS = 4
 EC_TAIL_K2_BITS = 5
 EC_TAIL_SHIFT_MARGIN = 3
+EC_COEF_LIMIT = 8192.0
 
 # Training residual reaches the canceller LAT_FE_RESIDUAL cycles after its sample
 TRAIN_DELAY = 3
@@ -137,22 +138,24 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
             step = 2.0**-shift * (residual[source] + step_offset(shift, STEP_PRESCALE["ec"]))
             first = pad + source - bulk
             taps += step * symbols[first - EC_TAPS + 1 : first + 1][::-1]
+            np.clip(taps, -EC_COEF_LIMIT, EC_COEF_LIMIT, out=taps)
         source = m - TRAIN_DELAY - 1 - TAIL_PIPELINE - TAIL_PRODUCT_LAG
         if tail.enabled and source >= 0:
             factor, drift = tail.step(ec_rows[gear_of[source + TRAIN_DELAY]][0])
-            gain += factor * residual[source] * u[pad + source] + drift
+            gain = min(max(gain + factor * residual[source] * u[pad + source] + drift, -EC_COEF_LIMIT), EC_COEF_LIMIT)
 
         # Transposed chain: every tap adds its term for the newest symbol
         newest = symbols[pad + m - bulk]
         if newest:
             partial[m : m + EC_TAPS] += taps * newest
-        estimate = np.floor(partial[m] + gain * u[pad + m] + 0.5)
+        estimate = min(max(np.floor(partial[m] + gain * u[pad + m] + 0.5), -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
 
         # Training wander correction has seen the residuals up to m - 2
         if wander and m >= 2:
             shift = bw_rows[gear_of[m]][0]
             correction += 2.0**-shift * (residual[m - 2] + step_offset(shift, STEP_PRESCALE["bw"]))
-        residual[m] = target[m] - estimate - correction
+            correction = min(max(correction, -SAMPLE_LIMIT), SAMPLE_LIMIT)
+        residual[m] = min(max(target[m] - estimate - correction, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
     return residual / 4.0
 
 

@@ -20,6 +20,7 @@ AGC_GAIN_LIMIT = 16.0
 FFE_COEF_LIMIT = 2.0
 DFE_TAP_LIMIT = 8192.0
 ACC_SAMPLE_LIMIT = 8192.0
+EC_COEF_LIMIT = 8192.0
 FAR_LAGS = range(-8, 41)
 
 # Index of the error that a loop has seen last, behind the index it serves
@@ -203,10 +204,13 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0):
             error = errors[j]
             cursor = pad + j - p - bulk
             taps += ec_step[m] * (error + ec_offset[m]) * symbols[cursor - EC_TAPS + 1 : cursor + 1][::-1]
+            np.minimum(taps, EC_COEF_LIMIT, out=taps)
+            np.maximum(taps, -EC_COEF_LIMIT, out=taps)
         j = m - TAIL_DELAY
         if tail.enabled and j >= max(p, blind_lines):
             factor, drift = tail_steps[j + EC_DELAY - 1]
             tail_gain += factor * errors[j] * u_list[j - p] + drift
+            tail_gain = min(max(tail_gain, -EC_COEF_LIMIT), EC_COEF_LIMIT)
 
         # Transposed chain and tail term
         newest = symbol_list[pad + m - bulk]
@@ -215,6 +219,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0):
         elif newest < 0:
             partial[m : m + EC_TAPS] -= taps
         estimate = math.floor(float(partial[m]) + tail_gain * u_list[m] + 0.5)
+        estimate = min(max(estimate, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
         residual = min(max(value - estimate, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
 
         # AGC: blind on the level of X, decision-directed on the error of index m - 10
