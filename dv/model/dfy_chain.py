@@ -65,10 +65,11 @@ class OffsetLoop:
     def offset(self):
         return self.accumulator >> 10
 
-    def correct(self, sample):
+    def correct(self, sample, adapt=True):
         """Corrected sample of this clock; the update it drives shows two samples later."""
-        self.accumulator = min(max(self.accumulator + loop_step(self.history[0], self.shift, 10), -ACC_LIMIT),
-                               ACC_LIMIT - 1)
+        if adapt:
+            self.accumulator = min(max(self.accumulator + loop_step(self.history[0], self.shift, 10), -ACC_LIMIT),
+                                   ACC_LIMIT - 1)
         value = min(max(int(sample) - self.offset, -int(SAMPLE_LIMIT)), int(SAMPLE_LIMIT) - 1)
         self.history = [self.history[1], value]
         return value

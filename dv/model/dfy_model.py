@@ -13,7 +13,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from dfy_chain import gear_rows, run_fixed, slicer_snr_db  # noqa: E402
 from dfy_channel import TICKS_PER_UI, Profile, simulate_line  # noqa: E402
 from dfy_loops import TailPole, ec_tail_word, synthetic_echo, train_echo  # noqa: E402
-from dfy_receiver import ReceiverConfig, least_squares_start, run_receiver  # noqa: E402
+from dfy_receiver import ReceiverConfig, least_squares_start, run_receiver, snapshot_start  # noqa: E402
 from dfy_design import (  # noqa: E402
     AGC_GAIN_ONE,
     EC_COEF_FRAC,
@@ -423,23 +423,33 @@ def command_check_steady(args):
         report.fail("decisions do not line up with the samples at the cursor lag")
         return report.finish()
 
-    if args.blind:
-        # First pass from the restart defaults; its own decisions then replace the RTL's for the fit
-        if args.blind >= args.train:
-            report.fail("--blind must be shorter than --train")
+    snapshot = rec / "start.txt"
+    if snapshot.exists() and not args.least_squares:
+        # The RTL's own state at the snapshot line; the loops hold until then and run on gear 3
+        start, line = snapshot_start(snapshot)
+        if not 0 <= line < args.skip:
+            report.fail(f"start.txt snapshot at line {line}, outside the lines before --skip")
             return report.finish()
-        start = least_squares_start(samples, tx_symbols, None, config, args.train)
-        first_pass = run_receiver(samples[: args.train], tx_symbols[: args.train], start, config,
-                                  blind_lines=args.blind)
-        decisions = np.zeros(count)
-        decisions[: args.train - config.main_pos] = first_pass["d"][config.main_pos :]
-        agreement = np.mean(decisions[args.blind : args.train - cursor_lag]
-                            == err[args.blind + cursor_lag : args.train, 1])
-        report.info("first pass: decisions as the RTL's", f"{agreement:.6f} after the blind lines")
-    start = least_squares_start(samples, tx_symbols, decisions, config, args.train, first=args.blind)
+        report.info("start: RTL snapshot at line", line)
+        model = run_receiver(samples, tx_symbols, start, config, hold_lines=line, start_gear=3)
+    else:
+        if args.blind:
+            # First pass from the restart defaults; its own decisions then replace the RTL's for the fit
+            if args.blind >= args.train:
+                report.fail("--blind must be shorter than --train")
+                return report.finish()
+            start = least_squares_start(samples, tx_symbols, None, config, args.train)
+            first_pass = run_receiver(samples[: args.train], tx_symbols[: args.train], start, config,
+                                      blind_lines=args.blind)
+            decisions = np.zeros(count)
+            decisions[: args.train - config.main_pos] = first_pass["d"][config.main_pos :]
+            agreement = np.mean(decisions[args.blind : args.train - cursor_lag]
+                                == err[args.blind + cursor_lag : args.train, 1])
+            report.info("first pass: decisions as the RTL's", f"{agreement:.6f} after the blind lines")
+        start = least_squares_start(samples, tx_symbols, decisions, config, args.train, first=args.blind)
+        model = run_receiver(samples, tx_symbols, start, config)
     report.info("start: AGC gain, tail gain, offset", f"{start.gain:.4f}, {start.tail_gain:.1f}, "
                 f"{start.offset:.1f} SAMPLE")
-    model = run_receiver(samples, tx_symbols, start, config)
     report.info("model AGC gain at the end", f"{model['gain'][-1]:.4f}")
 
     # err line i holds the RTL's output for the model's index i - LAT_ADC_TO_ERR
@@ -523,6 +533,7 @@ def main():
     steady.add_argument("--skip", type=int, default=40000, help="lines left out before the SNR is measured")
     steady.add_argument("--blind", type=int, default=0,
                         help="lines of blind acquisition in a first pass whose decisions replace the RTL's in the start")
+    steady.add_argument("--least-squares", action="store_true", help="least-squares start even with start.txt")
     steady.add_argument("--ec-tail", default="auto", help="EC_TAIL word, auto (from the corner) or off")
     steady.add_argument("--main-pos", type=int, default=FFE_MAIN_POS)
     steady.add_argument("--slicer-level", type=int, default=SLICER_LEVEL)

@@ -1,6 +1,7 @@
 """Adaptive receive chain in full-duplex tracking, with a least-squares start."""
 
 import math
+import pathlib
 from dataclasses import dataclass
 
 import numpy as np
@@ -52,6 +53,33 @@ class StartPoint:
     ffe: np.ndarray
     dfe: np.ndarray
     wander: float
+    training_wander: float = 0.0
+
+
+def snapshot_start(path):
+    """Start from the RTL's own state: start.txt with the window words and the front-end loop words."""
+    words = {}
+    for line in pathlib.Path(path).read_text().splitlines():
+        key, *values = line.split()
+        words[key] = [int(value) for value in values]
+    missing = {"line", "ec", "ffe", "dfe", "agc_gain", "offset", "bw", "bw_train"} - set(words)
+    if missing:
+        raise ValueError(f"{path}: no {', '.join(sorted(missing))}")
+    if len(words["ec"]) not in (EC_TAPS, EC_TAPS + 1) or len(words["ffe"]) != FFE_TAPS \
+            or len(words["dfe"]) != DFE_TAPS:
+        raise ValueError(f"{path}: expected {EC_TAPS} or {EC_TAPS + 1} ec, {FFE_TAPS} ffe and {DFE_TAPS} dfe words")
+    ec = np.array(words["ec"], float) / 1024
+    start = StartPoint(
+        echo_taps=ec[:EC_TAPS],
+        tail_gain=ec[EC_TAPS] if len(ec) > EC_TAPS else 0.0,
+        offset=words["offset"][0] / 1024,
+        gain=words["agc_gain"][0] / 1024,
+        ffe=np.floor(np.array(words["ffe"], float) / 256) / 16384,
+        dfe=np.array(words["dfe"], float) / 64,
+        wander=words["bw"][0] / 1024,
+        training_wander=np.floor(words["bw_train"][0] / 1024),
+    )
+    return start, words["line"][0]
 
 
 def lagged(values, lags, pad=0.0):
@@ -117,17 +145,22 @@ def least_squares_start(samples, tx_symbols, cursor_decisions, config, train, fi
                       weights[FFE_TAPS : FFE_TAPS + DFE_TAPS], weights[-1])
 
 
-def phase_shifts(schedule, count, blind_lines, holds_in_blind):
-    """Shift per line: gears from 0 in the blind phase and again from 0 when tracking starts."""
-    tracking = gear_shift_per_cycle(schedule, count - blind_lines)
+def phase_shifts(schedule, count, blind_lines, holds_in_blind, hold_lines=0, start_gear=0):
+    """Shift per line (0 holds): held, then gears from 0 in the blind phase and from start_gear in tracking."""
+    tracking = gear_shift_per_cycle(schedule, count - blind_lines, start_gear)
     blind = gear_shift_per_cycle(schedule, blind_lines)
     if holds_in_blind:
         blind[:] = 0
-    return np.concatenate([blind, tracking])
+    shifts = np.concatenate([blind, tracking])
+    shifts[:hold_lines] = 0
+    return shifts
 
 
-def run_receiver(samples, tx_symbols, start, config, blind_lines=0):
+def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0, start_gear=0):
     """Whole receive chain in double precision, blind for the first blind_lines lines, then as in LINK_UP.
+
+    With hold_lines every loop holds its start value for that many lines, which fills the delay lines
+    before a start from the RTL's own state, and start_gear is then the gear the loops run on.
 
     The blind phase has the loop modes of ACQ_BLIND (FFE and AGC blind, DFE adapting, echo canceller and
     slicer wander held). At its end every loop restarts its gears from 0 in its LINK_UP mode, as it does
@@ -150,11 +183,11 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0):
     tail = TailPole(config.tail_word)
 
     shifts = {
-        "ec": phase_shifts("SCHED_EC_TRACK", count, blind_lines, True),
-        "ffe": phase_shifts("SCHED_FFE", count, blind_lines, False),
-        "dfe": phase_shifts("SCHED_DFE", count, blind_lines, False),
-        "agc": phase_shifts("SCHED_AGC", count, blind_lines, False),
-        "bw": phase_shifts("SCHED_BW", count, blind_lines, True),
+        "ec": phase_shifts("SCHED_EC_TRACK", count, blind_lines, True, hold_lines, start_gear),
+        "ffe": phase_shifts("SCHED_FFE", count, blind_lines, False, hold_lines, start_gear),
+        "dfe": phase_shifts("SCHED_DFE", count, blind_lines, False, hold_lines, start_gear),
+        "agc": phase_shifts("SCHED_AGC", count, blind_lines, False, hold_lines, start_gear),
+        "bw": phase_shifts("SCHED_BW", count, blind_lines, True, hold_lines, start_gear),
     }
     steps = {}
     for name, values in shifts.items():
@@ -184,6 +217,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0):
     ffe[p] = 1.0
     dfe = np.array(start.dfe, float)
     wander = float(start.wander)
+    training_wander = float(start.training_wander)
 
     z_out = np.zeros(count)
     e_out = np.zeros(count)
@@ -196,7 +230,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0):
     decision_list = [0.0] * (count + 1)
 
     for m in range(count):
-        value = offset_loop.correct(sample_list[m])
+        value = offset_loop.correct(sample_list[m], m >= hold_lines)
 
         # Echo canceller update from the error of index m - 12, regressor of its cursor sample
         j = m - EC_DELAY
@@ -220,7 +254,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0):
             partial[m : m + EC_TAPS] -= taps
         estimate = math.floor(float(partial[m]) + tail_gain * u_list[m] + 0.5)
         estimate = min(max(estimate, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
-        residual = min(max(value - estimate, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
+        residual = min(max(value - estimate - training_wander, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
 
         # AGC: blind on the level of X, decision-directed on the error of index m - 10
         blind = m < blind_lines
