@@ -532,7 +532,7 @@ def main():
     steady.add_argument("--train", type=int, default=20000, help="lines for the least-squares start")
     steady.add_argument("--skip", type=int, default=40000, help="lines left out before the SNR is measured")
     steady.add_argument("--blind", type=int, default=0,
-                        help="lines of blind acquisition in a first pass whose decisions replace the RTL's in the start")
+                        help="blind lines of a first pass whose decisions replace the RTL's in the start")
     steady.add_argument("--least-squares", action="store_true", help="least-squares start even with start.txt")
     steady.add_argument("--ec-tail", default="auto", help="EC_TAIL word, auto (from the corner) or off")
     steady.add_argument("--main-pos", type=int, default=FFE_MAIN_POS)

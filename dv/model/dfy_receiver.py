@@ -20,7 +20,7 @@ X_LIMIT = 512.0
 AGC_GAIN_LIMIT = 16.0
 FFE_COEF_LIMIT = 2.0
 DFE_TAP_LIMIT = 8192.0
-ACC_SAMPLE_LIMIT = 8192.0
+WANDER_LIMIT = 8192.0
 EC_COEF_LIMIT = 8192.0
 FAR_LAGS = range(-8, 41)
 
@@ -277,7 +277,8 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
         # FFE: sign-data LMS with the anchored main tap, blind on the outer decisions only
         j = m - FFE_DELAY
         if j >= 0 and (j >= blind_lines or decision_list[max(j - p, 0)]):
-            ffe -= ffe_step[m] * (errors[j] + ffe_offset[m]) / 512.0 * x_sign[pad + j - FFE_TAPS + 1 : pad + j + 1][::-1]
+            regressor = x_sign[pad + j - FFE_TAPS + 1 : pad + j + 1][::-1]
+            ffe -= ffe_step[m] * (errors[j] + ffe_offset[m]) / 512.0 * regressor
             np.minimum(ffe, FFE_COEF_LIMIT, out=ffe)
             np.maximum(ffe, -FFE_COEF_LIMIT, out=ffe)
             ffe[p] = 1.0
@@ -288,7 +289,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
         j = m - BW_DELAY
         if j >= blind_lines:
             wander += bw_step[m] * (errors[j] + bw_offset[m])
-            wander = min(max(wander, -ACC_SAMPLE_LIMIT), ACC_SAMPLE_LIMIT)
+            wander = min(max(wander, -WANDER_LIMIT), WANDER_LIMIT)
         j = m - DFE_DELAY
         if j >= 0:
             increment = dfe_step[m] * (errors[j] + dfe_offset[m])
