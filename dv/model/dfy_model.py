@@ -227,14 +227,14 @@ def command_echo_taps(args):
     worst = int(np.argmax(np.abs(taps - applied[:EC_TAPS])))
     report.info("largest tap error", f"tap {worst}: {taps[worst]:.3f} against {applied[worst]:.3f} LSB")
 
-    # Snapshot with the wander correction on the recorded echo
+    # Snapshot and the model's training wander correction on the recorded echo
     symbols = adc[first:last, 1]
     echo = adc[first:last, 2]
     removed = echo_regressors(symbols, bulk, tail) @ np.concatenate([taps, [tail_gain] if tail.enabled else []])
     settle = bulk + EC_TAPS
     leftover = wander_leftover(echo - removed, gear_rows("SCHED_BW")[3][0])[settle:]
     erle = 10 * np.log10(np.mean(echo[settle:] ** 2) / np.mean(leftover**2))
-    report.info("ERLE of the snapshot with wander", f"{erle:.2f} dB")
+    report.figure("ERLE of taps, tail and wander", erle, f">= {ERLE_TARGET_DB:.0f} dB", erle >= ERLE_TARGET_DB)
     return report.finish()
 
 
