@@ -13,6 +13,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from dfy_chain import gear_rows, run_fixed, slicer_snr_db  # noqa: E402
 from dfy_channel import TICKS_PER_UI, Profile, simulate_line  # noqa: E402
 from dfy_loops import TailPole, ec_tail_word, synthetic_echo, train_echo  # noqa: E402
+from dfy_timing import circular_mean, run_slave_timing, sampling_phase  # noqa: E402
 from dfy_receiver import ReceiverConfig, least_squares_start, run_receiver, snapshot_start  # noqa: E402
 from dfy_design import (  # noqa: E402
     AGC_GAIN_ONE,
@@ -475,6 +476,29 @@ def command_check_steady(args):
     return report.finish()
 
 
+def command_timing(args):
+    report = Report("timing")
+    profile = Profile(args.profile)
+    design = solve_ideal(profile, "slave", args.ppm, phase_rule="mm")
+    scenario = design.scenario
+    run = run_slave_timing(profile, scenario, args.symbols, args.ppm, args.pull_in, args.gear, args.seed)
+    settled = slice(args.symbols // 2, args.symbols)
+    phase = circular_mean(sampling_phase(run, args.ppm, scenario)[settled])
+    offset = (phase - scenario.lock_phase + 64) % 128 - 64
+    snr = slicer_snr_db(run.decisions[settled], run.errors[settled], scenario.slicer_level)
+    moves = int(round(run.ticks[-1] - TICKS_PER_UI * (args.symbols - 1)))
+
+    print(f"timing {profile.name} slave at {args.ppm:.0f} ppm: {args.symbols} symbols, gear 0 for {args.pull_in}, "
+          f"then gear {args.gear}; measured over the second half")
+    report.info("predicted lock point (tick)", f"{scenario.lock_phase:.2f}")
+    report.info("mean sampling phase (tick)", f"{phase:.2f}")
+    report.figure("phase against the lock point", offset, "within +/-1 code", abs(offset) <= 1.0, "code")
+    report.figure("model slicer SNR", snr, f">= {SNR_TARGET_DB:.1f} dB", snr >= SNR_TARGET_DB)
+    report.info("frequency integrator", f"{np.mean(run.frequency[settled]) / 128 * 1e6:.1f} ppm of a UI per clock")
+    report.info("net code steps", f"{moves} (the far end needs {-args.ppm * 1e-6 * 128 * args.symbols:.0f})")
+    return report.finish()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
@@ -539,6 +563,15 @@ def main():
     steady.add_argument("--slicer-level", type=int, default=SLICER_LEVEL)
     steady.add_argument("--bulk-delay", type=int, default=EC_BULK)
     steady.set_defaults(run=command_check_steady)
+
+    timing = commands.add_parser("timing", help="slave timing loop on the model's own line")
+    timing.add_argument("--profile", required=True)
+    timing.add_argument("--ppm", type=float, default=0.0, help="far-end frequency offset")
+    timing.add_argument("--symbols", type=int, default=100000)
+    timing.add_argument("--pull-in", type=int, default=2048, help="cycles on gear 0")
+    timing.add_argument("--gear", type=int, default=1, help="gear after the pull-in")
+    timing.add_argument("--seed", type=int, default=1)
+    timing.set_defaults(run=command_timing)
 
     synth = commands.add_parser("synth", help="write a recording from the model's line model")
     synth.add_argument("--profile", required=True)
