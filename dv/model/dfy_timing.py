@@ -10,6 +10,8 @@ from dfy_channel import ADC_SCALE, TICKS_PER_UI
 
 CODES = 128
 DFE_PAD = 32
+STEP_LIMIT = 64.0
+FREQUENCY_LIMIT = 0.5
 
 # Sample of cycle t: decision on the error bus in t + 13 + p, phase in t + 15 + p, code in t + 16 + p
 PHASE_LATENCY = 15
@@ -94,11 +96,11 @@ def run_slave_timing(profile, scenario, count, ppm, pull_in, gear, seed=1):
         proportional = 0.0
         integral = 0.0
         if source >= 0 and detector_valid[source]:
-            proportional = detector[source] * 2.0**-kp
+            proportional = min(max(detector[source] * 2.0**-kp, -STEP_LIMIT), STEP_LIMIT)
             integral = detector[source] * 2.0**-ki
         target = int(np.floor(phase)) % CODES
         phase = (phase + frequency + proportional) % CODES
-        frequency += integral
+        frequency = min(max(frequency + integral, -FREQUENCY_LIMIT), FREQUENCY_LIMIT)
 
         # Slew limiter toward the phase code of the previous cycle, shortest way round
         distance = (target - code) % CODES
