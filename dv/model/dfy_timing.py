@@ -4,6 +4,7 @@ import re
 from dataclasses import dataclass
 
 import numpy as np
+from scipy import signal
 
 from dfy_chain import PACKAGE
 from dfy_channel import ADC_SCALE, TICKS_PER_UI
@@ -59,17 +60,14 @@ def run_slave_timing(profile, scenario, count, ppm, pull_in, gear, seed=1):
     offset_codes = profile.adc_offset * ADC_SCALE
 
     symbol_ticks = TICKS_PER_UI / (1.0 + ppm * 1e-6)
-    launch0 = scenario.fe_offset_ui * TICKS_PER_UI
+    first_launch = scenario.fe_offset_ui * TICKS_PER_UI
     span = len(profile.fe) // TICKS_PER_UI + 2
     far_count = int(count * TICKS_PER_UI / symbol_ticks) + span + 8
     far = rng.integers(-1, 2, far_count).astype(float)
     response = np.asarray(profile.fe, float) * ADC_SCALE
     response_ticks = np.arange(len(response), dtype=float)
     pole = profile.xtalk_pole
-    xtalk = np.zeros(count)
-    drive = rng.standard_normal(count) * np.sqrt(1 - pole * pole)
-    for index in range(1, count):
-        xtalk[index] = pole * xtalk[index - 1] + drive[index]
+    xtalk = signal.lfilter([np.sqrt(1 - pole * pole)], [1, -pole], rng.standard_normal(count))
     xtalk *= profile.xtalk_rms * ADC_SCALE
     noise = rng.standard_normal(count) * profile.noise_rms * ADC_SCALE
 
@@ -113,9 +111,9 @@ def run_slave_timing(profile, scenario, count, ppm, pull_in, gear, seed=1):
         # Line at the rotated sampling instant, coupling high-pass, offset, noise and ADC
         tick = TICKS_PER_UI * c + unwrapped
         ticks[c] = tick
-        newest = int(np.floor((tick - launch0) / symbol_ticks))
+        newest = int(np.floor((tick - first_launch) / symbol_ticks))
         indices = np.arange(max(newest - span, 0), newest + 1)
-        offsets = tick - (launch0 + indices * symbol_ticks)
+        offsets = tick - (first_launch + indices * symbol_ticks)
         value = float(far[indices] @ np.interp(offsets, response_ticks, response, left=0.0, right=0.0))
         value += xtalk[c]
         line_out = (1 - alpha) * (line_out + value - line_in)
@@ -146,8 +144,8 @@ def run_slave_timing(profile, scenario, count, ppm, pull_in, gear, seed=1):
 def sampling_phase(run, ppm, scenario):
     """Sampling instant of every cycle against the far-end symbol grid, in ticks (0 to 127)."""
     symbol_ticks = TICKS_PER_UI / (1.0 + ppm * 1e-6)
-    launch0 = scenario.fe_offset_ui * TICKS_PER_UI
-    return np.mod(run.ticks - launch0, symbol_ticks) * TICKS_PER_UI / symbol_ticks
+    first_launch = scenario.fe_offset_ui * TICKS_PER_UI
+    return np.mod(run.ticks - first_launch, symbol_ticks) * TICKS_PER_UI / symbol_ticks
 
 
 def circular_mean(ticks):
