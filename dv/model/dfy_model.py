@@ -13,7 +13,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from dfy_chain import gear_rows, run_fixed, slicer_snr_db  # noqa: E402
 from dfy_channel import TICKS_PER_UI, Profile, simulate_line  # noqa: E402
 from dfy_loops import TailPole, ec_tail_word, synthetic_echo, train_echo  # noqa: E402
-from dfy_receiver import ReceiverConfig, least_squares_start, run_tracking  # noqa: E402
+from dfy_timing import circular_mean, run_slave_timing, sampling_phase  # noqa: E402
+from dfy_receiver import ReceiverConfig, least_squares_start, run_receiver, snapshot_start  # noqa: E402
 from dfy_design import (  # noqa: E402
     AGC_GAIN_ONE,
     EC_COEF_FRAC,
@@ -227,14 +228,14 @@ def command_echo_taps(args):
     worst = int(np.argmax(np.abs(taps - applied[:EC_TAPS])))
     report.info("largest tap error", f"tap {worst}: {taps[worst]:.3f} against {applied[worst]:.3f} LSB")
 
-    # Snapshot with the wander correction on the recorded echo
+    # Snapshot and the model's training wander correction on the recorded echo
     symbols = adc[first:last, 1]
     echo = adc[first:last, 2]
     removed = echo_regressors(symbols, bulk, tail) @ np.concatenate([taps, [tail_gain] if tail.enabled else []])
     settle = bulk + EC_TAPS
     leftover = wander_leftover(echo - removed, gear_rows("SCHED_BW")[3][0])[settle:]
     erle = 10 * np.log10(np.mean(echo[settle:] ** 2) / np.mean(leftover**2))
-    report.info("ERLE of the snapshot with wander", f"{erle:.2f} dB")
+    report.figure("ERLE of taps, tail and wander", erle, f">= {ERLE_TARGET_DB:.0f} dB", erle >= ERLE_TARGET_DB)
     return report.finish()
 
 
@@ -423,10 +424,33 @@ def command_check_steady(args):
         report.fail("decisions do not line up with the samples at the cursor lag")
         return report.finish()
 
-    start = least_squares_start(samples, tx_symbols, decisions, config, args.train)
+    snapshot = rec / "start.txt"
+    if snapshot.exists() and not args.least_squares:
+        # The RTL's own state at the snapshot line; the loops hold until then and run on gear 3
+        start, line = snapshot_start(snapshot)
+        if not 0 <= line < args.skip:
+            report.fail(f"start.txt snapshot at line {line}, outside the lines before --skip")
+            return report.finish()
+        report.info("start: RTL snapshot at line", line)
+        model = run_receiver(samples, tx_symbols, start, config, hold_lines=line, start_gear=3)
+    else:
+        if args.blind:
+            # First pass from the restart defaults; its own decisions then replace the RTL's for the fit
+            if args.blind >= args.train:
+                report.fail("--blind must be shorter than --train")
+                return report.finish()
+            start = least_squares_start(samples, tx_symbols, None, config, args.train)
+            first_pass = run_receiver(samples[: args.train], tx_symbols[: args.train], start, config,
+                                      blind_lines=args.blind)
+            decisions = np.zeros(count)
+            decisions[: args.train - config.main_pos] = first_pass["d"][config.main_pos :]
+            agreement = np.mean(decisions[args.blind : args.train - cursor_lag]
+                                == err[args.blind + cursor_lag : args.train, 1])
+            report.info("first pass: decisions as the RTL's", f"{agreement:.6f} after the blind lines")
+        start = least_squares_start(samples, tx_symbols, decisions, config, args.train, first=args.blind)
+        model = run_receiver(samples, tx_symbols, start, config)
     report.info("start: AGC gain, tail gain, offset", f"{start.gain:.4f}, {start.tail_gain:.1f}, "
                 f"{start.offset:.1f} SAMPLE")
-    model = run_tracking(samples, tx_symbols, start, config)
     report.info("model AGC gain at the end", f"{model['gain'][-1]:.4f}")
 
     # err line i holds the RTL's output for the model's index i - LAT_ADC_TO_ERR
@@ -449,6 +473,29 @@ def command_check_steady(args):
     summary = read_summary(rec / "summary.txt")
     if "snr_db" in summary:
         report.info("testbench snr_db (summary.txt)", summary["snr_db"])
+    return report.finish()
+
+
+def command_timing(args):
+    report = Report("timing")
+    profile = Profile(args.profile)
+    design = solve_ideal(profile, "slave", args.ppm, phase_rule="mm")
+    scenario = design.scenario
+    run = run_slave_timing(profile, scenario, args.symbols, args.ppm, args.pull_in, args.gear, args.seed)
+    settled = slice(args.symbols // 2, args.symbols)
+    phase = circular_mean(sampling_phase(run, args.ppm, scenario)[settled])
+    offset = (phase - scenario.lock_phase + 64) % 128 - 64
+    snr = slicer_snr_db(run.decisions[settled], run.errors[settled], scenario.slicer_level)
+    moves = int(round(run.ticks[-1] - TICKS_PER_UI * (args.symbols - 1)))
+
+    print(f"timing {profile.name} slave at {args.ppm:.0f} ppm: {args.symbols} symbols, gear 0 for {args.pull_in}, "
+          f"then gear {args.gear}; measured over the second half")
+    report.info("predicted lock point (tick)", f"{scenario.lock_phase:.2f}")
+    report.info("mean sampling phase (tick)", f"{phase:.2f}")
+    report.figure("phase against the lock point", offset, "within +/-1 code", abs(offset) <= 1.0, "code")
+    report.figure("model slicer SNR", snr, f">= {SNR_TARGET_DB:.1f} dB", snr >= SNR_TARGET_DB)
+    report.info("frequency integrator", f"{np.mean(run.frequency[settled]) / 128 * 1e6:.1f} ppm of a UI per clock")
+    report.info("net code steps", f"{moves} (the far end needs {-args.ppm * 1e-6 * 128 * args.symbols:.0f})")
     return report.finish()
 
 
@@ -508,11 +555,23 @@ def main():
     steady.add_argument("--rec", required=True, help="recording folder (adc.txt, err.txt, summary.txt)")
     steady.add_argument("--train", type=int, default=20000, help="lines for the least-squares start")
     steady.add_argument("--skip", type=int, default=40000, help="lines left out before the SNR is measured")
+    steady.add_argument("--blind", type=int, default=0,
+                        help="blind lines of a first pass whose decisions replace the RTL's in the start")
+    steady.add_argument("--least-squares", action="store_true", help="least-squares start even with start.txt")
     steady.add_argument("--ec-tail", default="auto", help="EC_TAIL word, auto (from the corner) or off")
     steady.add_argument("--main-pos", type=int, default=FFE_MAIN_POS)
     steady.add_argument("--slicer-level", type=int, default=SLICER_LEVEL)
     steady.add_argument("--bulk-delay", type=int, default=EC_BULK)
     steady.set_defaults(run=command_check_steady)
+
+    timing = commands.add_parser("timing", help="slave timing loop on the model's own line")
+    timing.add_argument("--profile", required=True)
+    timing.add_argument("--ppm", type=float, default=0.0, help="far-end frequency offset")
+    timing.add_argument("--symbols", type=int, default=100000)
+    timing.add_argument("--pull-in", type=int, default=2048, help="cycles on gear 0")
+    timing.add_argument("--gear", type=int, default=1, help="gear after the pull-in")
+    timing.add_argument("--seed", type=int, default=1)
+    timing.set_defaults(run=command_timing)
 
     synth = commands.add_parser("synth", help="write a recording from the model's line model")
     synth.add_argument("--profile", required=True)
