@@ -3,19 +3,24 @@
 import numpy as np
 from scipy import signal
 
-from dfy_chain import gear_rows, step_offset
+from dfy_chain import SAMPLE_LIMIT, gear_rows, step_offset
 from dfy_channel import SYMBOL_PERIOD
 from dfy_design import EC_TAPS
 
 # Pre-scale K of each loop's step scaler, from the unit documents
-STEP_PRESCALE = {"ec": 10, "ffe": 13, "dfe": 6, "agc": 11, "bw": 10, "ofs": 10}
+STEP_PRESCALE = {"ec": 10, "ffe": 13, "dfe": 6, "agc": 11, "bw": 10}
 
 EC_TAIL_K1_BITS = 4
 EC_TAIL_K2_BITS = 5
 EC_TAIL_SHIFT_MARGIN = 3
+EC_COEF_LIMIT = 8192.0
 
 # Training residual reaches the canceller LAT_FE_RESIDUAL cycles after its sample
 TRAIN_DELAY = 3
+
+# The tail gain's step pipeline adds two cycles, and T[n] uses g of cycle n - 1
+TAIL_PIPELINE = 2
+TAIL_PRODUCT_LAG = 2
 
 
 def gear_shift_per_cycle(schedule, count, start_gear=0):
@@ -75,6 +80,16 @@ class TailPole:
     def shift(self, loop_shift):
         return max(loop_shift, self.k1 + EC_TAIL_SHIFT_MARGIN)
 
+    def step(self, loop_shift):
+        """Step factor of g and the mean its rounding adds per update, in SAMPLE per symbol.
+
+        The product e u_r is rounded after the multiply, half an LSB of e u_r (1/32) on average, so unlike
+        the taps' rounding it does not average out against a zero-mean regressor.
+        """
+        shift = self.shift(loop_shift)
+        factor = 2.0**-shift
+        return factor, (factor / 32 if shift > 6 else 0.0)
+
     def regressor(self, symbols, bulk):
         """u[m] = a u[m-1] + s[m - B - TAPS], zero while the section is off."""
         if not self.enabled:
@@ -92,7 +107,7 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
     """Residual in ADC LSBs after the canceller, the tail section and the training wander correction.
 
     The loops run in SAMPLE units with the unit documents' timing: tap k of est[m] has seen the residuals
-    up to m - k - 4, the tail gain those up to m - 4, and the wander correction those up to m - 2. The
+    up to m - k - 4, the tail gain those up to m - 8, and the wander correction those up to m - 2. The
     gears step as the echo_train test steps them.
     """
     ec_rows = gear_rows("SCHED_EC_TRAIN")
@@ -123,22 +138,24 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
             step = 2.0**-shift * (residual[source] + step_offset(shift, STEP_PRESCALE["ec"]))
             first = pad + source - bulk
             taps += step * symbols[first - EC_TAPS + 1 : first + 1][::-1]
-            if tail.enabled:
-                tail_shift = tail.shift(shift)
-                gain += 2.0**-tail_shift * (residual[source] + step_offset(tail_shift, STEP_PRESCALE["ec"])) \
-                    * u[pad + source]
+            np.clip(taps, -EC_COEF_LIMIT, EC_COEF_LIMIT, out=taps)
+        source = m - TRAIN_DELAY - 1 - TAIL_PIPELINE - TAIL_PRODUCT_LAG
+        if tail.enabled and source >= 0:
+            factor, drift = tail.step(ec_rows[gear_of[source + TRAIN_DELAY]][0])
+            gain = min(max(gain + factor * residual[source] * u[pad + source] + drift, -EC_COEF_LIMIT), EC_COEF_LIMIT)
 
         # Transposed chain: every tap adds its term for the newest symbol
         newest = symbols[pad + m - bulk]
         if newest:
             partial[m : m + EC_TAPS] += taps * newest
-        estimate = np.floor(partial[m] + gain * u[pad + m] + 0.5)
+        estimate = min(max(np.floor(partial[m] + gain * u[pad + m] + 0.5), -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
 
         # Training wander correction has seen the residuals up to m - 2
         if wander and m >= 2:
             shift = bw_rows[gear_of[m]][0]
             correction += 2.0**-shift * (residual[m - 2] + step_offset(shift, STEP_PRESCALE["bw"]))
-        residual[m] = target[m] - estimate - correction
+            correction = min(max(correction, -SAMPLE_LIMIT), SAMPLE_LIMIT)
+        residual[m] = min(max(target[m] - estimate - correction, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
     return residual / 4.0
 
 
