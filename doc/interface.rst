@@ -275,6 +275,73 @@ Requests that meet
    * - Coefficient window access or command during soft reset
      - ``pslverr``, no effect.
 
+Forces and saturation events
+----------------------------
+
+Every adaptation loop keeps its state in saturating accumulators and reports a saturation event,
+``sat_event``, which is high for one clock after a clock in which one of its accumulators had to be clamped.
+The register bank counts the event in the loop's counter, one count per clock with the event high, and
+sets ``IRQ_STATUS.CNT_SAT`` when that counter reaches 0xFFFF. Software can also force each loop's state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 30 24
+
+   * - Loop
+     - Force
+     - Forced state and range
+     - Counter
+   * - Echo canceller
+     - ``EC_COEF[k]``
+     - coefficient, [-2^23, 2^23 - 1]
+     - ``CNT_SAT_EC``
+   * - FFE
+     - ``FFE_COEF[k]``
+     - coefficient, [-2^23, 2^23 - 1]
+     - ``CNT_SAT_FFE``
+   * - DFE
+     - ``DFE_COEF[k]``
+     - coefficient, [-2^19, 2^19 - 1]
+     - ``CNT_SAT_DFE``
+   * - AGC
+     - ``AGC_GAIN``, ``FORCE_AGC``
+     - gain accumulator, word x 1024 in [0, 2^24 - 1]
+     - ``CNT_SAT_FE``
+   * - Baseline wander
+     - ``BW``, ``BW_TRAIN``
+     - slicer and training corrections, [-2^23, 2^23 - 1]
+     - ``CNT_SAT_FE``
+   * - Offset
+     - ``OFFSET``
+     - offset accumulator, [-2^23, 2^23 - 1]
+     - ``CNT_SAT_FE``
+   * - Timing
+     - ``FORCE_PI``
+     - ``pi_code``, every 7-bit code
+     - ``CNT_SAT_TR``
+
+A force word is read as a signed 32-bit number (for ``AGC_GAIN``, times 1024). A word outside the
+accumulator's range loads the nearest end of the range and raises the loop's ``sat_event`` in the next
+cycle, exactly as an update whose sum had to be clamped. It therefore counts once in the loop's counter and
+can set ``IRQ_STATUS.CNT_SAT``. A word inside the range loads unchanged and raises no event. For example,
+writing 0x00080000 (2^19) to ``DFE_COEF[3]`` loads 524287 into tap 4, ``sat_event`` of the DFE is high in the
+cycle after the write's access phase and ``CNT_SAT_DFE`` shows one more from the cycle after that. Writing
+0xFFFFFFFF to ``AGC_GAIN`` loads a gain of 0 and counts in ``CNT_SAT_FE``.
+
+Events are counted per clock and per loop, not per tap. A clamped force and a clamped update in the same
+clock, or two front-end loops saturating together, count once. Freeze and HOLD stop the updates but not a
+force or its event.
+
+Only a force that is applied can raise the event. A force to a coefficient beyond the tap count or to the
+anchored FFE main tap, a write refused during soft reset, a front-end or FFE force that a restart of the
+same cycle overrides, and an ``AGC_GAIN`` write while ``FORCE_AGC.ENABLE`` holds the gain change nothing and
+raise no event.
+
+Two forces cannot be out of range. ``FORCE_PI.CODE`` is a 7-bit code and every value is a valid target,
+and ``FORCE_AGC.GAIN`` x 1024 always fits the 24-bit gain accumulator. These forces never clamp, so they
+never raise ``sat_event``. While ``FORCE_PI.ENABLE`` is set the timing loop makes no updates and its
+frequency holds, so the forced walk raises no event of the timing loop either.
+
 Observation points
 ------------------
 
