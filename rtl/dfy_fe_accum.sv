@@ -24,25 +24,20 @@ module dfy_fe_accum
 
   // Sums carry one bit of growth and a sign bit for unsigned accumulators
   localparam int unsigned SUM_W = ((ACC_W > STEP_W) ? ACC_W : STEP_W) + 2;
-  localparam int unsigned FORCE_W = ((ACC_W > WORD_W + FORCE_SHIFT) ? ACC_W : WORD_W + FORCE_SHIFT) + 1;
   localparam logic signed [SUM_W-1:0] ACC_MAX =
       ACC_SIGNED ? (SUM_W'(1) <<< (ACC_W - 1)) - 1 : (SUM_W'(1) <<< ACC_W) - 1;
   localparam logic signed [SUM_W-1:0] ACC_MIN = ACC_SIGNED ? -(SUM_W'(1) <<< (ACC_W - 1)) : '0;
-  localparam logic signed [FORCE_W-1:0] FORCE_MAX = FORCE_W'(ACC_MAX);
-  localparam logic signed [FORCE_W-1:0] FORCE_MIN = FORCE_W'(ACC_MIN);
 
-  logic        [  ACC_W-1:0] acc_q;
-  logic signed [  SUM_W-1:0] acc_wide;
-  logic signed [  SUM_W-1:0] sum;
-  logic signed [FORCE_W-1:0] force_wide;
-  logic        [  ACC_W-1:0] sum_clamped;
-  logic                      sum_sat;
-  logic        [  ACC_W-1:0] force_clamped;
-  logic                      force_sat;
+  logic        [ACC_W-1:0] acc_q;
+  logic signed [SUM_W-1:0] acc_wide;
+  logic signed [SUM_W-1:0] sum;
+  logic        [ACC_W-1:0] sum_clamped;
+  logic                    sum_sat;
+  logic        [ACC_W-1:0] force_clamped;
+  logic                    force_sat;
 
   assign acc_wide = ACC_SIGNED ? SUM_W'($signed(acc_q)) : SUM_W'($unsigned(acc_q));
   assign sum = STEP_SUBTRACT ? acc_wide - SUM_W'(step) : acc_wide + SUM_W'(step);
-  assign force_wide = FORCE_W'($signed(force_data)) <<< FORCE_SHIFT;
 
   // update sum
   always_comb begin
@@ -58,17 +53,15 @@ module dfy_fe_accum
   end
 
   // forced value
-  always_comb begin
-    force_sat = 1'b1;
-    if (force_wide > FORCE_MAX) begin
-      force_clamped = ACC_W'(FORCE_MAX);
-    end else if (force_wide < FORCE_MIN) begin
-      force_clamped = ACC_W'(FORCE_MIN);
-    end else begin
-      force_clamped = ACC_W'(force_wide);
-      force_sat = 1'b0;
-    end
-  end
+  dfy_force_clamp #(
+      .ACC_W      (ACC_W),
+      .ACC_SIGNED (ACC_SIGNED),
+      .FORCE_SHIFT(FORCE_SHIFT)
+  ) u_force_clamp (
+      .force_data(force_data),
+      .value     (force_clamped),
+      .clamped   (force_sat)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -27,11 +27,8 @@ module dfy_ffe_adapt
   localparam int unsigned ERROR_PRE_SHIFT = FFE_COEF_FRAC + ACC_SHIFT - LEVEL_LOG2;
   localparam int unsigned STEP_W = ERR_W + ERROR_PRE_SHIFT + 1;
   localparam int unsigned SUM_W = ((FFE_ACC_W > STEP_W) ? FFE_ACC_W : STEP_W) + 2;
-  localparam int unsigned FORCE_W = WORD_W + 1;
   localparam logic signed [SUM_W-1:0] ACC_MAX = (SUM_W'(1) <<< (FFE_ACC_W - 1)) - 1;
   localparam logic signed [SUM_W-1:0] ACC_MIN = -(SUM_W'(1) <<< (FFE_ACC_W - 1));
-  localparam logic signed [FORCE_W-1:0] FORCE_MAX = FORCE_W'(ACC_MAX);
-  localparam logic signed [FORCE_W-1:0] FORCE_MIN = FORCE_W'(ACC_MIN);
   localparam int unsigned LEAK_CNT_W = $bits(ffe_cfg.leak_interval);
   localparam int unsigned INDEX_W = (TAPS > 1) ? $clog2(TAPS) : 1;
 
@@ -65,7 +62,6 @@ module dfy_ffe_adapt
   logic [TAPS-1:0] sum_sat;
   logic [TAPS-1:0] anchored;
   logic [TAPS-1:0] forced;
-  logic signed [FORCE_W-1:0] force_wide;
   logic signed [FFE_ACC_W-1:0] force_clamped;
   logic force_sat;
   logic sat_event_q;
@@ -154,19 +150,15 @@ module dfy_ffe_adapt
   end
 
   // forced value
-  assign force_wide = FORCE_W'($signed(loop.force_data));
-
-  always_comb begin
-    force_sat = 1'b1;
-    if (force_wide > FORCE_MAX) begin
-      force_clamped = FFE_ACC_W'(FORCE_MAX);
-    end else if (force_wide < FORCE_MIN) begin
-      force_clamped = FFE_ACC_W'(FORCE_MIN);
-    end else begin
-      force_clamped = FFE_ACC_W'(force_wide);
-      force_sat = 1'b0;
-    end
-  end
+  dfy_force_clamp #(
+      .ACC_W      (FFE_ACC_W),
+      .ACC_SIGNED (1'b1),
+      .FORCE_SHIFT(0)
+  ) u_force_clamp (
+      .force_data(loop.force_data),
+      .value     (force_clamped),
+      .clamped   (force_sat)
+  );
 
   assign main_acc = {ffe_cfg.main_value, ACC_SHIFT'(0)};
 

@@ -21,7 +21,8 @@ the outer decisions only.
 The unit has three modules. ``dfy_ffe_filter`` is the datapath. ``dfy_ffe_adapt`` holds the sign line, the
 error selection and step, the coefficient accumulators with leakage, force, restart and the main-tap
 anchor, and the snapshot shadow with its readback. ``dfy_ffe`` connects them to the interfaces. The step
-scaler ``dfy_loop_step`` is shared with the front end.
+scaler ``dfy_loop_step`` is shared with the front end, and the force clamp ``dfy_force_clamp`` with every
+loop that has a force.
 
 Ports
 -----
@@ -168,8 +169,9 @@ For every tap k other than the main tap, the edge at the end of cycle c loads th
 5. otherwise acc_k holds.
 
 The update and the leak act in the same edge, both from acc_k of cycle c. A force to an index of TAPS or
-more, or to the main tap, does nothing. ``sat_event`` in cycle c+1 is high when any tap saturated in step
-3 or 4. The leak pulls every tap toward zero by the fraction 2^-l, and because the shift rounds down a
+more, or to the main tap, does nothing and raises no event. ``sat_event`` in cycle c+1 is high when any tap
+saturated in step 3 or 4. So a force word outside the range counts exactly like a clamped update, and
+several clamped taps in one clock give one event. The leak pulls every tap toward zero by the fraction 2^-l, and because the shift rounds down a
 negative tap reaches exactly 0 while a positive one stops below 2^l.
 
 The update in natural units is c_k <- c_k - 2^-s (e / 512) sgn(x_k), with c_k as a real number. An update
@@ -220,8 +222,10 @@ Checkers
   delay line of valid samples with the coefficients of the multiplier cycle (``LAT_FFE_PIPE``);
 * the main tap holds ``main_value`` x 256 at every edge;
 * a restart clears every other tap, a force loads the saturated word and wins over the update, an update
-  equals the saturated sum of the tap, its increment and its leak, never wraps and pulses ``sat_event`` when
-  it saturates, and a tap without any of these holds;
+  equals the saturated sum of the tap, its increment and its leak and never wraps, and a tap without any of
+  these holds;
+* ``sat_event`` is high exactly in the cycle after a clock in which a force or an update of some tap had
+  to be clamped;
 * freeze stops the update, and an update has a valid error behind it;
 * every valid error belongs to a valid sample of six cycles earlier;
 * the snapshot copies the live taps and otherwise holds, and ``read_data`` is the shadow entry of the

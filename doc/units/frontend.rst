@@ -17,7 +17,8 @@ power-of-two step and saturating accumulators.
 The unit has six modules. ``dfy_frontend`` holds the five pipeline stages, the clip flag and the bubble.
 ``dfy_fe_offset``, ``dfy_fe_wander`` and ``dfy_fe_agc`` are the three loops. They share
 ``dfy_fe_accum``, a saturating accumulator with restart, force and update, and ``dfy_loop_step``, the
-power-of-two step scaler that the FFE uses as well.
+power-of-two step scaler that the FFE uses as well. The accumulator clamps its force word in
+``dfy_force_clamp``, the clamp that every loop with a force shares.
 
 Ports
 -----
@@ -146,7 +147,9 @@ Each loop state is a saturating accumulator. At every edge the accumulator takes
 5. otherwise it holds.
 
 So a restart wins over a force in the same cycle, and a force wins over the update. ``sat_event`` is high in
-cycle c+1 when the force or the update of cycle c had to be saturated. A restart never saturates. Freeze and
+cycle c+1 when the force or the update of cycle c had to be saturated, so an out-of-range force word counts
+in ``CNT_SAT_FE`` like a clamped update. A restart never saturates, and a force that a restart overrides
+raises no event. Freeze and
 HOLD stop the updates and keep the state, and a force or a restart still acts.
 
 ``read_data`` in cycle c+1 shows the live state of cycle c (the value before the edge), sign-extended to 32
@@ -279,6 +282,9 @@ first cycle after reset, load ``agc_gain_init`` x 1024. Because the block reset 
 the same edge as the front end, the reset itself loads the package default, and the first cycle reloads
 the programmed value before any sample reaches the multiplier. The force word on ``agc_loop`` is a gain in
 the same units as ``AGC_GAIN`` (1024 = 1.0): acc_g takes force_data x 1024, saturated to [0, 2^24 - 1].
+A negative word loads a gain of 0 and a word of 16384 or more a gain of 16383, both with ``sat_event``.
+``agc_force_gain`` is 14 bits, so its value x 1024 always fits and ``agc_force_en`` never raises an event.
+While it is high a force on ``agc_loop`` is dropped, without an event.
 ``read_data`` shows g (the top 14 bits), zero-extended.
 
 The gain is the top 14 bits of acc_g and feeds the multiplier directly. In training an error from X in
@@ -443,7 +449,8 @@ assert:
   ``LAT_FE_ECHO`` and ``LAT_FE_RESIDUAL``);
 * ``cfg.adc_clip`` follows the full-scale codes one clock later;
 * every accumulator takes its restart value, its saturated force word or its saturated update in that
-  priority, never wraps, pulses ``sat_event`` exactly when it saturates, and holds otherwise;
+  priority, never wraps, pulses ``sat_event`` exactly when the force or the update saturates and never
+  after a restart (the AGC force and reload included), and holds otherwise;
 * ``agc_force_en`` holds the gain at ``agc_force_gain``;
 * freeze and HOLD keep the offset, the gain and both wander corrections, TRAIN keeps ``bw_slicer`` and TRACK
   keeps the training correction.

@@ -57,6 +57,9 @@ module dfy_fe_accum_chk
   a_restart :
   assert property (@(posedge clk) disable iff (!rst_n) restart |=> acc == $past(restart_value));
 
+  a_restart_no_event :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |=> !sat_event);
+
   a_force :
   assert property (@(posedge clk) disable iff (!rst_n) !restart && force_valid |=> acc_now == clamp(
       $past(force_ideal)

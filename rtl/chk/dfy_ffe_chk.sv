@@ -1,6 +1,6 @@
 // FFE checks: LAT_FFE_PIPE latency of data and valid, the anchored main
-// tap, force priority, saturation of every coefficient accumulator, freeze,
-// error alignment, snapshot and readback
+// tap, force priority, saturation of every coefficient accumulator and its
+// event, freeze, error alignment, snapshot and readback
 module dfy_ffe_chk
   import dfy_pkg::*;
 #(
@@ -128,8 +128,12 @@ module dfy_ffe_chk
   logic [FFE_COEF_W-1:0] main_value_q;
   longint force_ideal;
   longint force_ideal_q;
+  longint force_limited;
+  logic [TAPS-1:0] tap_sat;
+  logic sat_expected_q;
 
-  assign force_ideal = longint'($signed(force_data));
+  assign force_ideal   = longint'($signed(force_data));
+  assign force_limited = clamp(force_ideal);
 
   always_ff @(posedge clk) begin
     restart_q <= restart;
@@ -146,6 +150,7 @@ module dfy_ffe_chk
     logic signed [FFE_ACC_W-1:0] acc_tap;
     logic signed [FFE_ACC_W-1:0] shadow_tap;
     longint update_ideal;
+    longint update_limited;
     logic anchored_q;
     logic forced_q;
     logic signed [FFE_ACC_W-1:0] acc_tap_q;
@@ -157,6 +162,11 @@ module dfy_ffe_chk
     assign acc_tap = acc[tap];
     assign shadow_tap = shadow[tap];
     assign update_ideal = longint'(acc_tap) + longint'(increment[tap]) - longint'(leak[tap]);
+
+    // clamped force or clamped update, whichever the tap takes
+    assign update_limited = clamp(update_ideal);
+    assign tap_sat[tap] = !anchored && !restart &&
+        (forced ? (force_limited != force_ideal) : (active && (update_limited != update_ideal)));
 
     always_ff @(posedge clk) begin
       anchored_q <= anchored;
@@ -219,6 +229,18 @@ module dfy_ffe_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       (live_q != '0) && (32'(read_index_q) == tap) |-> read_data == WORD_W'(shadow_tap_q));
   end
+
+  // one event per clock with any clamped tap, and none without
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sat_expected_q <= 1'b0;
+    end else begin
+      sat_expected_q <= |tap_sat;
+    end
+  end
+
+  a_sat_event :
+  assert property (@(posedge clk) disable iff (!rst_n) (live_q != '0) |-> sat_event == sat_expected_q);
 
   a_freeze :
   assert property (@(posedge clk) disable iff (!rst_n) freeze |-> !active);
