@@ -99,14 +99,18 @@ module dfy_dfe_adapt
   end
 
   // Force word saturated to the accumulator range
-  localparam logic signed [WORD_W-1:0] ForceMax = WORD_W'((1 <<< (ACC_W - 1)) - 1);
-  localparam logic signed [WORD_W-1:0] ForceMin = -ForceMax - 1;
   logic signed [ACC_W-1:0] force_value;
-  always_comb begin
-    if ($signed(force_data) > ForceMax) force_value = ACC_W'(ForceMax);
-    else if ($signed(force_data) < ForceMin) force_value = ACC_W'(ForceMin);
-    else force_value = ACC_W'(force_data);
-  end
+  logic force_clamped;
+
+  dfy_force_clamp #(
+      .ACC_W      (ACC_W),
+      .ACC_SIGNED (1'b1),
+      .FORCE_SHIFT(0)
+  ) u_force_clamp (
+      .force_data(force_data),
+      .value     (force_value),
+      .clamped   (force_clamped)
+  );
 
   // Tap sums before saturation
   logic signed [SUM_W-1:0] sum[TAPS];
@@ -158,7 +162,7 @@ module dfy_dfe_adapt
     if (!rst_n) begin
       sat_event <= 1'b0;
     end else begin
-      sat_event <= |clipped;
+      sat_event <= (|clipped) || ((|forced) && force_clamped);
     end
   end
 

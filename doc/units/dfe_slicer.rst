@@ -14,7 +14,8 @@ newest decision only ever meets one add.
 
 The unit has three modules. ``dfy_dfe_core`` is the datapath, with flat ports and width parameters so that
 the proof can use it at small widths. ``dfy_dfe_adapt`` holds the tap accumulators, the delayed-LMS update,
-force, restart, leakage and the snapshot shadow. ``dfy_dfe_slicer`` connects the two to the interfaces and
+force, restart, leakage and the snapshot shadow. The force word goes through ``dfy_force_clamp``, the clamp
+that every loop with a force shares. ``dfy_dfe_slicer`` connects the two to the interfaces and
 makes the large-error flag.
 
 Ports
@@ -171,8 +172,9 @@ Leakage moves a tap toward zero and never across it. A positive accumulator belo
 negative one always loses at least one LSB, so the leak floor is asymmetric by less than 2^ℓ LSBs.
 
 Each accumulator saturates at [-524288, 524287]. ``loop.sat_event`` is high for one clock, the clock after an
-update in which at least one tap's unsaturated sum was out of range. A tap whose update is replaced by a
-force does not count.
+edge at which at least one tap was clamped. A tap is clamped by an enabled update whose unsaturated sum was
+out of range, or by a force whose word was out of range. An update that a force replaces does not count,
+only the force word does. Several clamped taps in one clock give one event.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -197,7 +199,9 @@ Requests that meet
      - the force is applied
 
 A force loads ``force_data``, read as a signed word and saturated to the 20-bit range, into accumulator
-``force_index`` (0 is tap 1). An index of 12 or more is ignored. ``restart`` clears all accumulators and the leak count and keeps the decision history and
+``force_index`` (0 is tap 1). For example, a force of 600000 loads 524287 and raises ``sat_event`` in the
+next cycle, while a force of 524287 loads the same value without an event. An index of 12 or more is
+ignored and raises no event. ``restart`` clears all accumulators and the leak count and keeps the decision history and
 the datapath state, so the transposed chain drains the old taps over the next 11 symbols as the equation
 above says.
 
@@ -258,7 +262,7 @@ Verification
      - Testbench ``dv/dfe/tb_dfe.sv`` against a cycle-level model written from this page: direct-form slicer
        with the tap timing above, scaled and rounded increment, leakage, saturation, force, restart,
        snapshot and readback. Random data with 10% bubbles and fixed random taps (3,000 cycles), then
-       adaptation with random forces (including out-of-range data), snapshots, restarts, freeze, mode and
+       adaptation with random forces (including out-of-range data, which must raise ``sat_event``), snapshots, restarts, freeze, mode and
        shift changes (12,000 cycles), a reset in mid-traffic with a sample in the first cycle after it, a
        force against an update of the same tap, and convergence of all 12 taps to within 2 Z units of a
        known postcursor set (100, -50, 30, 20, -12, 8, 6, -5, 4, 3, -2, 2 at L = 512, noise of +/-12) from
@@ -271,4 +275,5 @@ Verification
    * - Bound checker
      - ``dfy_dfe_slicer_chk`` asserts the error-bus latency, the direct form with the tap timing above and
        the unit's own past decisions, the slicer and error rule, the large-error flag, that no accumulator
-       wraps, that a force wins, restart and hold behaviour, and ``sat_event``.
+       wraps, that a force wins, restart and hold behaviour, and that ``sat_event`` follows exactly the clamped
+       updates and clamped forces.

@@ -96,6 +96,7 @@ module tb_dfe;
   int unsigned leak_count = 0;
   logic large_expected = 1'b0;
   logic sat_expected = 1'b0;
+  int unsigned force_clamp_seen = 0;
   longint read_expected = 0;
   logic model_live = 1'b0;
 
@@ -210,6 +211,10 @@ module tb_dfe;
       end
       if (loop_bus.force_valid && loop_bus.force_index == COEF_IDX_W'(k)) begin
         next_acc[k] = longint'($signed(loop_bus.force_data));
+        if (next_acc[k] > AccMax || next_acc[k] < AccMin) begin
+          clipped = 1'b1;
+          force_clamp_seen++;
+        end
         if (next_acc[k] > AccMax) next_acc[k] = AccMax;
         if (next_acc[k] < AccMin) next_acc[k] = AccMin;
       end else if (update && (next_acc[k] > AccMax || next_acc[k] < AccMin)) begin
@@ -475,9 +480,11 @@ module tb_dfe;
     end
 
     repeat (4) @(posedge clk);
-    if (sat_seen == 0 || large_seen == 0 || bubble_seen == 0) fail("stimulus missed a case");
-    $display("symbols %0d, bubbles %0d, saturations %0d, large errors %0d", symbol_count,
-             bubble_seen, sat_seen, large_seen);
+    if (sat_seen == 0 || large_seen == 0 || bubble_seen == 0 || force_clamp_seen == 0) begin
+      fail("stimulus missed a case");
+    end
+    $display("symbols %0d, bubbles %0d, saturations %0d, clamped forces %0d, large errors %0d",
+             symbol_count, bubble_seen, sat_seen, force_clamp_seen, large_seen);
     if (errors == 0) begin
       $display("TEST dfe PASS");
       $finish;

@@ -185,10 +185,18 @@ module dfy_dfe_slicer_chk
                      !update && !restart && !forced[k] |=> acc[k] == acc_q[k]);
   end
 
+  // A clamped force counts like a clamped update
+  longint force_word;
+  longint force_limited;
+  logic   force_clip;
+  assign force_word = longint'($signed(force_data));
+  assign force_limited = clamp(force_word, AccMin, AccMax);
+  assign force_clip = (|forced) && (force_limited != force_word);
+
   assert_sat_event :
-  assert property (@(posedge clk) disable iff (!rst_n) (|clip) |=> sat_event);
+  assert property (@(posedge clk) disable iff (!rst_n) (|clip) || force_clip |=> sat_event);
 
   assert_sat_event_only :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|clip) |=> !sat_event);
+  assert property (@(posedge clk) disable iff (!rst_n) !(|clip) && !force_clip |=> !sat_event);
 
 endmodule
