@@ -339,8 +339,9 @@ raise no event.
 
 Two forces cannot be out of range. ``FORCE_PI.CODE`` is a 7-bit code and every value is a valid target,
 and ``FORCE_AGC.GAIN`` x 1024 always fits the 24-bit gain accumulator. These forces never clamp, so they
-never raise ``sat_event``. While ``FORCE_PI.ENABLE`` is set the timing loop makes no updates and its
-frequency holds, so the forced walk raises no event of the timing loop either.
+never raise ``sat_event``. While ``FORCE_PI.ENABLE`` is set the timing loop makes no steps and its
+frequency holds, so from the third cycle of the force the timing loop raises no event at all. A step taken
+just before the force can still show its event in the first two.
 
 Observation points
 ------------------

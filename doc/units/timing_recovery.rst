@@ -295,6 +295,11 @@ for one cycle for every clock in which a step, the frequency or the search energ
 comes two cycles after the detector error, for the frequency and the energy in the cycle that shows the
 clipped value.
 
+``force_en`` itself never raises ``sat_event``, because every 7-bit ``force_code`` is a valid target and
+nothing is clamped. While the code is forced the loop makes no steps, the frequency holds and the search is
+off, so ``sat_event`` stays low from the third forced cycle on. Only a step taken just before the force can
+still show its event in the first two.
+
 Checker
 -------
 
@@ -302,7 +307,8 @@ Checker
 ``rst_n`` and holds during a soft reset; that slips come only in the master, exactly on the 127/0 crossings
 and never together; that ``err.valid`` follows the FE valid by ``LAT_FFE_PIPE`` + ``LAT_DFE`` cycles and
 the cursor equals the sample ``main_pos`` valid samples behind it; that the steps equal the saturated shift
-of the detector error; and that the frequency and the search energy saturate instead of wrapping.
+of the detector error; that the frequency and the search energy saturate instead of wrapping; and that
+``sat_event`` stays low from the third cycle of a force.
 
 Size
 ----

@@ -26,5 +26,7 @@ bind dfy_timing_recovery dfy_timing_recovery_chk #(
     .freq_clear  (u_loop_filter.freq_clear),
     .accumulate  (u_search.accumulate),
     .square      (u_search.square_q),
-    .energy      (u_search.energy)
+    .energy      (u_search.energy),
+    .force_en    (cfg.tr.force_en),
+    .sat_event   (timing.sat_event)
 );

@@ -31,7 +31,9 @@ module dfy_timing_recovery_chk
     input logic                        freq_clear,
     input logic                        accumulate,
     input logic        [ SQUARE_W-1:0] square,
-    input logic        [ ENERGY_W-1:0] energy
+    input logic        [ ENERGY_W-1:0] energy,
+    input logic                        force_en,
+    input logic                        sat_event
 );
 
   localparam int unsigned ALIGN_LAT = LAT_FFE_PIPE + LAT_DFE;
@@ -231,6 +233,19 @@ module dfy_timing_recovery_chk
   ) |-> longint'(energy) == clamp(
       longint'($past(energy)) + longint'($past(square)), 0, EnergyMax
   ));
+
+  // A forced code never clamps, and the loop makes no steps while it is forced
+  logic [1:0] forced_q;
+  always_ff @(posedge clk) begin
+    if (!unit_run) begin
+      forced_q <= '0;
+    end else begin
+      forced_q <= {forced_q[0], force_en};
+    end
+  end
+
+  a_force_no_event :
+  assert property (@(posedge clk) disable iff (!unit_run) (forced_q == 2'b11) |-> !sat_event);
 
   c_slip_fwd :
   cover property (@(posedge clk) disable iff (!rst_n) slip_fwd);
