@@ -15,8 +15,8 @@ newest decision only ever meets one add.
 The unit has three modules. ``dfy_dfe_core`` is the datapath, with flat ports and width parameters so that
 the proof can use it at small widths. ``dfy_dfe_adapt`` holds the tap accumulators, the delayed-LMS update,
 force, restart, leakage and the snapshot shadow. The force word goes through ``dfy_force_clamp``, the clamp
-that every loop with a force shares. ``dfy_dfe_slicer`` connects the two to the interfaces and
-makes the large-error flag.
+that every loop with a force shares. ``dfy_dfe_slicer`` connects the two to the interfaces and makes the
+large-error flag.
 
 Ports
 -----
@@ -201,9 +201,9 @@ Requests that meet
 A force loads ``force_data``, read as a signed word and saturated to the 20-bit range, into accumulator
 ``force_index`` (0 is tap 1). For example, a force of 600000 loads 524287 and raises ``sat_event`` in the
 next cycle, while a force of 524287 loads the same value without an event. An index of 12 or more is
-ignored and raises no event. ``restart`` clears all accumulators and the leak count and keeps the decision history and
-the datapath state, so the transposed chain drains the old taps over the next 11 symbols as the equation
-above says.
+ignored and raises no event. ``restart`` clears all accumulators and the leak count and keeps the decision
+history and the datapath state, so the transposed chain drains the old taps over the next 11 symbols as the
+equation above says.
 
 Snapshot and readback
 ~~~~~~~~~~~~~~~~~~~~~
@@ -262,11 +262,11 @@ Verification
      - Testbench ``dv/dfe/tb_dfe.sv`` against a cycle-level model written from this page: direct-form slicer
        with the tap timing above, scaled and rounded increment, leakage, saturation, force, restart,
        snapshot and readback. Random data with 10% bubbles and fixed random taps (3,000 cycles), then
-       adaptation with random forces (including out-of-range data, which must raise ``sat_event``), snapshots, restarts, freeze, mode and
-       shift changes (12,000 cycles), a reset in mid-traffic with a sample in the first cycle after it, a
-       force against an update of the same tap, and convergence of all 12 taps to within 2 Z units of a
-       known postcursor set (100, -50, 30, 20, -12, 8, 6, -5, 4, 3, -2, 2 at L = 512, noise of +/-12) from
-       zero in about 17,500 symbols, at shift 8 and then 11.
+       adaptation with random forces (including out-of-range data, which must raise ``sat_event``),
+       snapshots, restarts, freeze, mode and shift changes (12,000 cycles), a reset in mid-traffic with a
+       sample in the first cycle after it, a force against an update of the same tap, and convergence of
+       all 12 taps to within 2 Z units of a known postcursor set (100, -50, 30, 20, -12, 8, 6, -5, 4, 3,
+       -2, 2 at L = 512, noise of +/-12) from zero in about 17,500 symbols, at shift 8 and then 11.
    * - ``make formal-dfe``
      - SymbiYosys proof that ``dfy_dfe_core`` at 6-bit data, 5-bit level and 3 taps equals a direct-form
        DFE for any data, correction, valid pattern, reset pattern, taps and level (taps and level are

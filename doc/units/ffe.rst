@@ -171,8 +171,9 @@ For every tap k other than the main tap, the edge at the end of cycle c loads th
 The update and the leak act in the same edge, both from acc_k of cycle c. A force to an index of TAPS or
 more, or to the main tap, does nothing and raises no event. ``sat_event`` in cycle c+1 is high when any tap
 saturated in step 3 or 4. So a force word outside the range counts exactly like a clamped update, and
-several clamped taps in one clock give one event. The leak pulls every tap toward zero by the fraction 2^-l, and because the shift rounds down a
-negative tap reaches exactly 0 while a positive one stops below 2^l.
+several clamped taps in one clock give one event. The leak pulls every tap toward zero by the fraction
+2^-l, and because the shift rounds down a negative tap reaches exactly 0 while a positive one stops below
+2^l.
 
 The update in natural units is c_k <- c_k - 2^-s (e / 512) sgn(x_k), with c_k as a real number. An update
 at the end of cycle c+1 (from the error in cycle c) reaches the multipliers in cycle c+2, the output in cycle

@@ -149,8 +149,7 @@ Each loop state is a saturating accumulator. At every edge the accumulator takes
 So a restart wins over a force in the same cycle, and a force wins over the update. ``sat_event`` is high in
 cycle c+1 when the force or the update of cycle c had to be saturated, so an out-of-range force word counts
 in ``CNT_SAT_FE`` like a clamped update. A restart never saturates, and a force that a restart overrides
-raises no event. Freeze and
-HOLD stop the updates and keep the state, and a force or a restart still acts.
+raises no event. Freeze and HOLD stop the updates and keep the state, and a force or a restart still acts.
 
 ``read_data`` in cycle c+1 shows the live state of cycle c (the value before the edge), sign-extended to 32
 bits. The register bank reads ``AGC_GAIN``, ``OFFSET`` and ``BW`` through it with ``read_index`` = 0.
