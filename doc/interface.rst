@@ -332,6 +332,9 @@ Events are counted per clock and per loop, not per tap. A clamped force and a cl
 clock, or two front-end loops saturating together, count once. Freeze and HOLD stop the updates but not a
 force or its event.
 
+Every loop, the echo canceller included, counts only the value it loads, so an update sum outside the range
+that a force, a restart or a slip shift of the same clock replaces raises no event.
+
 Only a force that is applied can raise the event. A force to a coefficient beyond the tap count or to the
 anchored FFE main tap, a write refused during soft reset, a front-end or FFE force that a restart of the
 same cycle overrides, and an ``AGC_GAIN`` write while ``FORCE_AGC.ENABLE`` holds the gain change nothing and

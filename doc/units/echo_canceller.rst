@@ -436,9 +436,16 @@ every tap, g, the leak counter, pointer and amount. The gradient pipeline of g k
 are dropped while A is low. A master slip still shifts the taps in HOLD and while frozen, because the shift
 follows the sampling phase rather than adaptation.
 
-``loop.sat_event`` is high in cycle c+1 when, in cycle c, any raw_k or raw_g was outside the 24-bit range
-(whatever steps 3 to 5 then did with it) or O(c) >> 4 was outside the SAMPLE range. The flags are registered
-separately and ORed at the port.
+``loop.sat_event`` is high in cycle c+1 when a coefficient loaded at edge c+1 had to be clamped, or when
+O(c) >> 4 was outside the SAMPLE range. A coefficient is clamped when it takes a v_k or v_g whose raw sum was
+outside the 24-bit range (also through the slip shift, and tap 79 through v_g), or a force word outside that
+range. Only the value that is loaded counts, as in the other loops. A clamped sum that ``restart`` clears, that
+a force to the same coefficient replaces or that a slip shift moves out of the filter (tap 79 forward, tap 0
+backward) raises no event. A force to an index of 80 to 126 is not applied and raises none, while a force
+with restart, in HOLD, frozen or with the transmitter off raises its event when it clamps. For example, a
+force of 0x00800000 to tap 5 loads 8388607 and raises ``sat_event`` in the next cycle, the same word to index
+100 changes nothing, and a tap whose update overflows in the cycle it is forced to 0 raises nothing. The
+flags are registered separately and ORed at the port.
 
 Snapshot and readback
 ~~~~~~~~~~~~~~~~~~~~~
@@ -782,8 +789,9 @@ Checker
    * - ``a_coef_saturates``, ``a_tail_gain_saturates``
      - on every tap and on g without force, restart or shift, the next value equals the wide sum (w + r Δ,
        g + Δg or the leak) clamped to 24 bits, so no coefficient wraps
-   * - ``a_sat_event_on_saturation``
-     - an out-of-range sum of a tap or of g raises ``sat_event`` in the next cycle
+   * - ``a_sat_event``
+     - ``sat_event`` is high exactly in the cycle after a clock in which a coefficient loaded a clamped sum
+       or a clamped force, or the estimate saturated
    * - ``a_tail_state_matches``
      - U equals the checker's own recursion, written from the magnitudes; after a change of the bulk delay
        the checker takes the unit's state again for 84 cycles
