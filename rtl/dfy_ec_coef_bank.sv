@@ -26,6 +26,7 @@ module dfy_ec_coef_bank
     input  logic        [COEF_IDX_W-1:0] read_index,
     input  logic signed [ EC_COEF_W-1:0] gain,
     input  logic signed [ EC_COEF_W-1:0] gain_kept,
+    input  logic                         gain_sat,
     input  logic signed [ EC_COEF_W-1:0] gain_shadow,
     output logic                         leak_gain,
     output logic signed [ EC_COEF_W-1:0] leak_amount_q,
@@ -110,41 +111,49 @@ module dfy_ec_coef_bank
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      coef_sat_q <= 1'b0;
-    end else begin
-      coef_sat_q <= |tap_sat;
-    end
-  end
+  // Slip shift of the updated values, then force. A clamped sum counts as a saturation only
+  // where it is loaded, so its flag follows the value through the shift.
+  logic [TAPS-1:0] loaded_sat;
 
-  // Slip shift of the updated values, then force
   for (genvar k = 0; k < TAPS; k++) begin : g_coef
     logic signed [EC_COEF_W-1:0] from_head;
     logic signed [EC_COEF_W-1:0] from_tail;
     logic signed [EC_COEF_W-1:0] next;
+    logic head_sat;
+    logic tail_sat;
+    logic forced;
 
     if (k == 0) begin : g_head
       assign from_head = '0;
+      assign head_sat  = 1'b0;
     end else begin : g_head_body
       assign from_head = updated[k-1];
+      assign head_sat  = tap_sat[k-1];
     end
 
     if (k == TAPS - 1) begin : g_tail
       assign from_tail = gain_kept;
+      assign tail_sat  = gain_sat;
     end else begin : g_tail_body
       assign from_tail = updated[k+1];
+      assign tail_sat  = tap_sat[k+1];
     end
 
+    assign forced = force_valid && force_index == COEF_IDX_W'(k);
+
     always_comb begin
-      if (force_valid && force_index == COEF_IDX_W'(k)) begin
+      if (forced) begin
         next = force_value;
+        loaded_sat[k] = 1'b0;
       end else if (shift_fwd) begin
         next = from_head;
+        loaded_sat[k] = head_sat;
       end else if (shift_bwd) begin
         next = from_tail;
+        loaded_sat[k] = tail_sat;
       end else begin
         next = updated[k];
+        loaded_sat[k] = tap_sat[k];
       end
     end
 
@@ -158,6 +167,14 @@ module dfy_ec_coef_bank
 
     if (k == TAPS - 1) begin : g_last
       assign last_next = next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      coef_sat_q <= 1'b0;
+    end else begin
+      coef_sat_q <= !restart && (|loaded_sat);
     end
   end
 

@@ -33,6 +33,7 @@ module dfy_ec_tail
     input  logic                           snap_req,
     output logic signed [   EC_COEF_W-1:0] gain,
     output logic signed [   EC_COEF_W-1:0] gain_kept,
+    output logic                           gain_sat,
     output logic signed [   EC_COEF_W-1:0] gain_shadow,
     output logic                           gain_sat_q
 );
@@ -292,7 +293,6 @@ module dfy_ec_tail
   logic update_gain;
   logic signed [RAW_W-1:0] increment;
   logic signed [RAW_W-1:0] raw;
-  logic gain_sat;
 
   assign tail_on = k1 != '0;
   assign leak_gain = leak_here && tail_on;
@@ -317,7 +317,7 @@ module dfy_ec_tail
       gain_sat_q <= 1'b0;
     end else begin
       gain <= force_valid ? force_value : gain_kept;
-      gain_sat_q <= gain_sat;
+      gain_sat_q <= gain_sat && !restart && !force_valid;
     end
   end
 

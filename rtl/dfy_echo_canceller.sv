@@ -217,12 +217,13 @@ module dfy_echo_canceller
         step_bubble_q ? track_q[k+1] : track_q[k];
   end
 
-  // Force value, clamped to the accumulator
+  // Force value, clamped to the accumulator. Only a force that lands on a tap or on g counts as
+  // a saturation.
   logic signed [EC_COEF_W-1:0] force_value;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic force_clamped;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic force_gain;
+  logic force_applied;
+  logic force_sat_q;
 
   dfy_force_clamp #(
       .ACC_W(EC_COEF_W)
@@ -233,6 +234,15 @@ module dfy_echo_canceller
   );
 
   assign force_gain = loop.force_valid && (32'(loop.force_index) == EC_TAIL_INDEX);
+  assign force_applied = force_gain || (loop.force_valid && (32'(loop.force_index) < TAPS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      force_sat_q <= 1'b0;
+    end else begin
+      force_sat_q <= force_applied && force_clamped;
+    end
+  end
 
   // Coefficients, tail section, slip correction and filter
   localparam int unsigned TAIL_W = 26;
@@ -241,6 +251,7 @@ module dfy_echo_canceller
   logic signed [EC_COEF_W-1:0] last_next;
   logic signed [EC_COEF_W-1:0] gain;
   logic signed [EC_COEF_W-1:0] gain_kept;
+  logic gain_sat;
   logic signed [EC_COEF_W-1:0] gain_shadow;
   logic signed [EC_COEF_W-1:0] leak_amount;
   logic leak_gain;
@@ -270,6 +281,7 @@ module dfy_echo_canceller
       .read_index   (loop.read_index),
       .gain         (gain),
       .gain_kept    (gain_kept),
+      .gain_sat     (gain_sat),
       .gain_shadow  (gain_shadow),
       .leak_gain    (leak_gain),
       .leak_amount_q(leak_amount),
@@ -305,6 +317,7 @@ module dfy_echo_canceller
       .snap_req   (loop.snap_req),
       .gain       (gain),
       .gain_kept  (gain_kept),
+      .gain_sat   (gain_sat),
       .gain_shadow(gain_shadow),
       .gain_sat_q (gain_sat_q)
   );
@@ -342,6 +355,6 @@ module dfy_echo_canceller
   );
 
   // Saturation event, in the cycle after the saturating add; every flag comes from a flop
-  assign loop.sat_event = coef_sat_q || gain_sat_q || estimate_sat_q;
+  assign loop.sat_event = coef_sat_q || gain_sat_q || force_sat_q || estimate_sat_q;
 
 endmodule

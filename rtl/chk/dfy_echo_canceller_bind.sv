@@ -47,5 +47,6 @@ bind dfy_echo_canceller dfy_echo_canceller_chk #(
     .tail_regressor(u_tail.regressor_q),
     .tail_error    (u_tail.error_q),
     .tail_term     (tail_term),
-    .correction    (correction)
+    .correction    (correction),
+    .output_sum    (u_chain.output_sum)
 );

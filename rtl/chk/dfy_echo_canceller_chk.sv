@@ -8,7 +8,8 @@ module dfy_echo_canceller_chk
     parameter int unsigned TAIL_W = 26,
     parameter int unsigned FIX_W = EC_CHAIN_W + 2,
     parameter int unsigned UR_W = EC_TAIL_U_W - EC_TAIL_U_FRAC + 4,
-    parameter int unsigned ERROR_W = (ERR_W > SAMPLE_W) ? ERR_W : SAMPLE_W
+    parameter int unsigned ERROR_W = (ERR_W > SAMPLE_W) ? ERR_W : SAMPLE_W,
+    parameter int unsigned OUT_SUM_W = TAIL_W + 1
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -55,7 +56,8 @@ module dfy_echo_canceller_chk
     input logic signed [        UR_W-1:0] tail_regressor,
     input logic signed [     ERROR_W-1:0] tail_error,
     input logic signed [      TAIL_W-1:0] tail_term,
-    input logic signed [       FIX_W-1:0] correction
+    input logic signed [       FIX_W-1:0] correction,
+    input logic signed [   OUT_SUM_W-1:0] output_sum
 );
 
   localparam int unsigned BULK_MAX = (1 << EC_BULK_W) - 1;
@@ -289,9 +291,55 @@ module dfy_echo_canceller_chk
   assert property (@(posedge clk) disable iff (!rst_n) gain_plain_q |-> longint'(gain) ==
       gain_expected_q);
 
-  a_sat_event_on_saturation :
-  assert property (@(posedge clk) disable iff (!rst_n) (|out_of_range) || gain_out_of_range |=>
-      sat_event);
+  // Saturation event: a clamped value loaded into a tap or g, through the shift or by a force, or
+  // a saturated estimate
+  logic force_out_of_range;
+  logic force_applied;
+  logic [TAPS-1:0] loaded_clamp;
+  logic gain_loaded_clamp;
+  logic estimate_clamp;
+  logic sat_expected_q;
+  logic sat_ready_q;
+
+  assign force_out_of_range = longint'($signed(
+      force_data
+  )) > CoefMax || longint'($signed(
+      force_data
+  )) < CoefMin;
+  assign force_applied = force_valid &&
+      (32'(force_index) < TAPS || 32'(force_index) == EC_TAIL_INDEX);
+  assign estimate_clamp = (longint'(output_sum) >>> EC_CHAIN_FRAC) > SampleMax ||
+      (longint'(output_sum) >>> EC_CHAIN_FRAC) < SampleMin;
+
+  always_comb begin
+    for (int k = 0; k < TAPS; k++) begin
+      if (restart || (force_valid && force_index == COEF_IDX_W'(k))) begin
+        loaded_clamp[k] = 1'b0;
+      end else if (shift_fwd) begin
+        loaded_clamp[k] = (k > 0) && out_of_range[(k>0)?k-1 : 0];
+      end else if (shift_bwd) begin
+        loaded_clamp[k] = (k == TAPS - 1) ? gain_out_of_range : out_of_range[(k<TAPS-1)?k+1 : k];
+      end else begin
+        loaded_clamp[k] = out_of_range[k];
+      end
+    end
+    gain_loaded_clamp = gain_out_of_range && !restart &&
+        !(force_valid && force_index == COEF_IDX_W'(EC_TAIL_INDEX));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sat_expected_q <= 1'b0;
+      sat_ready_q <= 1'b0;
+    end else begin
+      sat_expected_q <= (|loaded_clamp) || gain_loaded_clamp || (force_applied && force_out_of_range)
+          || estimate_clamp;
+      sat_ready_q <= 1'b1;
+    end
+  end
+
+  a_sat_event :
+  assert property (@(posedge clk) disable iff (!rst_n) sat_ready_q |-> sat_event == sat_expected_q);
 
   // Gain adapts only inside the gate and with the tail section on
   logic adapt_off;
