@@ -100,7 +100,8 @@ low. The symbol history advances every clock, with or without a valid receive sa
 entry i in cycle c.
 
 Coefficients are 24-bit signed accumulators w_k, k = 0 to 79, with 10 fraction bits in SAMPLE units: w = 1024
-is one SAMPLE LSB (a quarter ADC LSB). The tail gain g has the same format and range. w_k(c) and g(c) are the
+is one SAMPLE LSB (a quarter ADC LSB). The tail gain g has the same format and range, and it is the top 24
+bits of a 36-bit accumulator G (see `Tail gain update`_). w_k(c) and g(c) are the
 values in cycle c.
 
 The chain adds each coefficient rounded half up to ``EC_CHAIN_FRAC`` = 4 fraction bits and saturated to the
@@ -387,26 +388,33 @@ product needs its own pipeline, so g's step reaches g two cycles after the taps'
      - P_g = E_1 M_1 (36 bits, the multiply alone in its cycle), H_g2 = max(H_g1 + 2E - 1, C_g1) with E
        from M_1, V_g2 = V_g1
    * - c+3
-     - Δg = clamp_25(floor((P_g + 2^(h-7)) / 2^(h-6))) for h = H_g2 >= 7, clamp_25(P_g 2^(6-h)) for h <= 6,
-       V_g3 = V_g2
+     - Δg = clamp_37(floor((P_g + 2^(h-19)) / 2^(h-18))) for h = H_g2 >= 19, clamp_37(P_g 2^(18-h)) for
+       h <= 18, V_g3 = V_g2
 
-clamp_25 limits to [-2^24, 2^24 - 1], which changes no saturated result below. u_r[m] is R(m-1), taken in cycle c
-from a delay line whose entry j (1 to 28) holds R(c-j): entry 4 in training, entry 12 + p + G in tracking. Reset clears all of these
-registers. Every h of 42 or more gives Δg = 0, so the implementation may limit H_g2 to 42.
+Δg is in LSBs of the accumulator G, 2^-12 of an LSB of g. clamp_37 limits to [-2^36, 2^36 - 1], which
+changes no saturated result below. u_r[m] is R(m-1), taken in cycle c from a delay line whose entry j (1 to
+28) holds R(c-j): entry 4 in training, entry 12 + p + G in tracking. Reset clears all of these registers.
+Every h of 54 or more gives Δg = 0, so the implementation may limit H_g2 to 54.
 
-In cycle c the next g is built like a tap, with U_g(c) = A(c) and V_g3(c) and K1(c) != 0:
+The accumulator G keeps ``EC_TAIL_GAIN_EXTRA`` = 12 fraction bits below g, and g = floor(G / 4096) is what
+the tail term, the leak amount, the snapshot, the readback and a backward slip use. The normalized step is
+often far below one LSB of g. At the 4 kHz corner in the last training gear (shift 13, \|u\| about 30
+symbols, shift_g = 22), an error of 1 SAMPLE moves g by 0.007 LSB, which g alone would round away. In cycle c
+the next G is built like a tap, with U_g(c) = A(c) and V_g3(c) and K1(c) != 0:
 
-1. Update or leak. If L(c) and ptr(c) = 80 and K1(c) != 0: raw_g = g - a(c). Otherwise, if U_g(c):
-   raw_g = g + Δg(c). Otherwise raw_g = g.
-2. Saturate: v_g = raw_g clamped to [-8388608, 8388607].
-3. Restart: if ``loop.restart``, v_g = 0.
-4. A slip does not change g. A backward slip copies v_g into tap 79 (above).
-5. Force: if ``force_valid`` and ``force_index`` = 127, g takes ``force_data`` clamped to the 24-bit range.
+1. Update or leak. If L(c) and ptr(c) = 80 and K1(c) != 0: raw_G = G - 4096 a(c). Otherwise, if U_g(c):
+   raw_G = G + Δg(c). Otherwise raw_G = G.
+2. Saturate: v_G = raw_G clamped to [-2^35, 2^35 - 1], so g stays in [-8388608, 8388607], and v_g =
+   floor(v_G / 4096).
+3. Restart: if ``loop.restart``, v_G = v_g = 0.
+4. A slip does not change G. A backward slip copies v_g into tap 79 (above).
+5. Force: if ``force_valid`` and ``force_index`` = 127, G takes 4096 times ``force_data`` clamped to the
+   24-bit range, so g takes the clamped word and the fraction bits clear.
 
-Then g(c+1) = the result. For example, at ``loop.shift`` = 7 and K1 = 6, an error of 40 SAMPLE with
-u_r = 3200 (E = 8) gives shift_g = max(22, 9) = 22, P_g = 128000 and Δg = floor((128000 + 2^15) / 2^16) = 2.
-The same error with u_r = 24 (E = 1) gives shift_g = max(8, 9) = 9, P_g = 960 and Δg = floor((960 + 4) / 8) =
-120.
+Then G(c+1) = the result. For example, at ``loop.shift`` = 7 and K1 = 6, an error of 40 SAMPLE with
+u_r = 3200 (E = 8) gives shift_g = max(22, 9) = 22, P_g = 128000 and Δg = floor((128000 + 2^3) / 2^4) =
+8000, that is 1.95 LSB of g. The same error with u_r = 24 (E = 1) gives shift_g = max(8, 9) = 9,
+P_g = 960 and Δg = 960 x 2^9 = 491520, that is 120 LSB of g.
 
 Leakage
 ~~~~~~~
@@ -432,13 +440,13 @@ first adaptation cycle after them is a leak step for tap 0. The default ℓ = 0 
 
 Because A(c) includes ``tx_active``, updates and leakage stop while the local transmitter has been silent
 for 32 symbols, and the trained coefficients survive any window in which it is off. Freeze and HOLD keep
-every tap, g, the leak counter, pointer and amount. The gradient pipeline of g keeps running, but its steps
+every tap, G, the leak counter, pointer and amount. The gradient pipeline of g keeps running, but its steps
 are dropped while A is low. A master slip still shifts the taps in HOLD and while frozen, because the shift
 follows the sampling phase rather than adaptation.
 
 ``loop.sat_event`` is high in cycle c+1 when a coefficient loaded at edge c+1 had to be clamped, or when
-O(c) >> 4 was outside the SAMPLE range. A coefficient is clamped when it takes a v_k or v_g whose raw sum was
-outside the 24-bit range (also through the slip shift, and tap 79 through v_g), or a force word outside that
+O(c) >> 4 was outside the SAMPLE range. A coefficient is clamped when it takes a v_k or v_g whose raw sum
+(raw_k, or raw_G for g) was outside its range (also through the slip shift, and tap 79 through v_g), or a force word outside that
 range. Only the value that is loaded counts, as in the other loops. A clamped sum that ``restart`` clears, that
 a force to the same coefficient replaces or that a slip shift moves out of the filter (tap 79 forward, tap 0
 backward) raises no event. A force to an index of 80 to 126 is not applied and raises none, while a force
@@ -787,8 +795,10 @@ Checker
    * - Assertion
      - Meaning
    * - ``a_coef_saturates``, ``a_tail_gain_saturates``
-     - on every tap and on g without force, restart or shift, the next value equals the wide sum (w + r Δ,
-       g + Δg or the leak) clamped to 24 bits, so no coefficient wraps
+     - on every tap and on G without force, restart or shift, the next value equals the wide sum (w + r Δ,
+       G + Δg or the leak) clamped to its range, so no coefficient wraps
+   * - ``a_tail_gain_visible``
+     - g is the top 24 bits of G
    * - ``a_sat_event``
      - ``sat_event`` is high exactly in the cycle after a clock in which a coefficient loaded a clamped sum
        or a clamped force, or the estimate saturated
