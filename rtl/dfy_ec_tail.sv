@@ -45,10 +45,11 @@ module dfy_ec_tail
   localparam int unsigned PRODUCT_W = EC_COEF_W + UR_W;
   localparam int unsigned TAIL_DROP = EC_COEF_FRAC + PRODUCT_FRAC - EC_CHAIN_FRAC;
   localparam int unsigned GRADIENT_W = ERROR_W + UR_W;
-  localparam int unsigned STEP_W = EC_COEF_W + 1;
-  localparam int unsigned STEP_SHIFT = EC_COEF_FRAC - PRODUCT_FRAC;
-  localparam int unsigned WIDE_W = GRADIENT_W + 4;
-  localparam int unsigned RAW_W = EC_COEF_W + 2;
+  localparam int unsigned GAIN_W = EC_COEF_W + EC_TAIL_GAIN_EXTRA;
+  localparam int unsigned STEP_W = GAIN_W + 1;
+  localparam int unsigned STEP_SHIFT = EC_COEF_FRAC + EC_TAIL_GAIN_EXTRA - PRODUCT_FRAC;
+  localparam int unsigned WIDE_W = GRADIENT_W + STEP_SHIFT + 1;
+  localparam int unsigned RAW_W = GAIN_W + 2;
   localparam int unsigned TRAIN_ENTRY = LAT_FE_RESIDUAL + 1;
   localparam int unsigned TRACK_ENTRY = LAT_FE + LAT_FFE_PIPE + LAT_DFE + 1;
   localparam int unsigned ENTRY_W = $clog2(LINE_LEN + 1);
@@ -62,8 +63,8 @@ module dfy_ec_tail
   localparam logic signed [TAIL_W-1:0] TailMin = {1'b1, {(TAIL_W - 1) {1'b0}}};
   localparam logic signed [STEP_W-1:0] StepMax = {1'b0, {(STEP_W - 1) {1'b1}}};
   localparam logic signed [STEP_W-1:0] StepMin = {1'b1, {(STEP_W - 1) {1'b0}}};
-  localparam logic signed [EC_COEF_W-1:0] CoefMax = {1'b0, {(EC_COEF_W - 1) {1'b1}}};
-  localparam logic signed [EC_COEF_W-1:0] CoefMin = {1'b1, {(EC_COEF_W - 1) {1'b0}}};
+  localparam logic signed [GAIN_W-1:0] GainMax = {1'b0, {(GAIN_W - 1) {1'b1}}};
+  localparam logic signed [GAIN_W-1:0] GainMin = {1'b1, {(GAIN_W - 1) {1'b0}}};
 
   if (TRACK_ENTRY + (1 << FFE_POS_W) > LINE_LEN) begin : g_line_check
     $error("dfy_ec_tail delay line shorter than the tracking lag");
@@ -259,7 +260,7 @@ module dfy_ec_tail
     end
   end
 
-  // Step: gradient * 2^(6 - shift), rounded half up below, clamped to 25 bits
+  // Step: gradient * 2^(18 - shift) in the accumulator's LSBs, rounded half up, clamped
   logic signed [WIDE_W-1:0] gradient_wide;
   logic signed [WIDE_W-1:0] step_wide;
   logic [GAIN_SHIFT_W-1:0] right_shift;
@@ -287,36 +288,43 @@ module dfy_ec_tail
     end
   end
 
-  // Gain: update or leak, saturate, restart, force
+  // Gain: update or leak, saturate, restart, force. The accumulator carries extra fraction bits
+  // below g, because the normalized step is often far below one LSB of g.
   logic tail_on;
   logic leak_gain;
   logic update_gain;
+  logic signed [GAIN_W-1:0] accumulator_q;
+  logic signed [GAIN_W-1:0] accumulator_kept;
   logic signed [RAW_W-1:0] increment;
   logic signed [RAW_W-1:0] raw;
 
+  assign gain = accumulator_q[GAIN_W-1:EC_TAIL_GAIN_EXTRA];
   assign tail_on = k1 != '0;
   assign leak_gain = leak_here && tail_on;
   assign update_gain = adapt_en && valid3_q && tail_on && !leak_gain;
-  assign increment = leak_gain ? -RAW_W'(leak_amount) : update_gain ? RAW_W'(step_q) : '0;
-  assign raw = RAW_W'(gain) + increment;
-  assign gain_sat = (raw > RAW_W'(CoefMax)) || (raw < RAW_W'(CoefMin));
+  assign increment = leak_gain ? -(RAW_W'(leak_amount) <<< EC_TAIL_GAIN_EXTRA) :
+      update_gain ? RAW_W'(step_q) : '0;
+  assign raw = RAW_W'(accumulator_q) + increment;
+  assign gain_sat = (raw > RAW_W'(GainMax)) || (raw < RAW_W'(GainMin));
 
   always_comb begin
     if (restart) begin
-      gain_kept = '0;
+      accumulator_kept = '0;
     end else if (gain_sat) begin
-      gain_kept = raw[RAW_W-1] ? CoefMin : CoefMax;
+      accumulator_kept = raw[RAW_W-1] ? GainMin : GainMax;
     end else begin
-      gain_kept = EC_COEF_W'(raw);
+      accumulator_kept = GAIN_W'(raw);
     end
   end
 
+  assign gain_kept = accumulator_kept[GAIN_W-1:EC_TAIL_GAIN_EXTRA];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      gain <= '0;
+      accumulator_q <= '0;
       gain_sat_q <= 1'b0;
     end else begin
-      gain <= force_valid ? force_value : gain_kept;
+      accumulator_q <= force_valid ? {force_value, EC_TAIL_GAIN_EXTRA'(0)} : accumulator_kept;
       gain_sat_q <= gain_sat && !restart && !force_valid;
     end
   end

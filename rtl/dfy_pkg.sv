@@ -42,6 +42,8 @@ package dfy_pkg;
   localparam int unsigned EC_TAIL_U_W = 30;
   localparam int unsigned EC_TAIL_U_FRAC = 12;
   localparam int unsigned EC_TAIL_SHIFT_MARGIN = 3;
+  // Fraction bits of the tail gain's accumulator below the 24-bit gain
+  localparam int unsigned EC_TAIL_GAIN_EXTRA = 12;
 
   localparam int unsigned FFE_COEF_W = 16;
   localparam int unsigned FFE_COEF_FRAC = 14;

@@ -9,7 +9,8 @@ module dfy_echo_canceller_chk
     parameter int unsigned FIX_W = EC_CHAIN_W + 2,
     parameter int unsigned UR_W = EC_TAIL_U_W - EC_TAIL_U_FRAC + 4,
     parameter int unsigned ERROR_W = (ERR_W > SAMPLE_W) ? ERR_W : SAMPLE_W,
-    parameter int unsigned OUT_SUM_W = TAIL_W + 1
+    parameter int unsigned OUT_SUM_W = TAIL_W + 1,
+    parameter int unsigned GAIN_W = EC_COEF_W + EC_TAIL_GAIN_EXTRA
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -38,10 +39,10 @@ module dfy_echo_canceller_chk
     input logic                           role_master,
     input logic                           slip_fwd,
     input logic                           slip_bwd,
-    input logic signed [   EC_COEF_W-1:0] coef          [    TAPS],
-    input logic signed [       SUM_W-1:0] partial       [1:TAPS-1],
+    input logic signed [   EC_COEF_W-1:0] coef            [    TAPS],
+    input logic signed [       SUM_W-1:0] partial         [1:TAPS-1],
     input logic signed [   EC_COEF_W-1:0] step,
-    input sym_t                           regressor     [    TAPS],
+    input sym_t                           regressor       [    TAPS],
     input logic                           update_en,
     input logic                           leak_step,
     input logic        [  LEAK_IDX_W-1:0] leak_ptr,
@@ -49,7 +50,8 @@ module dfy_echo_canceller_chk
     input logic                           shift_fwd,
     input logic                           shift_bwd,
     input logic signed [   EC_COEF_W-1:0] gain,
-    input logic signed [     EC_COEF_W:0] gain_step,
+    input logic signed [      GAIN_W-1:0] gain_accumulator,
+    input logic signed [        GAIN_W:0] gain_step,
     input logic                           gain_update,
     input logic                           gain_leak,
     input logic signed [ EC_TAIL_U_W-1:0] tail_state,
@@ -243,17 +245,25 @@ module dfy_echo_canceller_chk
     end
   end
 
+  // g's accumulator carries EC_TAIL_GAIN_EXTRA fraction bits below g
+  localparam longint GainMax = (64'sd1 <<< (GAIN_W - 1)) - 1;
+  localparam longint GainMin = -GainMax - 1;
+
   always_comb begin
     longint raw;
-    raw = longint'(gain);
+    raw = longint'(gain_accumulator);
     if (gain_leak) begin
-      raw -= longint'(leak_amount);
+      raw -= longint'(leak_amount) <<< EC_TAIL_GAIN_EXTRA;
     end else if (gain_update) begin
       raw += longint'(gain_step);
     end
-    gain_out_of_range = (raw > CoefMax) || (raw < CoefMin);
-    gain_expected = clamp(raw, CoefMin, CoefMax);
+    gain_out_of_range = (raw > GainMax) || (raw < GainMin);
+    gain_expected = clamp(raw, GainMin, GainMax);
   end
+
+  a_tail_gain_visible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      longint'(gain) == (longint'(gain_accumulator) >>> EC_TAIL_GAIN_EXTRA));
 
   for (genvar k = 0; k < TAPS; k++) begin : g_coef
     logic   plain_q;
@@ -288,8 +298,8 @@ module dfy_echo_canceller_chk
   end
 
   a_tail_gain_saturates :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_plain_q |-> longint'(gain) ==
-      gain_expected_q);
+  assert property (@(posedge clk) disable iff (!rst_n) gain_plain_q |->
+      longint'(gain_accumulator) == gain_expected_q);
 
   // Saturation event: a clamped value loaded into a tap or g, through the shift or by a force, or
   // a saturated estimate
@@ -593,13 +603,15 @@ module dfy_echo_canceller_chk
       step_shift = int'(gain_k1_q) + int'(EC_TAIL_SHIFT_MARGIN);
     end
     product = longint'(tail_error) * longint'(tail_regressor);
-    if (step_shift <= 6) begin
-      gain_step_expected = product <<< (6 - step_shift);
+    if (step_shift <= 6 + int'(EC_TAIL_GAIN_EXTRA)) begin
+      gain_step_expected = product <<< (6 + int'(EC_TAIL_GAIN_EXTRA) - step_shift);
     end else begin
-      gain_step_expected = floor_div(product + (64'sd1 <<< (step_shift - 7)), step_shift - 6);
+      gain_step_expected = floor_div(
+        product + (64'sd1 <<< (step_shift - 7 - int'(EC_TAIL_GAIN_EXTRA))),
+        step_shift - 6 - EC_TAIL_GAIN_EXTRA
+      );
     end
-    gain_step_expected =
-        clamp(gain_step_expected, -(64'sd1 <<< EC_COEF_W), (64'sd1 <<< EC_COEF_W) - 1);
+    gain_step_expected = clamp(gain_step_expected, -(64'sd1 <<< GAIN_W), (64'sd1 <<< GAIN_W) - 1);
   end
 
   always_ff @(posedge clk) begin
