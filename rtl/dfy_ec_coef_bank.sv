@@ -40,8 +40,6 @@ module dfy_ec_coef_bank
   localparam int unsigned TAP_IDX_W = $clog2(TAPS);
   localparam int unsigned LEAK_IDX_W = $clog2(TAPS + 1);
   localparam logic [LEAK_IDX_W-1:0] GainPosition = LEAK_IDX_W'(TAPS);
-  localparam logic signed [EC_COEF_W-1:0] CoefMax = {1'b0, {(EC_COEF_W - 1) {1'b1}}};
-  localparam logic signed [EC_COEF_W-1:0] CoefMin = {1'b1, {(EC_COEF_W - 1) {1'b0}}};
 
   // Leak pointer and the amount for the coefficient it points to, read one cycle ahead. The
   // amount is dropped after a force, restart or slip, which may have replaced the value it was
@@ -72,48 +70,49 @@ module dfy_ec_coef_bank
     end
   end
 
-  // Update: w + s * step, or w - amount on the leaked tap; saturated
-  logic signed [EC_COEF_W-1:0] updated[TAPS];
+  // Update: w + s * step, or w - amount on the leaked tap; saturated. Each tap picks one of three
+  // shared operand buses, so the choice is one AND-OR per bit.
+  logic signed [RAW_W-1:0] step_plus;
+  logic signed [RAW_W-1:0] step_minus;
+  logic signed [RAW_W-1:0] leak_minus;
+  logic signed [EC_COEF_W-1:0] sum[TAPS];
+  logic [TAPS-1:0] sum_sign;
   logic [TAPS-1:0] tap_sat;
+
+  assign step_plus  = RAW_W'(step);
+  assign step_minus = ~RAW_W'(step);
+  assign leak_minus = ~RAW_W'(leak_amount_q);
 
   for (genvar k = 0; k < TAPS; k++) begin : g_update
     logic leak_here;
-    sym_t sign;
+    logic add_plus;
+    logic add_minus;
     logic signed [RAW_W-1:0] increment;
     logic signed [RAW_W-1:0] raw;
-
-    assign leak_here = leak_step && leak_ptr_q == LEAK_IDX_W'(k);
-    assign sign = (update_en && !leak_here) ? regressor[k] : SYM_ZERO;
-
-    // One's complement and carry for a negative step, as in the filter chain
-    always_comb begin
-      if (leak_here) begin
-        increment = ~RAW_W'(leak_amount_q);
-      end else begin
-        increment = (sign[0] ? RAW_W'(step) : '0) ^ {RAW_W{sign[1]}};
-      end
-    end
-
-    // The carry rides below the LSB, so the add maps to one adder
     logic unused_low;
 
-    assign {raw, unused_low} = {RAW_W'(coef[k]), 1'b1} + {increment, sign[1] || leak_here};
+    assign leak_here = leak_step && leak_ptr_q == LEAK_IDX_W'(k);
+    assign add_plus = update_en && !leak_here && regressor[k] == SYM_POS;
+    assign add_minus = update_en && !leak_here && regressor[k] == SYM_NEG;
+    assign increment = ({RAW_W{add_plus}} & step_plus) | ({RAW_W{add_minus}} & step_minus) |
+        ({RAW_W{leak_here}} & leak_minus);
+
+    // The carry of a subtraction rides below the LSB, so the add maps to one adder
+    assign {raw, unused_low} = {RAW_W'(coef[k]), 1'b1} + {increment, add_minus || leak_here};
     assign tap_sat[k] = raw[RAW_W-1] != raw[RAW_W-2];
 
-    always_comb begin
-      if (restart) begin
-        updated[k] = '0;
-      end else if (tap_sat[k]) begin
-        updated[k] = raw[RAW_W-1] ? CoefMin : CoefMax;
-      end else begin
-        updated[k] = EC_COEF_W'(raw);
-      end
-    end
+    assign sum[k] = EC_COEF_W'(raw);
+    assign sum_sign[k] = raw[RAW_W-1];
   end
 
-  // Slip shift of the updated values, then force. A clamped sum counts as a saturation only
-  // where it is loaded, so its flag follows the value through the shift.
+  // Slip shift, clamp, restart and force, as one AND-OR per bit. The sums are clamped where they
+  // are loaded: a clamped sum loads its sign into bit 23 and the opposite into the bits below,
+  // which is one more term in the AND-OR. Reset enters through the selects as well, so it costs
+  // no gate per bit. A clamped sum counts as a saturation only where it is loaded.
+  logic keep;
   logic [TAPS-1:0] loaded_sat;
+
+  assign keep = rst_n && !restart;
 
   for (genvar k = 0; k < TAPS; k++) begin : g_coef
     logic signed [EC_COEF_W-1:0] from_head;
@@ -121,48 +120,64 @@ module dfy_ec_coef_bank
     logic signed [EC_COEF_W-1:0] next;
     logic head_sat;
     logic tail_sat;
+    logic tail_loaded_sat;
+    logic head_sign;
+    logic tail_sign;
     logic forced;
+    logic take_force;
+    logic take_head;
+    logic take_tail;
+    logic take_own;
+    logic clamp_high;
+    logic clamp_low;
 
     if (k == 0) begin : g_head
       assign from_head = '0;
       assign head_sat  = 1'b0;
+      assign head_sign = 1'b0;
     end else begin : g_head_body
-      assign from_head = updated[k-1];
+      assign from_head = sum[k-1];
       assign head_sat  = tap_sat[k-1];
+      assign head_sign = sum_sign[k-1];
     end
 
+    // g arrives clamped already, but its clamp still counts in the last tap
     if (k == TAPS - 1) begin : g_tail
       assign from_tail = gain_kept;
-      assign tail_sat  = gain_sat;
+      assign tail_sat = 1'b0;
+      assign tail_sign = 1'b0;
+      assign tail_loaded_sat = gain_sat;
     end else begin : g_tail_body
-      assign from_tail = updated[k+1];
-      assign tail_sat  = tap_sat[k+1];
+      assign from_tail = sum[k+1];
+      assign tail_sat = tap_sat[k+1];
+      assign tail_sign = sum_sign[k+1];
+      assign tail_loaded_sat = tap_sat[k+1];
     end
 
     assign forced = force_valid && force_index == COEF_IDX_W'(k);
+    assign take_force = rst_n && forced;
+    assign take_head = keep && !forced && shift_fwd;
+    assign take_tail = keep && !forced && shift_bwd;
+    assign take_own = keep && !forced && !shift_fwd && !shift_bwd;
+    assign loaded_sat[k] = (take_head && head_sat) || (take_tail && tail_loaded_sat) ||
+        (take_own && tap_sat[k]);
+    assign clamp_high = (take_head && head_sat && !head_sign) ||
+        (take_tail && tail_sat && !tail_sign) || (take_own && tap_sat[k] && !sum_sign[k]);
+    assign clamp_low = (take_head && head_sat && head_sign) ||
+        (take_tail && tail_sat && tail_sign) || (take_own && tap_sat[k] && sum_sign[k]);
 
-    always_comb begin
-      if (forced) begin
-        next = force_value;
-        loaded_sat[k] = 1'b0;
-      end else if (shift_fwd) begin
-        next = from_head;
-        loaded_sat[k] = head_sat;
-      end else if (shift_bwd) begin
-        next = from_tail;
-        loaded_sat[k] = tail_sat;
-      end else begin
-        next = updated[k];
-        loaded_sat[k] = tap_sat[k];
-      end
-    end
+    assign next[EC_COEF_W-2:0] = ({(EC_COEF_W - 1) {take_force}} & force_value[EC_COEF_W-2:0]) |
+        ({(EC_COEF_W - 1) {take_head && !head_sat}} & from_head[EC_COEF_W-2:0]) |
+        ({(EC_COEF_W - 1) {take_tail && !tail_sat}} & from_tail[EC_COEF_W-2:0]) |
+        ({(EC_COEF_W - 1) {take_own && !tap_sat[k]}} & sum[k][EC_COEF_W-2:0]) |
+        {(EC_COEF_W - 1) {clamp_high}};
+    assign next[EC_COEF_W-1] = (take_force && force_value[EC_COEF_W-1]) ||
+        (take_head && !head_sat && from_head[EC_COEF_W-1]) ||
+        (take_tail && !tail_sat && from_tail[EC_COEF_W-1]) ||
+        (take_own && !tap_sat[k] && sum[k][EC_COEF_W-1]) || clamp_low;
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        coef[k] <= '0;
-      end else begin
-        coef[k] <= next;
-      end
+      coef[k] <= next;
     end
 
     if (k == TAPS - 1) begin : g_last
@@ -174,7 +189,7 @@ module dfy_ec_coef_bank
     if (!rst_n) begin
       coef_sat_q <= 1'b0;
     end else begin
-      coef_sat_q <= !restart && (|loaded_sat);
+      coef_sat_q <= |loaded_sat;
     end
   end
 
