@@ -9,13 +9,17 @@ check target.
 Failing tests
 -------------
 
-- ``test:ec_tail`` At the 4 kHz corner the echo tail gain oscillates whenever \|u\| rises above about 58
-  symbols, and ERLE over a window of 65536 samples is 12.6 dB against 40 dB (seed 7, largest \|u\| 77.5
-  symbols, g swinging to 152168 around a mean of -790). The unit and the model agree in every cycle. The step
-  rule shift_g = K1 + 3 bounds μ E[u^2], but u changes slowly against the loop delay of 8, so the delayed loop
-  is stable only while μ u^2 < 0.21 for the present u, which at K1 = 11 means \|u\| < 58.5 symbols, about twice
-  the rms of u. A margin of 5 (stable to about 4 times the rms) or a step normalized to u^2 would be needed.
-  The 400 kHz corner passes (58.6 dB).
+- ``test:ec_tail``, ``test:ec_freeze``, ``test:ec_tx_off``, ``test:ec_reset``, ``test:ec_track_slip`` The
+  unit testbench's model still steps the tail gain by the previous rule shift_g = max(shift, K1 + 3) and keeps
+  g without the 12 fraction bits of G, so the estimate differs from the model from the first updates of g
+  (first at cycle 102 in ``ec_freeze``). The unit's own checker, which compares every step of g, G and
+  ``sat_event`` with the specification, passes in all of them.
+- ``test:ec_force`` The unit testbench's model still raises ``sat_event`` for every out-of-range sum and none
+  for a clamped force, so it disagrees with the unit at the first clamped force (cycle 1008).
+- ``test:echo-len05_con2`` ERLE 38.0 dB against 40 dB at the 20 kHz corner (41.5 dB with the previous step
+  rule of g). The normalized step keeps μ u^2 near 2^-shift, about 170 times smaller than the previous step
+  at this corner in the last training gear, so g no longer follows the short-term fit that makes up for the
+  register's pole being off the line's corner.
 - ``test:steady_short-master-len01_con2`` RTL slicer SNR 33.9 dB is 0.60 dB below the model's 34.5 dB on the
   same samples (target within 0.5 dB). Zero symbol errors.
 - ``test:steady_short-master-len03_con3`` RTL 30.6 dB, model 33.0 dB, 2.4 dB apart. Zero symbol errors.
@@ -43,10 +47,12 @@ Failing tests
 - ``test:erle-master-len01_con2`` ERLE 23.5 dB and echo taps at -19.6 dB against the applied echo with
   ``EC_TAIL`` programmed for the 4 kHz corner. The tail section at this slow pole pulls the taps away during
   training. With ``EC_TAIL`` at its reset value the slave run reaches 38.1 dB and -41.3 dB.
-- ``test:erle-slave-len01_con2`` ERLE 29.3 dB, taps -25.0 dB, same cause as ``erle-master-len01_con2``.
+- ``test:erle-slave-len01_con2`` ERLE 38.4 dB against 40 dB with the normalized step of g (29.3 dB before),
+  80 taps -39.8 dB, taps and tail -31.4 dB against the applied echo in the model.
 - ``test:erle-master-len12_con2`` ERLE 6.5 dB, taps -28.5 dB with ``EC_TAIL`` for the 8 kHz corner. With
   ``EC_TAIL`` at its reset value the slave run reaches 47.0 dB and -60.6 dB.
-- ``test:erle-slave-len12_con2`` ERLE 4.3 dB, taps -26.8 dB, same cause as ``erle-master-len12_con2``.
+- ``test:erle-slave-len12_con2`` ERLE 45.2 dB (4.3 dB before the normalized step of g) and 80 taps at
+  -64.6 dB pass, but the model puts taps and tail at -28.6 dB against the applied echo (target -35 dB).
 - ``test:erle-slave-len07_con4`` The model puts taps and tail together at -34.6 dB against the applied echo,
   0.4 dB short of -35 dB. The 80 taps alone are at -45.2 dB and the ERLE is 41.2 dB.
 - ``test:erle-master-len01_con2-corner_m20`` ERLE 25.2 dB, 80 taps -21.0 dB, taps and tail -0.8 dB in the
@@ -78,9 +84,9 @@ Failing tests
 
 The ``erle`` misses come from the slow coupling corners (4, 8 and 20 kHz on ``len01_con2``, ``len12_con2`` and
 ``len05_con2``). There the taps and the tail gain settle away from the applied echo, while the SciPy Wiener
-solution of the same records stays below -49 dB. The likely cause is the tail gain's step at slow poles: the
-echo canceller's own test at the 4 kHz corner sees the tail gain oscillate once \|u\| grows past about twice
-its rms. Every other profile meets both targets at all three corners, apart from the model's taps and tail on
+solution of the same records stays below -49 dB. The tail gain's step at slow poles was the cause of the
+largest misses. With the step normalized to the present u and G's extra fraction bits, the slave runs at 4 and
+8 kHz reach 38.4 and 45.2 dB, while the other ``erle`` cases listed here have not been rerun since. Every other profile meets both targets at all three corners, apart from the model's taps and tail on
 ``slave-len07_con4`` and ``slave-len03_con3-corner_p20``, which fall within 0.4 dB of -35 dB.
 
 The ``steady_short`` misses of the model comparison are all in one direction: the RTL's adaptive steady state
@@ -91,16 +97,19 @@ to miss in the same way. Every figure here was measured with the echo canceller'
 Missed targets
 --------------
 
-- Area. ``make synth`` gives 137k cells and 12.6k flops against the plan's 60k to 90k. The echo canceller is
-  71k cells with its tail section, 886 per tap against at most 740. Its chain is down to about 264 cells per
-  stage, but the coefficient bank (update adder, saturation, slip shift, force and snapshot shadow) alone is
-  about 486 per tap. The FFE is 31k cells against about 13k.
+- Area. ``make synth`` gives 133k cells and 12.6k flops against the plan's 60k to 90k. The echo canceller is
+  66.6k cells and 7.3k flops with its tail section, 832 per tap against at most 740. Its coefficient bank
+  came down from 486 to 428 cells per tap by building the operand, the slip shift, the clamp, restart and
+  force as one AND-OR per bit with reset through the selects. The rest of the bank is the 25-bit update
+  adder, the 24 flops of each tap and the snapshot shadow with its enable multiplexers, which have no cheaper
+  form in this library without enable flops. The chain is about 266 cells per stage. The FFE is 31.8k cells
+  against about 13k.
 - Layout. The reduced top (16 echo taps, 8 FFE taps) is about 76k cells, above the 40k at which the
   requirements ask for reduced sizes or unit-by-unit layout, so ``make pnr`` was run only through floorplan.
   No layout was routed, so the routed-netlist test and the Icarus start from X have not been run either.
-- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack at the fast corner on
-  flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. Hold repair belongs to the layout, which
-  has not been run. Setup slack at the slow corner is positive.
+- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -718 ns) at the fast
+  corner on flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. Hold repair belongs to the
+  layout, which has not been run. Setup slack at the slow corner is 0.816 ns.
 
 Features and tests not built yet
 --------------------------------

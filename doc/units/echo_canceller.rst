@@ -848,8 +848,11 @@ Verification
 The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly, runs a cycle-level model
 written from this document next to the unit and compares ``estimate``, ``read_data``, ``sat_event`` and
 ``tx_illegal`` in every cycle. The checker is bound in every run. Each test runs from random initial state
-(``+verilator+rand+reset+2``) with seed 7. One of the 13 unit tests fails on this version (``ec_tail`` at
-the 4 kHz corner), and it is listed as a known issue.
+(``+verilator+rand+reset+2``) with seed 7. On this version the model still steps g by the previous rule,
+keeps g without G's fraction bits and raises ``sat_event`` by the previous rule, so ``ec_freeze``,
+``ec_tx_off``, ``ec_force``, ``ec_reset``, ``ec_tail`` and ``ec_track_slip`` stop at their first disagreement
+with it (listed as known issues). The results of those six are from the previous version, with its step
+rule of g.
 
 .. list-table::
    :header-rows: 1
@@ -906,7 +909,7 @@ the 4 kHz corner), and it is listed as a known issue.
      - echo with a one-pole high-pass tail at 4 kHz and at 400 kHz, 30 dB below the main echo past the 80
        taps; the default training gears with the taps alone, then again with ``EC_TAIL`` from the corner,
        measured over 65536 samples of the final gear
-     - fails at 4 kHz (a known issue): ERLE 28.9 dB with the taps alone and 12.6 dB with the tail section,
+     - previous version, failing at 4 kHz: ERLE 28.9 dB with the taps alone and 12.6 dB with the tail section,
        because g oscillates while \|u\| is above about 58 symbols. At 400 kHz ERLE is 32.6 and 58.6 dB (target
        40 dB) and the mean of g is within 0.1 % of the best gain for the register's pole. g never reaches its
        accumulator limit (peak 152168 and 207273)
@@ -922,7 +925,8 @@ the 4 kHz corner), and it is listed as a known issue.
      - every tracking error paired with its own sample (5790 per run), every tracking regressor the symbol of
        that sample, every word read equal to the model; ERLE 48.4 dB
 
-The top-level echo tests ran with the checkers bound and no assertion fired:
+The top-level echo tests ran with the checkers bound and no assertion fired. The figures are for the step
+of g normalized to the present u and the 36-bit G, with the previous version's in parentheses:
 
 .. list-table::
    :header-rows: 1
@@ -931,16 +935,22 @@ The top-level echo tests ran with the checkers bound and no assertion fired:
    * - Run
      - Result
    * - ``make test-top-echo``, len15_con3 (400 kHz corner)
-     - ERLE 50.2 dB
+     - ERLE 50.7 dB (50.2 dB)
    * - ``make test-top-echo``, len05_con2 (20 kHz corner)
-     - ERLE 41.5 dB
+     - fails (a known issue): ERLE 38.0 dB (41.5 dB), target 40 dB
    * - ``make test-top-corner``, echo_taps len10_con3 (150 kHz corner)
-     - ERLE 44.2 dB (35.4 dB before the tail section), 80-tap error -47.6 dB against the applied lags, taps
-       and tail -40.4 dB against the whole applied echo in the model
+     - ERLE 45.1 dB (44.2 dB), 80-tap error -63.5 dB against the applied lags, taps and tail -52.2 dB
+       against the whole applied echo in the model (-40.4 dB)
    * - ``make test-top-corner``, echo_taps len15_con4 (300 kHz corner)
-     - ERLE 51.8 dB (38.9 dB before), 80-tap error -56.1 dB, taps and tail -51.2 dB
+     - ERLE 52.7 dB (51.8 dB), 80-tap error -63.3 dB, taps and tail -61.8 dB (-51.2 dB)
    * - ``make test-top-corner``, wander runs and ADC clipping
      - pass
+   * - erle-slave-len01_con2 (4 kHz corner)
+     - ERLE 38.4 dB (29.3 dB), target 40 dB, 80 taps -39.8 dB, taps and tail -31.4 dB in the model (a known
+       issue)
+   * - erle-slave-len12_con2 (8 kHz corner)
+     - ERLE 45.2 dB (4.3 dB), 80 taps -64.6 dB, taps and tail -28.6 dB in the model against -35 dB (a known
+       issue)
    * - ``make test-top-regs``
      - pass, with ``EC_TAIL`` in the read and write table (reset 0, bits 0x00011F0F)
 
@@ -959,39 +969,42 @@ placement:
      - Flops
      - Contents
    * - ``dfy_ec_coef_bank``
-     - 38,905
+     - 34,238
      - 3,896
-     - 80 accumulators with update, saturation, shift and force (about 430 cells per tap), the snapshot
+     - 80 accumulators with update, clamp, shift, restart and force (about 370 cells per tap), the snapshot
        shadow and readback (about 57 per tap), leak pointer and shared leak shifter
    * - ``dfy_ec_chain``
-     - 21,139
+     - 20,989
      - 1,990
-     - 79 stages of 25 bits with the rounding folded into the carry (about 215 cells per stage), the
-       realignment multiplexers (about 49 per stage) and the output stage
+     - 79 stages of 25 bits with the rounding folded into the carry, the realignment multiplexers and the
+       output stage (about 266 cells per stage)
    * - ``dfy_ec_tail``
-     - 8,161
-     - 890
-     - recursion, the two Booth multipliers (2,312 and 1,310 cells), the 28-entry delay line of u_r (about
-       1,700 cells), the step scaling and g
+     - 8,684
+     - 920
+     - recursion, the two Booth multipliers (2,312 and 1,310 cells), the 28-entry delay line of u_r, the
+       step shift from the bit length of u_r, the step scaling and the 36-bit G
    * - ``dfy_ec_correction``
      - 554
      - 52
      - two correction terms
    * - ``dfy_echo_canceller`` itself
-     - 2,121
-     - 453
+     - 2,130
+     - 454
      - symbol history, tracking window, bubble record, error scaling, leak timer, slip delay, force clamp
    * - Total
-     - 70,880
-     - 7,281
-     - 886 cells per tap with the tail section, against the budget of 740
+     - 66,595
+     - 7,312
+     - 832 cells per tap with the tail section, against the budget of 740
 
-The chain now costs about half of what the 31-bit chain with its three-input stages did (about 515 cells
-per stage). The coefficient bank is unchanged in structure and is the largest part: its 25-bit update adder,
-saturation, the slip shift and force multiplexers and the snapshot shadow alone exceed 400 cells per tap, so
-the unit stays about 146 cells per tap above the budget.
+The coefficient bank builds the operand of each tap's adder, and then the slip shift, the clamp, restart
+and force of each tap's next value, as one AND-OR per bit over shared buses. A sum is clamped where it is
+loaded, as one more term of that AND-OR, and reset enters through the selects, so neither costs a gate per
+bit. This took the bank from 486 to 428 cells per tap. What is left is mostly the 25-bit update adder, the
+24 flops of each tap and the snapshot shadow with its enable multiplexers, so the unit stays about 92 cells
+per tap above the budget.
 
-Timing at 14.88 ns, slow corner (1.08 V, 125 C), full top before placement: worst setup slack 1.43 ns. The
-longest path is g into the Booth product of the tail term. The leakage is round robin so that one shared
-shifter serves all taps. A leak on every tap at once would need 80 barrel shifters and a third adder input
-per tap.
+Timing at 14.88 ns, slow corner (1.08 V, 125 C), full top before placement: worst setup slack 0.816 ns. The
+longest path runs from the leak counter through the leak step, the update and the clamp of tap 79 into the
+backward slip correction. Hold slack at the fast corner is -0.158 ns before clock-tree synthesis. The
+leakage is round robin so that one shared shifter serves all taps. A leak on every tap at once would need
+80 barrel shifters and a third adder input per tap.
