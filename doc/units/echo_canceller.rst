@@ -861,7 +861,7 @@ the 4 kHz corner), and it is listed as a known issue.
      - every tap decays monotonically to 0..7 and g to 0; peak 25k against the bound 650k, no growth
    * - ``ec_freeze``
      - freeze for 4000 cycles and HOLD for 3000 cycles during training, tail section at 150 kHz, leakage on
-     - taps and g unchanged, ERLE 44.2 dB after release
+     - taps and g unchanged, ERLE 46.1 dB after release
    * - ``ec_tx_off``
      - DR-8: 30000 cycles with the transmitter off, random error, leakage every cycle, tail section at
        150 kHz
@@ -888,10 +888,10 @@ the 4 kHz corner), and it is listed as a known issue.
      - echo with a one-pole high-pass tail at 4 kHz and at 400 kHz, 30 dB below the main echo past the 80
        taps; the default training gears with the taps alone, then again with ``EC_TAIL`` from the corner,
        measured over 65536 samples of the final gear
-     - fails at 4 kHz (a known issue): ERLE 28.9 dB with the taps alone and 12.6 dB with the tail section,
-       because g oscillates while \|u\| is above about 58 symbols. At 400 kHz ERLE is 32.6 and 58.6 dB (target
-       40 dB) and the mean of g is within 0.1 % of the best gain for the register's pole. g never reaches its
-       accumulator limit (peak 152168 and 207273)
+     - fails at 4 kHz (a known issue): g stops at -640 against the best -786 from the third gear on, because
+       its step rounds to 0; ERLE 28.9 dB with the taps alone and 44.9 dB with the tail section. At 400 kHz
+       ERLE is 32.6 and 60.4 dB (target 40 dB) and the mean of g is within 1.2 % of the best gain for the
+       register's pole. g never reaches its accumulator limit (peak 4461 and 42144)
    * - ``ec_tail_decay``
      - u driven to +2600 symbols (4 kHz) and -28 symbols (400 kHz) by constant symbols, then the transmitter
        off; g raised to 2^21 before u reaches 0, so any remainder shows in the estimate
@@ -902,7 +902,7 @@ the 4 kHz corner), and it is listed as a known issue.
        per run in opposite pairs 2, 5 and 40 cycles apart, with their bubbles; a snapshot and one coefficient
        read (all 81 in turn) every cycle
      - every tracking error paired with its own sample (5790 per run), every tracking regressor the symbol of
-       that sample, every word read equal to the model; ERLE 48.4 dB
+       that sample, every word read equal to the model; ERLE 49.3 and 49.1 dB
 
 The top-level echo tests ran with the checkers bound and no assertion fired:
 

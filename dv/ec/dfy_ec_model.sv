@@ -59,6 +59,8 @@ module dfy_ec_model
   localparam int BubbleLine = 14;
   localparam int TailLine = 28;
   localparam int ErrorPath = LAT_FE + LAT_FFE_PIPE + LAT_DFE;
+  localparam int RoundShift = 8;
+  localparam int RoundedFrac = EC_TAIL_U_FRAC - RoundShift;
 
   longint cycle;
   int sym[Ring];  // s[t]
@@ -90,6 +92,7 @@ module dfy_ec_model
   longint gain_e;
   longint gain_u;
   int gain_shift1;
+  int gain_cap1;
   int gain_shift2;
   logic gain_valid1;
   logic gain_valid2;
@@ -188,6 +191,7 @@ module dfy_ec_model
     gain_e = 0;
     gain_u = 0;
     gain_shift1 = 0;
+    gain_cap1 = 0;
     gain_shift2 = 0;
     gain_valid1 = 1'b0;
     gain_valid2 = 1'b0;
@@ -246,7 +250,8 @@ module dfy_ec_model
     int p;
     int k1;
     int next_ptr;
-    int shift_g;
+    int length;
+    longint whole;
 
     if (!rst_n) begin
       clear_all();
@@ -408,7 +413,14 @@ module dfy_ec_model
         gain_step = clamp(gain_product * (64'sd1 <<< (6 - gain_shift2)), -StepMax - 1, StepMax);
       end
       gain_valid2 = gain_valid1;
-      gain_shift2 = gain_shift1;
+      // Step normalized by the bit length of the regressor's whole symbols, capped by the pole
+      whole = ((gain_u < 0) ? -gain_u : gain_u) >>> RoundedFrac;
+      length = 0;
+      while (whole != 0) begin
+        length++;
+        whole = whole >>> 1;
+      end
+      gain_shift2 = max_int(gain_shift1 + 2 * length - 1, gain_cap1);
       gain_product = gain_e * gain_u;
 
       // Error, its sample and the bubble count of this cycle
@@ -421,10 +433,10 @@ module dfy_ec_model
       end
       error_value = train ? longint'(residual) : longint'(err_error);
       error_sample = train ? cycle - LAT_FE_RESIDUAL : cycle - ErrorPath - p - longint'(bubble);
-      shift_g = max_int(int'(shift), k1 + EC_TAIL_SHIFT_MARGIN);
       gain_e = error_value;
       gain_u = train ? tail_r_line[LAT_FE_RESIDUAL+1] : tail_r_line[ErrorPath+1+p+int'(bubble)];
-      gain_shift1 = shift_g;
+      gain_shift1 = int'(shift);
+      gain_cap1 = k1 + EC_TAIL_SHIFT_MARGIN;
       gain_valid1 = train || (track && err_valid);
       err_sample <= (track && err_valid) ? error_sample : -1;
 
@@ -452,7 +464,7 @@ module dfy_ec_model
       tail_q = g * tail_r;
       for (int j = TailLine; j > 1; j--) tail_r_line[j] = tail_r_line[j-1];
       tail_r_line[1] = tail_r;
-      tail_r = (tail_u + 128) >>> 8;
+      tail_r = (tail_u + (64'sd1 <<< (RoundShift - 1))) >>> RoundShift;
       tail_u = tail_next(tail_u, k1, int'(tail_k2), tail_add, bulk_sym[idx(cycle-(TAPS-4))]);
 
       // Slip delay
