@@ -15,7 +15,9 @@ Failing tests
   20 at the third training gear and 22 at the last. Δg then rounds to 0 unless \|e u_r\| reaches 2^(shift_g - 7),
   an error of about 17 and 68 SAMPLE, so g keeps the value it reached at shifts 7 and 9. The unit and the model
   agree in every cycle. Keeping the rounding remainder of Δg, or more fraction bits in g than in the taps, would
-  let g settle. The 400 kHz corner converges (mean within 1.2 %, ERLE 60.4 dB).
+  let g settle. Where g stops depends on the noise: with seeds 1 and 2 it also stays constant over the window,
+  but within 1.5 % and 3.6 % of the best value, and the test passes. The 400 kHz corner converges (mean within
+  1.2 %, ERLE 60.4 dB).
 - ``test:steady_short-master-len01_con2`` RTL slicer SNR 33.9 dB is 0.60 dB below the model's 34.5 dB on the
   same samples (target within 0.5 dB). Zero symbol errors.
 - ``test:steady_short-master-len03_con3`` RTL 30.6 dB, model 33.0 dB, 2.4 dB apart. Zero symbol errors.
