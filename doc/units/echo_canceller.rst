@@ -878,8 +878,10 @@ the 4 kHz corner), and it is listed as a known issue.
      - 40 tap forces during updates and leakage (in-range, out-of-range and random 32-bit words), force with
        restart, force in the cycle of each slip shift, force of g in the cycle of a backward shift, g forced
        beyond both ends of its range, restart in both realignment cycles, index beyond the taps, saturation at
-       shift 0
-     - force wins in every case, tap 79 takes g from before its force; 1999 saturation events, none wrapped
+       shift 0; one update that overflows a single tap, alone and with a force of that tap, a restart, a slip
+       that moves it out or keeps it, or a force of word 100 in the same cycle
+     - force wins in every case, tap 79 takes g from before its force; 1999 saturation events, none wrapped;
+       ``sat_event`` only where a clamped value is loaded (11 cases)
    * - ``ec_snapshot``
      - snapshot in the cycle of a force (10 taps and g), snapshots during adaptation, reads of words 90 and 126
      - shadow holds the value before the force; words 80 to 126 read 0

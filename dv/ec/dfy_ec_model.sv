@@ -226,6 +226,11 @@ module dfy_ec_model
     longint correction;
     logic est_sat;
     logic any_sat;
+    logic clamped[TAPS];
+    logic loaded_clamped[TAPS];
+    logic clamped_g;
+    logic force_clamped;
+    longint force_word;
     logic adapt;
     logic update;
     logic gain_update;
@@ -305,7 +310,6 @@ module dfy_ec_model
       gain_update = adapt && gain_valid3 && tail_on;
       leak_due = leak_count == 0;
       leak_step = adapt && leak_due && (leak_shift != 0);
-      any_sat = 1'b0;
 
       // Taps: update or leak, saturate, restart
       if (p != last_pos || int'(bulk_delay) != last_bulk) settled = 0;
@@ -331,7 +335,7 @@ module dfy_ec_model
             miss = 1'b1;
           end
         end
-        if (raw > CoefMax || raw < CoefMin) any_sat = 1'b1;
+        clamped[k] = !restart && (raw > CoefMax || raw < CoefMin);
         updated[k] = restart ? 0 : clamp(raw, CoefMin, CoefMax);
       end
 
@@ -339,21 +343,34 @@ module dfy_ec_model
       raw_g = g;
       if (leak_step && leak_ptr == TAPS && tail_on) raw_g = g - leak_amount;
       else if (gain_update) raw_g = g + gain_step;
-      if (raw_g > CoefMax || raw_g < CoefMin) any_sat = 1'b1;
+      clamped_g = !restart && (raw_g > CoefMax || raw_g < CoefMin);
       next_g = restart ? 0 : clamp(raw_g, CoefMin, CoefMax);
 
-      // Slip shift, then force
+      // Slip shift, then force; only a clamped value that is loaded raises sat_event
+      force_word = longint'($signed(force_data));
+      force_clamped = force_word > CoefMax || force_word < CoefMin;
       for (int k = 0; k < TAPS; k++) begin
-        if (fwd_now) next_w[k] = (k == 0) ? 0 : updated[k-1];
-        else if (bwd_now) next_w[k] = (k == TAPS - 1) ? next_g : updated[k+1];
-        else next_w[k] = updated[k];
+        if (fwd_now) begin
+          next_w[k] = (k == 0) ? 0 : updated[k-1];
+          loaded_clamped[k] = (k == 0) ? 1'b0 : clamped[k-1];
+        end else if (bwd_now) begin
+          next_w[k] = (k == TAPS - 1) ? next_g : updated[k+1];
+          loaded_clamped[k] = (k == TAPS - 1) ? clamped_g : clamped[k+1];
+        end else begin
+          next_w[k] = updated[k];
+          loaded_clamped[k] = clamped[k];
+        end
       end
       if (force_valid && int'(force_index) < TAPS) begin
-        next_w[force_index] = clamp(longint'($signed(force_data)), CoefMin, CoefMax);
+        next_w[force_index] = clamp(force_word, CoefMin, CoefMax);
+        loaded_clamped[force_index] = force_clamped;
       end
       if (force_valid && int'(force_index) == EC_TAIL_INDEX) begin
-        next_g = clamp(longint'($signed(force_data)), CoefMin, CoefMax);
+        next_g = clamp(force_word, CoefMin, CoefMax);
+        clamped_g = force_clamped;
       end
+      any_sat = clamped_g;
+      for (int k = 0; k < TAPS; k++) if (loaded_clamped[k]) any_sat = 1'b1;
 
       // Correction state for the next 79 estimates
       if (fwd_now) begin

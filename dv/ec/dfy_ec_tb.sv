@@ -16,7 +16,8 @@ module dfy_ec_tb;
   typedef enum int {
     RES_ECHO,
     RES_ZERO,
-    RES_RANDOM
+    RES_RANDOM,
+    RES_FIXED
   } residual_e;
 
   logic clk = 1'b0;
@@ -113,6 +114,7 @@ module dfy_ec_tb;
   int illegal_per_mille = 0;
   real noise_rms = 0.0;
   int random_residual = 0;
+  int fixed_residual = 0;
   real err_gain = 1.0;
   real err_noise_rms = 0.0;
   int bubble_per_mille = 0;
@@ -412,7 +414,8 @@ module dfy_ec_tb;
     echo_m += tail_amp * tail_state;
     error_m = echo_m - real'(model_estimate);
     case (residual_source)
-      RES_ZERO: echo_bus.residual <= '0;
+      RES_ZERO:  echo_bus.residual <= '0;
+      RES_FIXED: echo_bus.residual <= SAMPLE_W'(fixed_residual);
       RES_RANDOM: begin
         echo_bus.residual <= SAMPLE_W'(int'($urandom_range(2 * random_residual)) - random_residual);
       end

@@ -460,6 +460,69 @@ task automatic test_force();
   $display("ec_force: %0d saturation events at shift 0 with full-scale error, none wrapped",
            sat_count);
   if (sat_count == 0) fail("no saturation at full-scale error");
+  test_overflow_events();
+endtask
+
+// One full-scale update that overflows tap k alone, with an action in its update cycle:
+// 0 none, 1 force of tap k, 2 restart, 3 forward slip, 4 backward slip, 5 force of word 100
+task automatic overflow_case(input int k, input int action, input logic expected);
+  set_mode(MODE_HOLD, 0);
+  restart_pulse();
+  force_tap(k, 100000);
+  tick(TAPS + 4);
+  if (loop_bus.sat_event !== 1'b0) fail("sat_event before the overflow");
+  set_mode(MODE_TRAIN, 0);
+  fixed_residual = 8191;
+  if (action == 3 || action == 4) slip(action == 3);
+  else tick(1);
+  fixed_residual = 0;
+  tick(1);
+  case (action)
+    1: force_tap(k, 0);
+    2: restart_pulse();
+    5: force_tap(100, 32'h0080_0000);
+    default: tick(1);
+  endcase
+  set_mode(MODE_HOLD, 0);
+  if (loop_bus.sat_event !== expected) begin
+    fail($sformatf(
+         "overflow of tap %0d with action %0d: sat_event %0b, expected %0b",
+         k,
+         action,
+         loop_bus.sat_event,
+         expected
+         ));
+  end
+  tick(50);
+endtask
+
+task automatic test_overflow_events();
+  residual_source = RES_FIXED;
+  tx_constant = 1;
+  tick(2 * TAPS);
+  overflow_case(30, 0, 1'b1);
+  overflow_case(30, 1, 1'b0);
+  overflow_case(30, 2, 1'b0);
+  overflow_case(TAPS - 1, 3, 1'b0);
+  overflow_case(5, 3, 1'b1);
+  overflow_case(0, 4, 1'b0);
+  overflow_case(5, 4, 1'b1);
+  overflow_case(30, 5, 1'b1);
+
+  // A clamped force raises the event, a force beyond the taps does not
+  restart_pulse();
+  tick(TAPS + 4);
+  force_tap(5, 32'h0080_0000);
+  if (loop_bus.sat_event !== 1'b1) fail("clamped force of tap 5 raised no sat_event");
+  tick(2);
+  force_tap(100, 32'h0080_0000);
+  if (loop_bus.sat_event !== 1'b0) fail("force of word 100 raised sat_event");
+  force_tap(EC_TAIL_INDEX, 32'hFF00_0000);
+  if (loop_bus.sat_event !== 1'b1) fail("clamped force of g raised no sat_event");
+  tx_constant = 0;
+  restart_pulse();
+  $display(
+      "ec_force: one overflowing tap against force, restart and both slips, and clamped forces: sat_event as expected in 11 cases");
 endtask
 
 // A snapshot in the cycle of a force holds the value before the force
