@@ -9,15 +9,6 @@ check target.
 Failing tests
 -------------
 
-- ``test:ec_tail`` At the 4 kHz corner the echo tail gain stops 18.5 % short of its best value (-640
-  against -786 with seed 7) and stays there for the whole 65536-sample window, so ERLE is 44.9 dB. With the
-  step normalized to the present u, shift_g is loop.shift + 2E - 1, which for u around 30 symbols (E = 5) is
-  20 at the third training gear and 22 at the last. Δg then rounds to 0 unless \|e u_r\| reaches 2^(shift_g - 7),
-  an error of about 17 and 68 SAMPLE, so g keeps the value it reached at shifts 7 and 9. The unit and the model
-  agree in every cycle. Keeping the rounding remainder of Δg, or more fraction bits in g than in the taps, would
-  let g settle. Where g stops depends on the noise: with seeds 1 and 2 it also stays constant over the window,
-  but within 1.5 % and 3.6 % of the best value, and the test passes. The 400 kHz corner converges (mean within
-  1.2 %, ERLE 60.4 dB).
 - ``test:steady_short-master-len01_con2`` RTL slicer SNR 33.9 dB is 0.60 dB below the model's 34.5 dB on the
   same samples (target within 0.5 dB). Zero symbol errors.
 - ``test:steady_short-master-len03_con3`` RTL 30.6 dB, model 33.0 dB, 2.4 dB apart. Zero symbol errors.

@@ -848,8 +848,7 @@ Verification
 The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly, runs a cycle-level model
 written from this document next to the unit and compares ``estimate``, ``read_data``, ``sat_event`` and
 ``tx_illegal`` in every cycle. The checker is bound in every run. Each test runs from random initial state
-(``+verilator+rand+reset+2``) with seed 7. One of the 13 unit tests fails on this version (``ec_tail`` at
-the 4 kHz corner), and it is listed as a known issue.
+(``+verilator+rand+reset+2``) with seed 7. All 13 unit tests pass on this version.
 
 .. list-table::
    :header-rows: 1
@@ -908,10 +907,9 @@ the 4 kHz corner), and it is listed as a known issue.
      - echo with a one-pole high-pass tail at 4 kHz and at 400 kHz, 30 dB below the main echo past the 80
        taps; the default training gears with the taps alone, then again with ``EC_TAIL`` from the corner,
        measured over 65536 samples of the final gear
-     - fails at 4 kHz (a known issue): g stops at -640 against the best -786 from the third gear on, because
-       its step rounds to 0; ERLE 28.9 dB with the taps alone and 44.9 dB with the tail section. At 400 kHz
-       ERLE is 32.6 and 60.4 dB (target 40 dB) and the mean of g is within 1.2 % of the best gain for the
-       register's pole. g never reaches its accumulator limit (peak 4461 and 42144)
+     - ERLE 28.9 dB with the taps alone and 58.4 dB with the tail section at 4 kHz, 32.6 and 60.6 dB at
+       400 kHz (target 40 dB); mean g within 1.4 % and 0.2 % of the best gain for the register's pole; g
+       never reaches its accumulator limit (peak 4464 and 42119)
    * - ``ec_tail_decay``
      - u driven to +2600 symbols (4 kHz) and -28 symbols (400 kHz) by constant symbols, then the transmitter
        off; g raised to 2^21 before u reaches 0, so any remainder shows in the estimate
@@ -922,7 +920,7 @@ the 4 kHz corner), and it is listed as a known issue.
        per run in opposite pairs 2, 5 and 40 cycles apart, with their bubbles; a snapshot and one coefficient
        read (all 81 in turn) every cycle
      - every tracking error paired with its own sample (5790 per run), every tracking regressor the symbol of
-       that sample, every word read equal to the model; ERLE 49.3 and 49.1 dB
+       that sample, every word read equal to the model; ERLE 49.4 and 49.1 dB
 
 The top-level echo tests ran with the checkers bound and no assertion fired:
 

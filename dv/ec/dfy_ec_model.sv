@@ -52,15 +52,19 @@ module dfy_ec_model
   localparam longint CoefMin = -(64'sd1 <<< 23);
   localparam longint ChainMax = (64'sd1 <<< (EC_CHAIN_W - 1)) - 1;
   localparam longint TermMax = (64'sd1 <<< 25) - 1;
-  localparam longint StepMax = (64'sd1 <<< 24) - 1;
+  localparam int RoundShift = 8;
+  localparam int RoundedFrac = EC_TAIL_U_FRAC - RoundShift;
+  localparam int Extra = EC_TAIL_GAIN_EXTRA;
+  localparam longint AccMax = (64'sd1 <<< (EC_COEF_W + Extra - 1)) - 1;
+  localparam longint AccMin = -(64'sd1 <<< (EC_COEF_W + Extra - 1));
+  localparam longint StepMax = (64'sd1 <<< (EC_COEF_W + Extra)) - 1;
+  localparam int StepPoint = EC_COEF_FRAC + Extra - RoundedFrac;
   localparam int SlipDelay = LAT_AFE_NOMINAL + LAT_FE_ECHO - 2;
   localparam int Positions = TAPS + 1;
   localparam int Window = TAPS + 1;
   localparam int BubbleLine = 14;
   localparam int TailLine = 28;
   localparam int ErrorPath = LAT_FE + LAT_FFE_PIPE + LAT_DFE;
-  localparam int RoundShift = 8;
-  localparam int RoundedFrac = EC_TAIL_U_FRAC - RoundShift;
 
   longint cycle;
   int sym[Ring];  // s[t]
@@ -68,6 +72,7 @@ module dfy_ec_model
   longint acc[Ring];  // chain sum of target sample n, in 1/16 SAMPLE
   longint w[TAPS];
   longint g;
+  longint gain_acc;  // G, with Extra fraction bits below g
   longint shadow[TAPS+1];
   logic shadow_known;
 
@@ -172,6 +177,7 @@ module dfy_ec_model
     end
     for (int k = 0; k < TAPS; k++) w[k] = 0;
     g = 0;
+    gain_acc = 0;
     step = 0;
     step_sample = 0;
     settled = 0;
@@ -243,7 +249,8 @@ module dfy_ec_model
     logic miss;
     longint next_w[TAPS];
     longint updated[TAPS];
-    longint raw_g;
+    longint raw_acc;
+    longint next_acc;
     longint next_g;
     longint error_value;
     longint read_value;
@@ -340,11 +347,13 @@ module dfy_ec_model
       end
 
       // Tail gain: the same steps with its own step and position TAPS of the leak
-      raw_g = g;
-      if (leak_step && leak_ptr == TAPS && tail_on) raw_g = g - leak_amount;
-      else if (gain_update) raw_g = g + gain_step;
-      clamped_g = !restart && (raw_g > CoefMax || raw_g < CoefMin);
-      next_g = restart ? 0 : clamp(raw_g, CoefMin, CoefMax);
+      raw_acc = gain_acc;
+      if (leak_step && leak_ptr == TAPS && tail_on)
+        raw_acc = gain_acc - leak_amount * (64'sd1 <<< Extra);
+      else if (gain_update) raw_acc = gain_acc + gain_step;
+      clamped_g = !restart && (raw_acc > AccMax || raw_acc < AccMin);
+      next_acc = restart ? 0 : clamp(raw_acc, AccMin, AccMax);
+      next_g = next_acc >>> Extra;
 
       // Slip shift, then force; only a clamped value that is loaded raises sat_event
       force_word = longint'($signed(force_data));
@@ -367,6 +376,7 @@ module dfy_ec_model
       end
       if (force_valid && int'(force_index) == EC_TAIL_INDEX) begin
         next_g = clamp(force_word, CoefMin, CoefMax);
+        next_acc = next_g * (64'sd1 <<< Extra);
         clamped_g = force_clamped;
       end
       any_sat = clamped_g;
@@ -420,14 +430,15 @@ module dfy_ec_model
 
       // Gain step pipeline: scale, multiply, then the regressor and error of this cycle
       gain_valid3 = gain_valid2;
-      if (gain_shift2 >= 7) begin
+      if (gain_shift2 > StepPoint) begin
         gain_step = clamp(
-          (gain_product + (64'sd1 <<< (gain_shift2 - 7))) >>> (gain_shift2 - 6),
+          (gain_product + (64'sd1 <<< (gain_shift2 - StepPoint - 1))) >>> (gain_shift2 - StepPoint),
           -StepMax - 1,
           StepMax
         );
       end else begin
-        gain_step = clamp(gain_product * (64'sd1 <<< (6 - gain_shift2)), -StepMax - 1, StepMax);
+        gain_step =
+            clamp(gain_product * (64'sd1 <<< (StepPoint - gain_shift2)), -StepMax - 1, StepMax);
       end
       gain_valid2 = gain_valid1;
       // Step normalized by the bit length of the regressor's whole symbols, capped by the pole
@@ -497,6 +508,7 @@ module dfy_ec_model
         coef_out[k] <= int'(next_w[k]);
       end
       g = next_g;
+      gain_acc = next_acc;
       tail_gain <= next_g;
       tail_state <= tail_u;
       sat_event <= any_sat || est_sat;
