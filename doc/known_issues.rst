@@ -9,17 +9,11 @@ check target.
 Failing tests
 -------------
 
-- ``test:ec_tail``, ``test:ec_freeze``, ``test:ec_tx_off``, ``test:ec_reset``, ``test:ec_track_slip`` The
-  unit testbench's model still steps the tail gain by the previous rule shift_g = max(shift, K1 + 3) and keeps
-  g without the 12 fraction bits of G, so the estimate differs from the model from the first updates of g
-  (first at cycle 102 in ``ec_freeze``). The unit's own checker, which compares every step of g, G and
-  ``sat_event`` with the specification, passes in all of them.
-- ``test:ec_force`` The unit testbench's model still raises ``sat_event`` for every out-of-range sum and none
-  for a clamped force, so it disagrees with the unit at the first clamped force (cycle 1008).
 - ``test:echo-len05_con2`` ERLE 38.0 dB against 40 dB at the 20 kHz corner (41.5 dB with the previous step
-  rule of g). The normalized step keeps μ u^2 near 2^-shift, about 170 times smaller than the previous step
-  at this corner in the last training gear, so g no longer follows the short-term fit that makes up for the
-  register's pole being off the line's corner.
+  rule of g). With ``EC_TAIL`` at its reset value the same run reaches 40.4 dB, so the tail section now costs
+  ERLE here. The normalized step keeps μ u^2 near 2^-shift, about 170 times smaller than the previous step at
+  this corner in the last training gear. The likely cause is that g no longer follows the short-term fit
+  that made up for the register's pole being off the line's corner.
 - ``test:steady_short-master-len01_con2`` RTL slicer SNR 33.9 dB is 0.60 dB below the model's 34.5 dB on the
   same samples (target within 0.5 dB). Zero symbol errors.
 - ``test:steady_short-master-len03_con3`` RTL 30.6 dB, model 33.0 dB, 2.4 dB apart. Zero symbol errors.

@@ -848,11 +848,7 @@ Verification
 The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly, runs a cycle-level model
 written from this document next to the unit and compares ``estimate``, ``read_data``, ``sat_event`` and
 ``tx_illegal`` in every cycle. The checker is bound in every run. Each test runs from random initial state
-(``+verilator+rand+reset+2``) with seed 7. On this version the model still steps g by the previous rule,
-keeps g without G's fraction bits and raises ``sat_event`` by the previous rule, so ``ec_freeze``,
-``ec_tx_off``, ``ec_force``, ``ec_reset``, ``ec_tail`` and ``ec_track_slip`` stop at their first disagreement
-with it (listed as known issues). The results of those six are from the previous version, with its step
-rule of g.
+(``+verilator+rand+reset+2``) with seed 7. All 13 unit tests pass on this version.
 
 .. list-table::
    :header-rows: 1
@@ -882,7 +878,7 @@ rule of g.
      - every tap decays monotonically to 0..7 and g to 0; peak 25k against the bound 650k, no growth
    * - ``ec_freeze``
      - freeze for 4000 cycles and HOLD for 3000 cycles during training, tail section at 150 kHz, leakage on
-     - taps and g unchanged, ERLE 44.2 dB after release
+     - taps and g unchanged, ERLE 46.1 dB after release
    * - ``ec_tx_off``
      - DR-8: 30000 cycles with the transmitter off, random error, leakage every cycle, tail section at
        150 kHz
@@ -891,8 +887,10 @@ rule of g.
      - 40 tap forces during updates and leakage (in-range, out-of-range and random 32-bit words), force with
        restart, force in the cycle of each slip shift, force of g in the cycle of a backward shift, g forced
        beyond both ends of its range, restart in both realignment cycles, index beyond the taps, saturation at
-       shift 0
-     - force wins in every case, tap 79 takes g from before its force; 1999 saturation events, none wrapped
+       shift 0; one update that overflows a single tap, alone and with a force of that tap, a restart, a slip
+       that moves it out or keeps it, or a force of word 100 in the same cycle
+     - force wins in every case, tap 79 takes g from before its force; 1999 saturation events, none wrapped;
+       ``sat_event`` only where a clamped value is loaded (11 cases)
    * - ``ec_snapshot``
      - snapshot in the cycle of a force (10 taps and g), snapshots during adaptation, reads of words 90 and 126
      - shadow holds the value before the force; words 80 to 126 read 0
@@ -909,10 +907,9 @@ rule of g.
      - echo with a one-pole high-pass tail at 4 kHz and at 400 kHz, 30 dB below the main echo past the 80
        taps; the default training gears with the taps alone, then again with ``EC_TAIL`` from the corner,
        measured over 65536 samples of the final gear
-     - previous version, failing at 4 kHz: ERLE 28.9 dB with the taps alone and 12.6 dB with the tail section,
-       because g oscillates while \|u\| is above about 58 symbols. At 400 kHz ERLE is 32.6 and 58.6 dB (target
-       40 dB) and the mean of g is within 0.1 % of the best gain for the register's pole. g never reaches its
-       accumulator limit (peak 152168 and 207273)
+     - ERLE 28.9 dB with the taps alone and 58.4 dB with the tail section at 4 kHz, 32.6 and 60.6 dB at
+       400 kHz (target 40 dB); mean g within 1.4 % and 0.2 % of the best gain for the register's pole; g
+       never reaches its accumulator limit (peak 4464 and 42119)
    * - ``ec_tail_decay``
      - u driven to +2600 symbols (4 kHz) and -28 symbols (400 kHz) by constant symbols, then the transmitter
        off; g raised to 2^21 before u reaches 0, so any remainder shows in the estimate
@@ -923,7 +920,7 @@ rule of g.
        per run in opposite pairs 2, 5 and 40 cycles apart, with their bubbles; a snapshot and one coefficient
        read (all 81 in turn) every cycle
      - every tracking error paired with its own sample (5790 per run), every tracking regressor the symbol of
-       that sample, every word read equal to the model; ERLE 48.4 dB
+       that sample, every word read equal to the model; ERLE 49.4 and 49.1 dB
 
 The top-level echo tests ran with the checkers bound and no assertion fired. The figures are for the step
 of g normalized to the present u and the 36-bit G, with the previous version's in parentheses:

@@ -52,7 +52,13 @@ module dfy_ec_model
   localparam longint CoefMin = -(64'sd1 <<< 23);
   localparam longint ChainMax = (64'sd1 <<< (EC_CHAIN_W - 1)) - 1;
   localparam longint TermMax = (64'sd1 <<< 25) - 1;
-  localparam longint StepMax = (64'sd1 <<< 24) - 1;
+  localparam int RoundShift = 8;
+  localparam int RoundedFrac = EC_TAIL_U_FRAC - RoundShift;
+  localparam int Extra = EC_TAIL_GAIN_EXTRA;
+  localparam longint AccMax = (64'sd1 <<< (EC_COEF_W + Extra - 1)) - 1;
+  localparam longint AccMin = -(64'sd1 <<< (EC_COEF_W + Extra - 1));
+  localparam longint StepMax = (64'sd1 <<< (EC_COEF_W + Extra)) - 1;
+  localparam int StepPoint = EC_COEF_FRAC + Extra - RoundedFrac;
   localparam int SlipDelay = LAT_AFE_NOMINAL + LAT_FE_ECHO - 2;
   localparam int Positions = TAPS + 1;
   localparam int Window = TAPS + 1;
@@ -66,6 +72,7 @@ module dfy_ec_model
   longint acc[Ring];  // chain sum of target sample n, in 1/16 SAMPLE
   longint w[TAPS];
   longint g;
+  longint gain_acc;  // G, with Extra fraction bits below g
   longint shadow[TAPS+1];
   logic shadow_known;
 
@@ -90,6 +97,7 @@ module dfy_ec_model
   longint gain_e;
   longint gain_u;
   int gain_shift1;
+  int gain_cap1;
   int gain_shift2;
   logic gain_valid1;
   logic gain_valid2;
@@ -169,6 +177,7 @@ module dfy_ec_model
     end
     for (int k = 0; k < TAPS; k++) w[k] = 0;
     g = 0;
+    gain_acc = 0;
     step = 0;
     step_sample = 0;
     settled = 0;
@@ -188,6 +197,7 @@ module dfy_ec_model
     gain_e = 0;
     gain_u = 0;
     gain_shift1 = 0;
+    gain_cap1 = 0;
     gain_shift2 = 0;
     gain_valid1 = 1'b0;
     gain_valid2 = 1'b0;
@@ -222,6 +232,11 @@ module dfy_ec_model
     longint correction;
     logic est_sat;
     logic any_sat;
+    logic clamped[TAPS];
+    logic loaded_clamped[TAPS];
+    logic clamped_g;
+    logic force_clamped;
+    longint force_word;
     logic adapt;
     logic update;
     logic gain_update;
@@ -234,7 +249,8 @@ module dfy_ec_model
     logic miss;
     longint next_w[TAPS];
     longint updated[TAPS];
-    longint raw_g;
+    longint raw_acc;
+    longint next_acc;
     longint next_g;
     longint error_value;
     longint read_value;
@@ -246,7 +262,8 @@ module dfy_ec_model
     int p;
     int k1;
     int next_ptr;
-    int shift_g;
+    int length;
+    longint whole;
 
     if (!rst_n) begin
       clear_all();
@@ -300,7 +317,6 @@ module dfy_ec_model
       gain_update = adapt && gain_valid3 && tail_on;
       leak_due = leak_count == 0;
       leak_step = adapt && leak_due && (leak_shift != 0);
-      any_sat = 1'b0;
 
       // Taps: update or leak, saturate, restart
       if (p != last_pos || int'(bulk_delay) != last_bulk) settled = 0;
@@ -326,29 +342,45 @@ module dfy_ec_model
             miss = 1'b1;
           end
         end
-        if (raw > CoefMax || raw < CoefMin) any_sat = 1'b1;
+        clamped[k] = !restart && (raw > CoefMax || raw < CoefMin);
         updated[k] = restart ? 0 : clamp(raw, CoefMin, CoefMax);
       end
 
       // Tail gain: the same steps with its own step and position TAPS of the leak
-      raw_g = g;
-      if (leak_step && leak_ptr == TAPS && tail_on) raw_g = g - leak_amount;
-      else if (gain_update) raw_g = g + gain_step;
-      if (raw_g > CoefMax || raw_g < CoefMin) any_sat = 1'b1;
-      next_g = restart ? 0 : clamp(raw_g, CoefMin, CoefMax);
+      raw_acc = gain_acc;
+      if (leak_step && leak_ptr == TAPS && tail_on)
+        raw_acc = gain_acc - leak_amount * (64'sd1 <<< Extra);
+      else if (gain_update) raw_acc = gain_acc + gain_step;
+      clamped_g = !restart && (raw_acc > AccMax || raw_acc < AccMin);
+      next_acc = restart ? 0 : clamp(raw_acc, AccMin, AccMax);
+      next_g = next_acc >>> Extra;
 
-      // Slip shift, then force
+      // Slip shift, then force; only a clamped value that is loaded raises sat_event
+      force_word = longint'($signed(force_data));
+      force_clamped = force_word > CoefMax || force_word < CoefMin;
       for (int k = 0; k < TAPS; k++) begin
-        if (fwd_now) next_w[k] = (k == 0) ? 0 : updated[k-1];
-        else if (bwd_now) next_w[k] = (k == TAPS - 1) ? next_g : updated[k+1];
-        else next_w[k] = updated[k];
+        if (fwd_now) begin
+          next_w[k] = (k == 0) ? 0 : updated[k-1];
+          loaded_clamped[k] = (k == 0) ? 1'b0 : clamped[k-1];
+        end else if (bwd_now) begin
+          next_w[k] = (k == TAPS - 1) ? next_g : updated[k+1];
+          loaded_clamped[k] = (k == TAPS - 1) ? clamped_g : clamped[k+1];
+        end else begin
+          next_w[k] = updated[k];
+          loaded_clamped[k] = clamped[k];
+        end
       end
       if (force_valid && int'(force_index) < TAPS) begin
-        next_w[force_index] = clamp(longint'($signed(force_data)), CoefMin, CoefMax);
+        next_w[force_index] = clamp(force_word, CoefMin, CoefMax);
+        loaded_clamped[force_index] = force_clamped;
       end
       if (force_valid && int'(force_index) == EC_TAIL_INDEX) begin
-        next_g = clamp(longint'($signed(force_data)), CoefMin, CoefMax);
+        next_g = clamp(force_word, CoefMin, CoefMax);
+        next_acc = next_g * (64'sd1 <<< Extra);
+        clamped_g = force_clamped;
       end
+      any_sat = clamped_g;
+      for (int k = 0; k < TAPS; k++) if (loaded_clamped[k]) any_sat = 1'b1;
 
       // Correction state for the next 79 estimates
       if (fwd_now) begin
@@ -398,17 +430,25 @@ module dfy_ec_model
 
       // Gain step pipeline: scale, multiply, then the regressor and error of this cycle
       gain_valid3 = gain_valid2;
-      if (gain_shift2 >= 7) begin
+      if (gain_shift2 > StepPoint) begin
         gain_step = clamp(
-          (gain_product + (64'sd1 <<< (gain_shift2 - 7))) >>> (gain_shift2 - 6),
+          (gain_product + (64'sd1 <<< (gain_shift2 - StepPoint - 1))) >>> (gain_shift2 - StepPoint),
           -StepMax - 1,
           StepMax
         );
       end else begin
-        gain_step = clamp(gain_product * (64'sd1 <<< (6 - gain_shift2)), -StepMax - 1, StepMax);
+        gain_step =
+            clamp(gain_product * (64'sd1 <<< (StepPoint - gain_shift2)), -StepMax - 1, StepMax);
       end
       gain_valid2 = gain_valid1;
-      gain_shift2 = gain_shift1;
+      // Step normalized by the bit length of the regressor's whole symbols, capped by the pole
+      whole = ((gain_u < 0) ? -gain_u : gain_u) >>> RoundedFrac;
+      length = 0;
+      while (whole != 0) begin
+        length++;
+        whole = whole >>> 1;
+      end
+      gain_shift2 = max_int(gain_shift1 + 2 * length - 1, gain_cap1);
       gain_product = gain_e * gain_u;
 
       // Error, its sample and the bubble count of this cycle
@@ -421,10 +461,10 @@ module dfy_ec_model
       end
       error_value = train ? longint'(residual) : longint'(err_error);
       error_sample = train ? cycle - LAT_FE_RESIDUAL : cycle - ErrorPath - p - longint'(bubble);
-      shift_g = max_int(int'(shift), k1 + EC_TAIL_SHIFT_MARGIN);
       gain_e = error_value;
       gain_u = train ? tail_r_line[LAT_FE_RESIDUAL+1] : tail_r_line[ErrorPath+1+p+int'(bubble)];
-      gain_shift1 = shift_g;
+      gain_shift1 = int'(shift);
+      gain_cap1 = k1 + EC_TAIL_SHIFT_MARGIN;
       gain_valid1 = train || (track && err_valid);
       err_sample <= (track && err_valid) ? error_sample : -1;
 
@@ -452,7 +492,7 @@ module dfy_ec_model
       tail_q = g * tail_r;
       for (int j = TailLine; j > 1; j--) tail_r_line[j] = tail_r_line[j-1];
       tail_r_line[1] = tail_r;
-      tail_r = (tail_u + 128) >>> 8;
+      tail_r = (tail_u + (64'sd1 <<< (RoundShift - 1))) >>> RoundShift;
       tail_u = tail_next(tail_u, k1, int'(tail_k2), tail_add, bulk_sym[idx(cycle-(TAPS-4))]);
 
       // Slip delay
@@ -468,6 +508,7 @@ module dfy_ec_model
         coef_out[k] <= int'(next_w[k]);
       end
       g = next_g;
+      gain_acc = next_acc;
       tail_gain <= next_g;
       tail_state <= tail_u;
       sat_event <= any_sat || est_sat;
