@@ -162,4 +162,5 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
 def synthetic_echo(profile, symbols, seed):
     rng = np.random.default_rng(seed)
     tx_symbols = rng.integers(-1, 2, symbols).astype(float)
-    return tx_symbols, signal.lfilter(profile.echo_lags(0), 1, tx_symbols)
+    # The response of a low corner is 4e5 lags long, so convolve by FFT
+    return tx_symbols, signal.fftconvolve(tx_symbols, profile.echo_lags(0))[:symbols]
