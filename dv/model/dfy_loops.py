@@ -5,7 +5,7 @@ from scipy import signal
 
 from dfy_chain import SAMPLE_LIMIT, gear_rows, step_offset
 from dfy_channel import SYMBOL_PERIOD
-from dfy_design import EC_TAPS
+from dfy_design import EC_COEF_FRAC, EC_TAPS
 
 # Pre-scale K of each loop's step scaler, from the unit documents
 STEP_PRESCALE = {"ec": 10, "ffe": 13, "dfe": 6, "agc": 11, "bw": 10}
@@ -14,6 +14,12 @@ EC_TAIL_K1_BITS = 4
 EC_TAIL_K2_BITS = 5
 EC_TAIL_SHIFT_MARGIN = 3
 EC_COEF_LIMIT = 8192.0
+
+# Tail gain accumulator has 12 fraction bits below g, so e u_r (4 fraction bits) adds exactly up to
+# shift_g = 18
+EC_TAIL_GAIN_EXTRA = 12
+EC_TAIL_PRODUCT_FRAC = 4
+EC_TAIL_EXACT_SHIFT = EC_COEF_FRAC + EC_TAIL_GAIN_EXTRA - EC_TAIL_PRODUCT_FRAC
 
 # Training residual reaches the canceller LAT_FE_RESIDUAL cycles after its sample
 TRAIN_DELAY = 3
@@ -33,6 +39,12 @@ def gear_shift_per_cycle(schedule, count, start_gear=0):
         shifts[edge : edge + length] = rows[gear][0]
         edge += length
     return shifts[:count]
+
+
+def magnitude_bits(u):
+    """Bit length of floor(|u_r| / 16), u_r being u rounded half up to 4 fraction bits."""
+    whole = np.floor(np.abs(np.floor(16 * np.asarray(u, float) + 0.5)) / 16)
+    return np.frexp(whole)[1]
 
 
 def ec_tail_word(corner_hz):
@@ -77,18 +89,20 @@ class TailPole:
             value += 2.0**-self.k2 if self.add else -(2.0**-self.k2)
         return value
 
-    def shift(self, loop_shift):
-        return max(loop_shift, self.k1 + EC_TAIL_SHIFT_MARGIN)
+    def shift(self, loop_shift, u):
+        """shift_g = max(shift + 2 E - 1, K1 + margin), E the bit length of whole symbols in |u_r|."""
+        return np.maximum(loop_shift + 2 * magnitude_bits(u) - 1, self.k1 + EC_TAIL_SHIFT_MARGIN)
 
-    def step(self, loop_shift):
+    def step(self, loop_shift, u):
         """Step factor of g and the mean its rounding adds per update, in SAMPLE per symbol.
 
-        The product e u_r is rounded after the multiply, half an LSB of e u_r (1/32) on average, so unlike
-        the taps' rounding it does not average out against a zero-mean regressor.
+        Below shift_g = 19 the product e u_r lands on the accumulator's 12 extra fraction bits exactly.
+        Above it is rounded half up, half an LSB of e u_r (1/32) on average, and unlike the taps' rounding
+        that does not average out against a zero-mean regressor.
         """
-        shift = self.shift(loop_shift)
-        factor = 2.0**-shift
-        return factor, (factor / 32 if shift > 6 else 0.0)
+        shift = self.shift(loop_shift, u)
+        factor = 2.0 ** -shift.astype(float)
+        return factor, np.where(shift > EC_TAIL_EXACT_SHIFT, factor / 32, 0.0)
 
     def regressor(self, symbols, bulk):
         """u[m] = a u[m-1] + s[m - B - TAPS], zero while the section is off."""
@@ -125,6 +139,11 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
     u = np.concatenate([np.zeros(pad), tail.regressor(np.asarray(tx_symbols, float), bulk)])
     target = 4.0 * np.asarray(echo, float)
 
+    # Tail step of the residual of sample j, with the shift of the cycle it is taken in and its own u
+    taken = np.minimum(np.arange(count) + TRAIN_DELAY, count - 1)
+    error_shift = np.array([ec_rows[gear][0] for gear in range(4)])[gear_of[taken]]
+    tail_factor, tail_drift = tail.step(error_shift, u[pad : pad + count])
+
     taps = np.zeros(EC_TAPS)
     partial = np.zeros(count + EC_TAPS + 1)
     gain = 0.0
@@ -141,8 +160,8 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
             np.clip(taps, -EC_COEF_LIMIT, EC_COEF_LIMIT, out=taps)
         source = m - TRAIN_DELAY - 1 - TAIL_PIPELINE - TAIL_PRODUCT_LAG
         if tail.enabled and source >= 0:
-            factor, drift = tail.step(ec_rows[gear_of[source + TRAIN_DELAY]][0])
-            gain = min(max(gain + factor * residual[source] * u[pad + source] + drift, -EC_COEF_LIMIT), EC_COEF_LIMIT)
+            step = tail_factor[source] * residual[source] * u[pad + source] + tail_drift[source]
+            gain = min(max(gain + step, -EC_COEF_LIMIT), EC_COEF_LIMIT)
 
         # Transposed chain: every tap adds its term for the newest symbol
         newest = symbols[pad + m - bulk]

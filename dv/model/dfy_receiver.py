@@ -195,7 +195,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
         factors = np.where(values > 0, 2.0 ** -values.astype(float), 0.0)
         steps[name] = (factors.tolist(), offsets.tolist())
     ec_step, ec_offset = steps["ec"]
-    tail_steps = [tail.step(value) if value else (0.0, 0.0) for value in shifts["ec"]]
+    error_shift = shifts["ec"][np.minimum(np.arange(count) + EC_DELAY - 1, count - 1)]
     ffe_step, ffe_offset = steps["ffe"]
     dfe_step, dfe_offset = steps["dfe"]
     agc_step, agc_offset = steps["agc"]
@@ -203,6 +203,11 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
     pad = bulk + EC_TAPS + 32
     symbols = np.concatenate([np.zeros(pad), np.asarray(tx_symbols, float)])
     u = np.concatenate([np.zeros(pad), tail.regressor(np.asarray(tx_symbols, float), bulk)])
+
+    # Tail step of the error of index j, on the u of its cursor sample j - p
+    tail_factor, tail_drift = tail.step(error_shift, u[pad - p : pad - p + count])
+    tail_factor = np.where(error_shift > 0, tail_factor, 0.0).tolist()
+    tail_drift = np.where(error_shift > 0, tail_drift, 0.0).tolist()
     x_line = np.zeros(count + pad)
     x_sign = np.zeros(count + pad)
     decisions = np.zeros(count + pad)
@@ -242,8 +247,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
             np.maximum(taps, -EC_COEF_LIMIT, out=taps)
         j = m - TAIL_DELAY
         if tail.enabled and j >= max(p, blind_lines):
-            factor, drift = tail_steps[j + EC_DELAY - 1]
-            tail_gain += factor * errors[j] * u_list[j - p] + drift
+            tail_gain += tail_factor[j] * errors[j] * u_list[j - p] + tail_drift[j]
             tail_gain = min(max(tail_gain, -EC_COEF_LIMIT), EC_COEF_LIMIT)
 
         # Transposed chain and tail term
