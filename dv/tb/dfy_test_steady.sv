@@ -29,6 +29,44 @@ task automatic steady_figure(input string name, input string value, input string
   if (!passed) steady_misses.push_back($sformatf("%s %s, target %s", name, value, target));
 endtask
 
+// RTL state at the start of the record for the model's start (start.txt)
+task automatic steady_write_start();
+  logic [31:0] word;
+  longint line;
+  int fd;
+  line = u_recorder.adc_lines;
+  apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT));
+  fd = $fopen({out_folder, "start.txt"}, "w");
+  if (fd == 0) fail($sformatf("cannot write start.txt in %s", out_folder));
+  $fdisplay(fd, "line %0d", line);
+  $fwrite(fd, "ec");
+  for (int k = 0; k < EC_TAPS; k++) begin
+    apb_read(REG_EC_COEF_BASE + 12'(4 * k), word);
+    $fwrite(fd, " %0d", $signed(word));
+  end
+  apb_read(REG_EC_COEF_BASE + 12'(4 * EC_TAIL_INDEX), word);
+  $fwrite(fd, " %0d\nffe", $signed(word));
+  for (int k = 0; k < FFE_TAPS; k++) begin
+    apb_read(REG_FFE_COEF_BASE + 12'(4 * k), word);
+    $fwrite(fd, " %0d", $signed(word));
+  end
+  $fwrite(fd, "\ndfe");
+  for (int k = 0; k < DFE_TAPS; k++) begin
+    apb_read(REG_DFE_COEF_BASE + 12'(4 * k), word);
+    $fwrite(fd, " %0d", $signed(word));
+  end
+  $fwrite(fd, "\n");
+  apb_read(REG_AGC_GAIN, word);
+  $fdisplay(fd, "agc_gain %0d", $signed(word));
+  apb_read(REG_OFFSET, word);
+  $fdisplay(fd, "offset %0d", $signed(word));
+  apb_read(REG_BW, word);
+  $fdisplay(fd, "bw %0d", $signed(word));
+  apb_read(REG_BW_TRAIN, word);
+  $fdisplay(fd, "bw_train %0d", $signed(word));
+  $fclose(fd);
+endtask
+
 task automatic test_steady();
   string role = "slave";
   real fe_offset = 0.37;
@@ -85,7 +123,8 @@ task automatic test_steady();
   u_recorder.start(out_folder, int'(SLICER_LEVEL_DEF));
   u_monitor.start();
   steady_recording = 1'b1;
-  wait_cycles(symbols);
+  steady_write_start();
+  wait_cycles(symbols - u_recorder.adc_lines);
   steady_recording = 1'b0;
   u_recorder.stop();
   u_monitor.stop();
