@@ -9,30 +9,14 @@ check target.
 Failing tests
 -------------
 
-- ``test:steady_short-master-len01_con2`` RTL slicer SNR 33.9 dB is 0.60 dB below the model's 34.5 dB on the
-  same samples (target within 0.5 dB). Zero symbol errors.
-- ``test:steady_short-master-len03_con3`` RTL 30.6 dB, model 33.0 dB, 2.4 dB apart. Zero symbol errors.
-- ``test:steady_short-master-len05_con2`` RTL 32.4 dB, model 33.4 dB, 1.0 dB apart. Zero symbol errors.
-- ``test:steady_short-master-len07_con4`` RTL 31.3 dB, model 32.6 dB, 1.3 dB apart. Zero symbol errors.
-- ``test:steady_short-master-len10_con3`` RTL 28.2 dB, model 31.5 dB, 3.3 dB apart. Zero symbol errors.
 - ``test:steady_short-master-len12_con2`` ``link_ok`` rose 91,919 symbols after window 1 started, in window 3
   with the far end silent, and the PCS monitor found no alignment with the far-end symbols.
-- ``test:steady_short-master-len15_con3`` RTL 24.8 dB, model 29.4 dB, 4.6 dB apart. Zero symbol errors.
-- ``test:steady_short-master-len15_con4`` RTL 24.8 dB, model 29.5 dB, 4.7 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len01_con2`` The first two window 4s ended without ``link_ok`` and the PHY control
   restarted the schedule. In the third, ``link_ok`` rose about 1,900 symbols into window 4 and fell again within
   2,000 symbols, so no steady state was recorded.
-- ``test:steady_short-slave-len03_con3`` RTL 29.9 dB, model 32.8 dB, 2.9 dB apart. Zero symbol errors.
-- ``test:steady_short-slave-len05_con2`` RTL 32.0 dB, model 32.7 dB, 0.62 dB apart. Zero symbol errors.
-- ``test:steady_short-slave-len07_con4`` RTL 31.0 dB, model 32.6 dB, 1.6 dB apart. Zero symbol errors.
-- ``test:steady_short-slave-len10_con3`` RTL 27.8 dB, model 31.3 dB, 3.5 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len12_con2`` The first two window 4s ended without ``link_ok`` and the PHY control
   restarted the schedule. In the third, ``link_ok`` rose about 1,900 symbols into window 4 and fell again within
   2,000 symbols, so no steady state was recorded.
-- ``test:steady_short-slave-len15_con3`` RTL 25.4 dB, model 28.9 dB, 3.4 dB apart. Zero symbol errors.
-- ``test:steady_short-slave-len15_con4`` RTL 23.9 dB, model 28.5 dB, 4.5 dB apart. Zero symbol errors.
-- ``test:steady-slave-len07_con4`` At 1e6 symbols the RTL's 31.2 dB is 1.6 dB below the model's 32.7 dB. Zero
-  symbol errors.
 - ``test:erle-master-len01_con2`` ERLE 23.5 dB and echo taps at -19.6 dB against the applied echo with
   ``EC_TAIL`` programmed for the 4 kHz corner. The tail section at this slow pole pulls the taps away during
   training. With ``EC_TAIL`` at its reset value the slave run reaches 38.1 dB and -41.3 dB.
@@ -76,10 +60,9 @@ echo canceller's own test at the 4 kHz corner sees the tail gain oscillate once 
 its rms. Every other profile meets both targets at all three corners, apart from the model's taps and tail on
 ``slave-len07_con4`` and ``slave-len03_con3-corner_p20``, which fall within 0.4 dB of -35 dB.
 
-The ``steady_short`` misses of the model comparison are all in one direction: the RTL's adaptive steady state
-is 0.6 to 4.7 dB worse than the model's on the same ADC samples, most on the long cables, while both decide
-every symbol the same way. The other ``make accept`` cases of use case 1 have not been run, and we expect them
-to miss in the same way. Every figure here was measured with the echo canceller's tail section.
+The three ``steady_short`` failures are all in the automatic start-up at the 8 kHz corner and, for the
+slave, at the 4 kHz corner. The other 13 cases meet every use case 1 target, the model comparison included
+(within 0.3 dB). Every figure here was measured with the echo canceller's tail section.
 
 Missed targets
 --------------
@@ -97,8 +80,9 @@ Missed targets
 Features and tests not built yet
 --------------------------------
 
-- ``make accept`` has not been run in full. Of its use case 1 cases only ``steady-slave-len07_con4`` has been
-  run at 1e6 symbols. Its ERLE runs have all been run. The 1e6-symbol runs of ``ppm`` and ``loss_none-long``
+- ``make accept`` has not been run in full. Of its use case 1 cases only ``steady-slave-len07_con4`` and
+  ``steady-master-len15_con4`` have been run at 1e6 symbols, and both met every target. Its ERLE runs have
+  all been run. The 1e6-symbol runs of ``ppm`` and ``loss_none-long``
   were not rerun after they moved there.
 - Master start-up with the partner's holdover error at its limit (DR-7) and a role change after a loss (DR-9)
   have no test yet.

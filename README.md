@@ -81,7 +81,7 @@ one-case-per-role versions about 4 to `make coverage`.
 
 Figures below were measured by the named make target on this repository. Open items are in
 `doc/known_issues.rst`. The echo and use case 1 figures were taken with the echo canceller's tail section in
-place. Of `make accept` we ran the ERLE runs and one use case 1 case, and the 1e6-symbol `ppm` runs were not
+place. Of `make accept` we ran the ERLE runs and two use case 1 cases, and the 1e6-symbol `ppm` runs were not
 repeated.
 
 | Figure | Target | Measured | Make target |
@@ -96,9 +96,9 @@ repeated.
 | ERLE, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 40.6 to 52.5 dB on 12 of 16, 4.3 to 29.3 dB at the 4 and 8 kHz corners (missed) | `test-top-erle` |
 | Same runs: taps and tail against the applied echo (model), SciPy Wiener solution | <= -35 dB | -34.6 to -52.8 dB on the same 12 (one missed), Wiener -62.9 to -76.9 dB on all 16 | `test-top-erle` |
 | Real corner 20 % above and below the programmed one, eight profiles in both roles: ERLE, taps and tail | >= 40 dB, <= -35 dB | both met on 19 of 32, ERLE 11.9 to 52.5 dB, misses at the 4, 8 and 20 kHz corners and one at -34.99 dB | `make accept` (4 of them also in `test-top-erle`) |
-| Use case 1 shortened to 1e5 symbols, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors and 23.9 to 33.9 dB on 13 of 16, no steady state on three (missed) | `test-top-steady` |
-| Same runs: RTL minus model slicer SNR | within 0.5 dB | -0.60 to -4.67 dB (missed on all 13) | `test-top-steady` |
-| Use case 1 at 1e6 symbols, `steady-slave-len07_con4` only: symbol error rate, slicer SNR, RTL minus model | < 1e-5, >= 21 dB, within 0.5 dB | 0, 31.2 dB, -1.57 dB (missed) | `make accept` (one case) |
+| Use case 1 shortened to 1e5 symbols, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors and 23.9 to 33.9 dB on 13 of 16, no full-duplex steady state at the 8 kHz corner and for the slave at 4 kHz (missed) | `test-top-steady` |
+| Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot | within 0.5 dB | -0.29 to +0.17 dB on the 13 | `test-top-steady` |
+| Use case 1 at 1e6 symbols, `steady-slave-len07_con4` and `steady-master-len15_con4`: symbol error rate, slicer SNR, RTL minus model | < 1e-5, >= 21 dB, within 0.5 dB | 0, 31.2 and 26.9 dB, -0.09 and -0.19 dB | `make accept` (two cases) |
 | Slave cold start from random state at -200, 0 and +200 ppm: symbols to `link_ok` | <= 150,000 | 101,904 | `test-top-cold` |
 | Steady state after the cold start, 1e5 symbols: errors and slicer SNR | 0, >= 21 dB | 0, 30.9 dB | `test-top-cold` |
 | Master cold start: slicer SNR in window 4, code moves per 1e5 symbols | >= 21 dB | 31.3 dB, 0 | `test-top-cold` |
