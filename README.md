@@ -69,13 +69,13 @@ make lint elab formal test coverage mutants
 `make accept` is not part of CI. It runs use case 1 on all eight profiles in both roles with 1e6 symbols each,
 the slave at +200 and -200 ppm with 1e6 symbols, the 1e6-symbol steady state after a cold start
 (`test-top-disturb-long`) and the ERLE runs with the coupling corner 20 % off the programmed one. It takes
-about 70 core-minutes, most of it in the 16 use case 1 runs (2 min 40 s each, 1 min of that in the model), so
-give it all the cores you have (`make accept JOBS=8`). `make test` keeps a shortened run of each of them: the
-same cases with 1e5 symbols (`steady_short-*`, `ppm_short-*`, `loss_none`) and the ERLE runs at the programmed
-corner on every profile. Both targets end with a list of the missed figures of every failing test. Measured
-with `time` on a shared 8-core machine, a `steady_short` case takes about 45 s (half of it in the model), an
-ERLE case 26 s and a `ppm_short` case 15 s, so these sets add about 20 core-minutes to `make test`, and their
-one-case-per-role versions about 4 to `make coverage`.
+about 80 core-minutes, most of it in the 16 use case 1 runs (about 3 min each), so give it all the cores you
+have (`make accept JOBS=8`). `make test` keeps a shortened run of each of them: the same cases with 1e5
+symbols (`steady_short-*`, `ppm_short-*`, `loss_none`) and the ERLE runs at the programmed corner on every
+profile. Both targets end with a list of the missed figures of every failing test. Measured with `time` on a
+shared 8-core machine, a `steady_short` case takes about 40 s, an ERLE case 26 s and a `ppm_short` case 15 s,
+so these sets add about 17 core-minutes to `make test`, and their one-case-per-role versions about 4 to `make
+coverage`.
 
 ## Measured results
 
