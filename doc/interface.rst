@@ -170,6 +170,8 @@ mode software should skip them.
 falls on a link loss: for ``LOSS_TIME`` the MSE stays above ``LOSS_THRESH`` or the received signal level stays
 below ``LEVEL_MIN``. On a loss the block also drops ``rx_valid``, freezes adaptation, counts the event, raises
 ``IRQ_STATUS.LINK_DOWN`` and retrains through the schedule without a reset.
+Once the disturbance has ended and the PHY control has restarted its training schedule, ``link_ok`` returns
+within the cold-start budget of 150,000 symbols from the start of window 1, in either role.
 
 The slicer SNR used throughout the documents is 10 log10(mean((L d)^2) / mean(e^2)), where L is the slicer
 level, d the decision and e the slicer error, over the measured symbols. The MSE register holds the leaky

@@ -274,10 +274,185 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      - ``test-top-cold``
      - The same start as master (coarse search in window 2, echo training in windows 1 and 3). In 1e5
        symbols of window 4 it reports the slicer SNR (at least 21 dB), the code changes per 1e5 symbols and
-       the ERLE of the echo taps alone. The ERLE takes a snapshot at the end and compares the estimate of its
-       80 taps with the echo the line model applied over the last 20,000 symbols. The coupling high-pass
-       tail past 80 taps counts as residual here, so the figure is reported and the 40 dB target stays with
-       ``echo_taps``. On ``len07_con4`` the best 80-tap least-squares fit of the same record reaches 34.4 dB.
+       the ERLE of the echo canceller. The ERLE takes a snapshot at the end and compares the estimate of its
+       80 taps and its tail section (gain from window index 127, pole from ``EC_TAIL``, programmed after
+       reset from the profile's coupling corner as software does) with the echo the line model applied over
+       the last 20,000 symbols. The baseline-wander correction is not in this estimate, so the figure is
+       reported and the 40 dB target is checked in ``holdover_master`` and the echo tests. On ``len07_con4``
+       the best 80-tap least-squares fit of the same record, without a tail, reaches 34.4 dB.
+     - Use case 3, use case 2
+     - DR-7, DR-9
+   * - ``loss_burst``, ``loss_open``, ``loss_echo_step``
+     - ``test-top-disturb``
+     - Slave and master (cases ending in ``-master``) at 0 ppm on ``len07_con4``, 5,000 symbols into the link
+       in window 4. The disturbances are a white Gaussian burst of 4,000 symbols whose power is 20 dB above
+       the far-end signal power at the ADC (PAM3 on the response's peak phase), an open cable of 66,667
+       symbols (1 ms), and an echo path doubled in gain and moved by 16 ticks. ``link_ok`` falls within
+       2,000 symbols, ``CNT_LINK_LOSS`` moves by one, and the block retrains on the window schedule without
+       a reset (the counters keep their counts). ``link_ok`` returns within 150,000 symbols of the last start
+       of the PHY control's schedule before it rises, and then holds for 5,000 symbols. A PHY-control window
+       4 without ``link_ok`` after 30,000 symbols restarts the schedule, so after the open cable the time is
+       counted from the first schedule start once the cable has closed. The log says whether that start came
+       before or after the disturbance ended.
+     - Use case 4
+     - DR-9
+   * - ``loss_none``
+     - ``test-top-disturb``
+     - The same run without a disturbance in both roles, 1e5 symbols of window 4: no link loss, ``link_ok``
+       never falls, zero symbol errors, slicer SNR at least 21 dB. ``test-top-disturb-long`` runs 1e6
+       symbols in each role and is not part of ``make test``.
+     - Use case 4
+     - DR-9
+   * - ``holdover_master``
+     - ``test-top-holdover``
+     - Master cold start on ``len07_con4`` with the partner's holdover error at its limit. During window 2
+       the far end drifts by one code (+1 and -1 in two cases), which is a slave's frequency error in
+       holdover at the specified limit, and at the start of window 3 it returns to its lock point, because
+       the slave tracks again. So the far end reappears in window 4 one code from the phase the master
+       acquired. In 1e5 symbols of window 4: zero symbol errors, slicer SNR at least 21 dB, ERLE of the echo
+       taps and the tail section against the applied echo at least 40 dB (as in ``cold_start_master``), and
+       zero code changes, because the far end stays inside the dead band of 2 codes.
+     - Use case 3, use case 2
+     - DR-7
+   * - ``role_change``
+     - ``test-top-role``
+     - Slave at +200 and -200 ppm on ``len07_con4`` with the link up. ``role_master`` goes high and the cable
+       opens for 3,000 symbols, while the far end becomes a loop-timed slave (0 ppm). The loss is flagged
+       within 2,000 symbols and the block retrains as master, which must be a cold start:
+       ``STATUS.ROLE_MASTER`` reads 1, ``FREQ`` reads 0 and ``pi_code`` never moves in window 1 (timing held
+       with a cleared integrator and a phase without a pending move), no slip is counted there, and the echo
+       tap energy in a snapshot taken in the restart gap (transmitter off for 2,000 symbols, so the taps
+       cannot adapt) is at least 10 dB below the slave's. ``link_ok`` returns within 150,000 symbols of the
+       schedule restart, and 20,000 symbols of full duplex follow with zero errors and a slicer SNR of at
+       least 21 dB.
+     - Use case 3
+     - DR-9
+   * - ``master_drift``
+     - ``test-top-drift``
+     - Master cold start on ``len07_con4``, then a round trip that moves on its own in window 4: a sinusoidal
+       wander of 4 codes over 1e5 symbols for 2e5 symbols (``drift-wander``), and a steady drift of 0.05 ppm
+       for 1e6 symbols (``drift-slow``, in ``test-top-drift-long``, not part of ``make test``). In every block
+       of 5,000 symbols the mean sampling phase stays within 3 codes of the phase before the drift (the dead
+       band holds the code until about 2.5 codes), no link loss, zero symbol errors, slicer SNR at least
+       21 dB and ERLE at least 40 dB at the end.
+     - Use case 3
+     - DR-7
+   * - ``master_slips``
+     - ``test-top-drift``
+     - Master cold start on ``len07_con4``, then the round trip drifts at one code per 1,000 symbols with
+       every loop adapting: two net revolutions down, four up and two down (``drift-revolutions``). After
+       each slip the drift stops, and the ERLE of a snapshot over the 8,000 symbols after a settling time of
+       2,000 must be at least 40 dB. Four forward and four backward slips in ``CNT_SLIP_*``, no link loss,
+       at most 8 symbol errors per backward slip and slicer SNR at least 21 dB over the run.
+     - Use case 3
+     - DR-4, R2-1
+   * - ``force``
+     - ``test-top-force``
+     - Manual mode with every loop held and both transmitters off. Out-of-range words at both ends and an
+       in-range word are forced into echo taps 0 and 79, the tail gain (window index 127), FFE tap 0, DFE tap
+       3, ``AGC_GAIN``, ``OFFSET``, ``BW`` and ``BW_TRAIN``. Each stored value, read through a snapshot or
+       directly, is the nearest end of the accumulator's range (or the word itself), and the loop's counter
+       moves by exactly one for a clamped force and not at all otherwise, already in the transfer that
+       follows the write. A force to the anchored FFE main tap, to ``EC_COEF[80]`` (``pslverr``), to
+       ``AGC_GAIN`` while ``FORCE_AGC`` holds the gain, a ``FORCE_AGC`` gain of 16383 and a ``FORCE_PI`` walk
+       count nothing. Then clamped DFE forces drive ``CNT_SAT_DFE`` to 0xFFFF: ``IRQ_STATUS.CNT_SAT`` and
+       ``irq`` (only that bit enabled) stay low at 0xFFFE, rise at 0xFFFF, the counter stops there and the
+       write-one-to-clear drops ``irq``.
+     - Register bank, forces
+     -
+
+Coefficient readback during adaptation
+     - DR-10
+   * - ``slip_fwd``
+     - ``test-top-slip``
+     - Master, code forced from 120 to 8 in single steps (300 symbols each) across 127 to 0, on ``len07_con4``
+       and ``len15_con4``. The error bus drops exactly the sample of cycle t0 + 13 (t0 = first cycle at code
+       0), ``rx_valid`` is low for that one cycle, the snapshot after the slip equals the loaded echo taps
+       moved one tap toward the tail with tap 0 cleared, ``CNT_SLIP_FWD`` = 1 and ``CNT_SLIP_BWD`` = 0, the
+       PCS monitor never realigns and there are zero symbol errors. The per-code slicer SNR is at least
+       21 dB.
+     - Use case 3, master slips
+     - DR-4, R2-2
+   * - ``slip_bwd``
+     - ``test-top-slip``
+     - Master, code forced from 8 down to 120 across 0 to 127, then back up across the wrap, same profiles.
+       A placeholder 0 with ``rx_valid`` high leaves in cycle t0 + 14 + p, exactly where the far-end symbol
+       that no sample saw belongs (the line model reports it). The snapshot shows the taps moved toward the
+       head with tap 79 cleared, ``CNT_SLIP_BWD`` = 1 and the monitor keeps its lag. The forward slip then
+       drains the buffer: no cycle with ``rx_valid`` low. Errors besides the placeholder are allowed only
+       from p symbols before it to 16 after it, at most 8 per slip (see below). None were seen.
+     - Use case 3, master slips
+     - DR-4, R2-1
+   * - ``slip_revolutions``
+     - ``test-top-slip``
+     - Two revolutions down (two placeholders), four up (two drains, then two bubbles) and two down again, 40
+       symbols per code, same profiles. Eight slips counted at the port and in ``CNT_SLIP_*``, every echo
+       snapshot after a slip as expected, no realignment, no error outside the backward-slip windows, per-code
+       slicer SNR at least 21 dB.
+     - Use case 3
+     - DR-4, R2-1
+   * - ``code_sweep``
+     - ``test-top-sweep``
+     - One revolution up and one down, 400 symbols per code, same profiles. Every code has at least 200
+       measured symbols, the per-code slicer SNR is at least 21 dB (written to ``snr_by_code.txt``), zero
+       symbol errors apart from the placeholder, and the slip checks above hold.
+     - AFE contract, every code
+     - R2-2
+   * - ``echo_taps``
+     - ``test-top-corner``
+     - The ``echo_train`` run (2e5 symbols at gear 3) on the largest coupling tail (``len10_con3``, 150 kHz,
+       echo beyond 80 taps at -29.4 dB) and on the strongest echo (``len15_con4``). A snapshot then reads the
+       80 echo taps, which must lie within -35 dB normalized error of the echo that the line model applied
+       (the response at lag 2 + k through the coupling high-pass). ``dfy_model.py echo-taps`` repeats the
+       figure and checks the SciPy Wiener solution of the same record against the applied echo, and
+       ``dfy_model.py erle --quiet`` repeats the ERLE. ERLE at least 40 dB, canceller and training wander
+       correction against the whole applied echo, tail included. Measured tap error -53.0 and -57.6 dB
+       (Wiener -64.0 and -65.9 dB), ERLE 35.4 and 38.9 dB, so the ERLE misses its target on both. The model's
+       ``echo-model`` on its own symbols predicts 36.4 and 39.7 dB with the default gears.
+     - Use case 2, far end silent during echo training
+     - DR-5, DR-6
+   * - ``wander_runs``
+     - ``test-top-corner``
+     - Slave on the fixed chain with the slicer wander correction in TRACK, on the lowest (``len01_con2``,
+       4 kHz) and highest (``len15_con3``, 400 kHz) coupling corner. Twelve far-end runs of 50 to 500 equal
+       nonzero symbols, 3,000 random symbols apart. Zero symbol errors, slicer SNR at least 21 dB over the
+       record and in every block of 256 error-bus samples (half overlapped), and the longest run really sent
+       at least 500. The peak ``BW`` value and ``CNT_SAT_FE`` are reported. The bound checkers assert that no
+       accumulator wraps. Measured zero errors, slicer SNR 34.9 and 29.5 dB, worst block 33.5 and 28.4 dB,
+       peak ``BW`` 10.7 and 8.3 Z LSB, no saturation.
+     - Long same-symbol runs
+     - DR-5
+   * - ``agc_clip``
+     - ``test-top-corner``
+     - Slave on the fixed chain on the shortest cable (``len01_con2``). The AFE gain is raised 2.5 times, so
+       the ADC clips, and the AGC runs blind from ``AGC_GAIN_INIT`` for 16,384 symbols. The AFE gain then
+       returns to nominal, the blind AGC runs 8,192 more, and the AGC and slicer wander go to TRACK on gears 0
+       to 3. ``CNT_ADC_CLIP`` must equal the full-scale codes (511 and -512) that the testbench saw on
+       ``adc_data`` and hold once clipping stops. Over the 20,000-symbol record that follows: no clipping,
+       zero symbol errors, slicer SNR at least 21 dB and the AGC gain within 3 % of the model's. Measured
+       9,898 full-scale codes counted exactly, AGC gain 0.284 while clipping, 0.546 blind and 0.518 in
+       tracking (model 0.518), zero errors and 34.7 dB.
+     - ADC clipping while the AGC settles
+     -
+   * - ``cold_start_slave``
+     - ``test-top-cold``
+     - Automatic mode from random initial state (``+verilator+rand+reset+2``), default registers, slave on
+       ``len07_con4`` at -200, 0 and +200 ppm. The PHY-control model runs windows of 30,000, 40,000 and
+       30,000 symbols. ``link_ok`` rises in window 4 and at most 150,000 symbols after window 1 starts.
+       Then 1e5 symbols of full duplex from 2,000 symbols into window 4: ``link_ok`` stays high, zero
+       symbol errors at the PCS monitor and slicer SNR from the error bus at least 21 dB.
+     - Use case 3, use case 1
+     - DR-7
+   * - ``cold_start_master``
+     - ``test-top-cold``
+     - The same start as master (coarse search in window 2, echo training in windows 1 and 3). In 1e5
+       symbols of window 4 it reports the slicer SNR (at least 21 dB), the code changes per 1e5 symbols and
+       the ERLE of the echo canceller. The ERLE takes a snapshot at the end and compares the estimate of its
+       80 taps and its tail section (gain from window index 127, pole from ``EC_TAIL``, programmed after
+       reset from the profile's coupling corner as software does) with the echo the line model applied over
+       the last 20,000 symbols. The baseline-wander correction is not in this estimate, so the figure is
+       reported and the 40 dB target is checked in ``holdover_master`` and the echo tests. On ``len07_con4``
+       the best 80-tap least-squares fit of the same record, without a tail, reaches 34.4 dB.
      - Use case 3, use case 2
      - DR-7, DR-9
    * - ``loss_burst``, ``loss_open``, ``loss_echo_step``
@@ -364,12 +539,6 @@ figures are fixed before the first run.
      - Code wander bounded and slicer SNR at least 21 dB once the FFE and DFE adapt at the lock point.
      - Use case 1
      - DR-1
-   * - ``master_slip`` (adaptive)
-     - ``test-top-slip``
-     - The slips of ``slip_revolutions`` with the echo canceller tracking instead of reloaded: ERLE back above
-       40 dB after each slip. Four net backward slips give a link loss.
-     - Use case 3
-     - DR-4, R2-1
    * - ``tx_off``
      - ``test-top-disturb``
      - Local transmitter off for 30,000 symbols: echo taps read back unchanged (snapshot before and after).

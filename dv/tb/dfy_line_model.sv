@@ -49,6 +49,14 @@ module dfy_line_model
   longint far_drift_ticks = 0;
   logic [PI_W-1:0] drift_code = '0;
 
+  // Round-trip delay that moves on its own: a steady drift in ticks per symbol, a sinusoidal
+  // wander and one-off steps, all added to the launch time of later far-end symbols
+  real round_trip_ticks = 0.0;
+  real round_trip_rate = 0.0;
+  real wander_ticks = 0.0;
+  real wander_period = 0.0;
+  longint wander_start = 0;
+
   // Far-end symbol at the cursor of each sample, by sample index
   int fe_peak_tick = 0;
   longint cursor_far[TxRing];
@@ -190,6 +198,35 @@ module dfy_line_model
     return cursor_far[int'(sample%longint'(TxRing))];
   endfunction
 
+  // Drift of the far-end launch times in ticks per symbol; 1 ppm is 1.28e-4
+  task automatic drift(input real ticks_per_symbol);
+    round_trip_rate = ticks_per_symbol;
+  endtask
+
+  task automatic step_round_trip(input real ticks);
+    round_trip_ticks += ticks;
+  endtask
+
+  task automatic wander(input real amplitude_ticks, input real period_symbols);
+    wander_ticks  = amplitude_ticks;
+    wander_period = period_symbols;
+    wander_start  = cycle;
+  endtask
+
+  function automatic real round_trip();
+    real value = round_trip_ticks;
+    if (wander_period > 0.0)
+      value += wander_ticks * $sin(TwoPi * real'(cycle - wander_start) / wander_period);
+    return value;
+  endfunction
+
+  // New far-end crystal offset without moving the symbols already scheduled
+  task automatic retime(input real new_ppm);
+    real next_launch = fe_offset_ui * TICKS_PER_UI + real'(far_count) * far_period();
+    ppm = new_ppm;
+    fe_offset_ui = (next_launch - real'(far_count) * far_period()) / TICKS_PER_UI;
+  endtask
+
   task automatic open_cable(input longint symbols);
     open_until = cycle + symbols;
   endtask
@@ -236,7 +273,7 @@ module dfy_line_model
   function automatic real far_signal(input longint instant);
     real sum = 0.0;
     real period = far_period();
-    real theta = fe_offset_ui * TICKS_PER_UI + real'(far_drift_ticks);
+    real theta = fe_offset_ui * TICKS_PER_UI + real'(far_drift_ticks) + round_trip();
     real age;
     real nearest = real'(TICKS_PER_UI);
     int  slot;
@@ -316,6 +353,7 @@ module dfy_line_model
       far_drift_ticks += longint'(code_step);
     end
     drift_code = pi_code;
+    round_trip_ticks += round_trip_rate;
 
     if (fe_points > 0 && cycle > 0) begin
       instant  = previous_edge + (role_master ? longint'(pi_code) : 0);

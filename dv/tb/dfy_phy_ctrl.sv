@@ -32,8 +32,12 @@ module dfy_phy_ctrl
   longint window4_start = -1;
   longint window1_start = -1;
   longint window4_timeout = 0;
+  longint restart_gap = RESTART_GAP;
   longint cycle = 0;
   bit was_up = 1'b0;
+
+  // Start of every window 1 since the last start_training, restarts included
+  longint schedule_starts[$];
 
   // Free mode: the test sets both transmitters itself
   bit local_on = 1'b1;
@@ -54,7 +58,16 @@ module dfy_phy_ctrl
     was_up = 1'b0;
     window4_start = -1;
     window1_start = cycle;
+    schedule_starts.delete();
+    schedule_starts.push_back(cycle);
   endtask
+
+  // Last schedule start at or before a cycle, -1 when there is none
+  function automatic longint start_before(input longint limit);
+    longint found = -1;
+    foreach (schedule_starts[i]) if (schedule_starts[i] <= limit) found = schedule_starts[i];
+    return found;
+  endfunction
 
   // Window lengths at run time, and a restart when window 4 never brings the link up (0 waits forever)
   task automatic set_windows(input longint first, input longint second, input longint third,
@@ -131,11 +144,12 @@ module dfy_phy_ctrl
           end
         end
         PHY_GAP: begin
-          if (state_cycles + 1 >= RESTART_GAP) begin
+          if (state_cycles + 1 >= restart_gap) begin
             state <= PHY_WINDOW1;
             state_cycles <= 0;
             was_up <= 1'b0;
             window1_start <= cycle;
+            schedule_starts.push_back(cycle);
           end
         end
         default: ;

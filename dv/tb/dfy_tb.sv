@@ -269,6 +269,8 @@ module dfy_tb
   `include "dfy_test_slip.sv"
   `include "dfy_test_corner.sv"
   `include "dfy_test_startup.sv"
+  `include "dfy_test_drift.sv"
+  `include "dfy_test_force.sv"
 `ifdef DFY_HAVE_TEST_REGS
   `include "dfy_test_regs.sv"
 `endif
@@ -313,6 +315,9 @@ module dfy_tb
       "echo_taps", "wander_runs", "agc_clip": test_corner(test);
       "cold_start_slave", "cold_start_master", "loss_burst", "loss_open", "loss_echo_step", "loss_none":
       test_startup(test);
+      "holdover_master", "role_change": test_startup(test);
+      "master_drift", "master_slips": test_drift(test);
+      "force": test_force();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

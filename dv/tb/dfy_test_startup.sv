@@ -132,11 +132,19 @@ function automatic real startup_far_rms();
   return $sqrt(power * 2.0 / 3.0);
 endfunction
 
-// ERLE of the echo taps in a snapshot against the echo the line model applied, over the last
-// ErleWindow recorded cycles, at the best of a few alignments around the documented one
-task automatic startup_erle(output real erle_db, output int best_offset);
+// ERLE of the echo taps and the tail section in a snapshot against the echo the line model
+// applied, over the last ErleWindow recorded cycles, at the best of a few alignments around the
+// documented one
+task automatic startup_erle(output real erle_db, output int best_offset,
+                            input int window = ErleWindow);
   logic [31:0] word;
   real taps[EC_TAPS];
+  real tail_gain;
+  real pole;
+  real tail[];
+  logic error;
+  int span = EC_TAPS;
+  int lag;
   int bulk;
   int last;
   int first;
@@ -156,28 +164,41 @@ task automatic startup_erle(output real erle_db, output int best_offset);
     apb_read(REG_EC_COEF_BASE + 12'(4 * k), word);
     taps[k] = real'($signed(word)) / 4096.0;
   end
+  apb.transfer(REG_EC_COEF_BASE + 12'(4 * EC_TAIL_INDEX), 1'b0, '0, word, error);
+  tail_gain = error ? 0.0 : real'($signed(word)) / 4096.0;
+  apb.transfer(REG_EC_TAIL, 1'b0, '0, word, error);
+  pole = error ? 0.0 : startup_tail_pole(word);
 
   last  = startup_echo.size() - 8;
-  first = last - ErleWindow;
+  first = last - window;
+  if (first < bulk + span + 4)
+    fail($sformatf("ERLE record of %0d cycles is too short", last));
   for (int c = first; c < last; c++) echo_mean += startup_echo[c];
-  echo_mean /= real'(ErleWindow);
+  echo_mean /= real'(window);
   for (int c = first; c < last; c++)
     echo_power += (startup_echo[c] - echo_mean) * (startup_echo[c] - echo_mean);
-  echo_power /= real'(ErleWindow);
+  echo_power /= real'(window);
 
+  // Tail state u[c] = a u[c-1] + s[c - B - TAPS], run over the whole record
+  tail = new[startup_echo.size()];
   best_offset = 0;
   for (int offset = -3; offset <= 3; offset++) begin
     sum = 0.0;
     square = 0.0;
+    foreach (tail[c]) begin
+      lag = c - bulk - span - offset;
+      tail[c] = (c > 0) ? pole * tail[c-1] : 0.0;
+      if (lag >= 0) tail[c] = tail[c] + real'(startup_tx[lag]);
+    end
     for (int c = first; c < last; c++) begin
-      estimate = 0.0;
+      estimate = tail_gain * tail[c];
       for (int k = 0; k < EC_TAPS; k++)
       if (startup_tx[c-bulk-k-offset] != 0) estimate += taps[k] * startup_tx[c-bulk-k-offset];
       value = startup_echo[c] - estimate;
       sum += value;
       square += value * value;
     end
-    value = square / ErleWindow - (sum / ErleWindow) * (sum / ErleWindow);
+    value = square / window - (sum / window) * (sum / window);
     if (value < best) begin
       best = value;
       best_offset = offset;
@@ -185,6 +206,8 @@ task automatic startup_erle(output real erle_db, output int best_offset);
   end
   erle_db = 10.0 * $log10(echo_power / best);
   startup_dump_erle(taps, bulk);
+  $display("ERLE %.2f dB at offset %0d, tail gain %.4f, pole %.6f", erle_db, best_offset, tail_gain,
+           pole);
 endtask
 
 // Cold start from reset on the window schedule stop_level link_ok
@@ -209,10 +232,38 @@ task automatic startup_bring_up(output longint link_time);
            windows[0], windows[1], windows[2]);
 
   apply_reset();
+  startup_program_tail();
   u_phy.start_training();
   startup_watch(StartupTimeout, 1, spent);
   link_time = link_ok ? edge_count - u_phy.window1_start : -1;
 endtask
+
+// EC_TAIL from the profile's coupling corner, as software programs it after reset
+// A register bank without EC_TAIL answers with pslverr. That is recorded as a failure and the run
+// goes on, so that every other figure is still measured.
+task automatic startup_program_tail();
+  logic [31:0] word;
+  logic [31:0] value;
+  logic error;
+  word = ec_tail_word(u_line.hp_corner_hz);
+  apb.transfer(REG_EC_TAIL, 1'b1, word, value, error);
+  startup_check(!error, $sformatf("EC_TAIL write 0x%08h got pslverr", word));
+  apb.transfer(REG_EC_TAIL, 1'b0, '0, value, error);
+  startup_check(!error && value == word, $sformatf(
+                "EC_TAIL reads 0x%08h (pslverr %0b), written 0x%08h", value, error, word));
+  $display("EC_TAIL 0x%08h for the %.0f Hz corner, reads 0x%08h", word, u_line.hp_corner_hz, value);
+endtask
+
+// Pole of the tail section from an EC_TAIL word
+function automatic real startup_tail_pole(input logic [31:0] word);
+  int k1 = int'(word[EC_TAIL_K1_LSB+:EC_TAIL_K1_W]);
+  int k2 = int'(word[EC_TAIL_K2_LSB+:EC_TAIL_K2_W]);
+  real pole;
+  if (k1 == 0) return 0.0;
+  pole = 1.0 - 2.0 ** (-k1);
+  if (k2 != 0 && k2 > k1) pole = word[EC_TAIL_ADD] ? pole + 2.0 ** (-k2) : pole - 2.0 ** (-k2);
+  return pole;
+endfunction
 
 // Steady state with the PCS monitor and the error bus; the link must stay up
 task automatic startup_steady(input longint count, input bit with_erle, output real snr_db,
@@ -357,13 +408,16 @@ task automatic test_cold_start_master();
   startup_report(target);
 endtask
 
-// Link loss after a disturbance and retrain without a reset; loss_none is the same run undisturbed
+// Link loss after a disturbance and retrain without a reset; loss_none is the same run undisturbed.
+// The relink time counts from the last start of the PHY control's schedule before link_ok returns.
 task automatic test_loss(input string kind);
   longint link_time;
   longint start;
   longint spent;
   longint detect = -1;
   longint relink = -1;
+  longint restart;
+  longint disturbance_end;
   int losses_before;
   int losses_after;
   int retrains;
@@ -371,9 +425,11 @@ task automatic test_loss(input string kind);
   real snr_db;
   longint errors;
   longint checked;
+  string role = "slave";
   string target = "test-top-disturb";
 
-  role_master = 1'b0;
+  void'($value$plusargs("role=%s", role));
+  role_master = (role == "master");
   startup_bring_up(link_time);
   startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
   startup_check_window();
@@ -386,16 +442,21 @@ task automatic test_loss(input string kind);
   startup_check(link_ok, "link_ok fell before the disturbance");
   startup_read_counter(CNT_LINK_LOSS, losses_before);
   start = edge_count;
+  disturbance_end = start;
 
   case (kind)
     "burst": begin
       far_rms = startup_far_rms();
       u_line.interference(BurstSymbols, far_rms * $pow(10.0, BurstAboveFarDb / 20.0));
+      disturbance_end = start + BurstSymbols;
       $display("burst: %0d symbols, rms %.4f of full scale, far end rms %.4f (+%.0f dB)",
                BurstSymbols, far_rms * $pow(10.0, BurstAboveFarDb / 20.0), far_rms,
                BurstAboveFarDb);
     end
-    "open": u_line.open_cable(OpenCableSymbols);
+    "open": begin
+      u_line.open_cable(OpenCableSymbols);
+      disturbance_end = start + OpenCableSymbols;
+    end
     "echo_step": u_line.echo_path_step(EchoStepGain, EchoStepShift);
     default: ;
   endcase
@@ -410,6 +471,7 @@ task automatic test_loss(input string kind);
                    snr_db >= StartupSnrTarget);
     startup_check(losses_after == losses_before, "link loss counted without a disturbance");
     startup_check(errors == 0, $sformatf("%0d symbol errors", errors));
+    startup_check(snr_db >= StartupSnrTarget, $sformatf("slicer SNR %.2f dB", snr_db));
     startup_report(target);
     return;
   end
@@ -430,13 +492,24 @@ task automatic test_loss(input string kind);
 
   if (detect >= 0) begin
     startup_watch(RelinkTimeout, 1, spent);
-    if (link_ok) relink = edge_count - start;
+    if (link_ok) begin
+      restart = u_phy.start_before(startup_rise);
+      relink  = startup_rise - restart;
+      $display("link_ok back %0d symbols after the disturbance, %0d after the schedule start at %0d (%s the disturbance ended)",
+               startup_rise - start, relink, restart, restart >= disturbance_end ? "after" : "before");
+    end
     startup_read_counter(CNT_RETRAIN, retrains);
-    startup_figure(target, "relink_symbols", $sformatf("%0d", relink), "link_ok again",
-                   relink >= 0);
+    startup_read_counter(CNT_LINK_LOSS, losses_after);
+    startup_figure(target, "relink_symbols", $sformatf("%0d", relink), "<= 150000",
+                   relink >= 0 && relink <= StartupTarget);
     startup_figure(target, "retrains", $sformatf("%0d", retrains), ">= 1", retrains >= 1);
     startup_check(relink >= 0, $sformatf(
                   "no link_ok within %0d symbols of the disturbance", RelinkTimeout));
+    startup_check(relink <= StartupTarget, $sformatf(
+                  "link_ok %0d symbols after the schedule restart", relink));
+    startup_check(retrains >= 1, "no retrain counted");
+    // The counters survive, so the block retrained without a reset
+    startup_check(losses_after >= losses_before + 1, "CNT_LINK_LOSS was cleared");
     if (relink >= 0) begin
       startup_watch(5000, -1, spent);
       startup_check(link_ok, "link_ok fell again within 5000 symbols of the retrain");
@@ -445,10 +518,201 @@ task automatic test_loss(input string kind);
   startup_report(target);
 endtask
 
+// Master with the partner's holdover error at its limit. The slave's frequency error in holdover
+// moves its phase by one code over window 2; in window 3 it tracks again and goes back, so the far
+// end reappears in window 4 one code from the phase the master acquired.
+localparam real HoldoverCodes = 1.0;
+localparam real CodeRateTarget = 0.0;
+localparam real ErleTarget = 40.0;
+
+task automatic test_holdover_master();
+  longint link_time;
+  real snr_db;
+  real erle_db;
+  int offset;
+  longint errors;
+  longint checked;
+  real code_rate;
+  real drift_codes = HoldoverCodes;
+  string target = "test-top-holdover";
+
+  void'($value$plusargs("holdover_codes=%f", drift_codes));
+  role_master = 1'b1;
+  fork
+    begin
+      wait (int'(u_phy.state) == 2);
+      u_line.drift(drift_codes / real'(u_phy.window_length[1]));
+      wait (int'(u_phy.state) == 3);
+      u_line.drift(0.0);
+      $display("holdover: far end moved %.3f codes in window 2 and returns in window 3",
+               u_line.round_trip_ticks);
+      u_line.step_round_trip(-u_line.round_trip_ticks);
+    end
+  join_none
+  startup_bring_up(link_time);
+  startup_figure(target, "link_time_symbols", $sformatf("%0d", link_time), "<= 150000",
+                 link_time >= 0 && link_time <= StartupTarget);
+  startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
+  startup_check_window();
+  if (link_time >= 0) begin
+    startup_full_duplex();
+    startup_steady(symbols, 1'b1, snr_db, errors, checked);
+    startup_erle(erle_db, offset);
+    code_rate = real'(startup_code_moves) * 1.0e5 / real'(symbols);
+    startup_figure(target, "symbol_errors", $sformatf("%0d", errors), "0", errors == 0);
+    startup_figure(target, "snr_db", $sformatf("%.2f", snr_db), ">= 21.0",
+                   snr_db >= StartupSnrTarget);
+    startup_figure(target, "erle_db", $sformatf("%.2f", erle_db), ">= 40.0", erle_db >= ErleTarget);
+    startup_figure(target, "code_moves_per_1e5", $sformatf("%.0f", code_rate), "0",
+                   code_rate <= CodeRateTarget);
+    startup_check(checked >= symbols * 9 / 10, $sformatf("only %0d symbols received", checked));
+    startup_check(errors == 0, $sformatf("%0d symbol errors", errors));
+    startup_check(snr_db >= StartupSnrTarget, $sformatf("slicer SNR %.2f dB", snr_db));
+    startup_check(erle_db >= ErleTarget, $sformatf("ERLE %.2f dB", erle_db));
+    startup_check(code_rate <= CodeRateTarget, $sformatf(
+                  "%.0f code moves per 1e5 symbols inside the dead band", code_rate));
+  end
+  startup_report(target);
+endtask
+
+// Slave that loses the link and restarts as master. The role is sampled at the retrain, which
+// must then cold-start the timing integrator, the phase, the slip state and the echo taps.
+localparam longint RoleOpenSymbols = 3000;
+localparam longint RoleRestartGap = 2000;
+localparam real RoleTapDropTarget = -10.0;
+localparam real FreqLsbPpm = 1.0e6 / 2147483648.0;
+
+task automatic startup_tap_energy(output real energy);
+  logic [31:0] word;
+  energy = 0.0;
+  apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT));
+  for (int k = 0; k < EC_TAPS; k++) begin
+    apb_read(REG_EC_COEF_BASE + 12'(4 * k), word);
+    energy += real'($signed(word)) * real'($signed(word));
+  end
+endtask
+
+task automatic test_role_change();
+  longint link_time;
+  longint spent;
+  longint restart;
+  longint relink = -1;
+  logic [31:0] word;
+  real freq_before;
+  real freq_after;
+  real energy_before;
+  real energy_after;
+  real drop_db;
+  real snr_db;
+  longint errors;
+  longint checked;
+  int slips_before[2];
+  int slips_after[2];
+  int losses;
+  bit role_seen;
+  logic [31:0] fails;
+  longint code_moves;
+  logic [PI_W-1:0] code_last;
+  string target = "test-top-role";
+
+  role_master = 1'b0;
+  startup_bring_up(link_time);
+  startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
+  if (link_time < 0) begin
+    startup_report(target);
+    return;
+  end
+  startup_full_duplex();
+  startup_watch(5000, -1, spent);
+  apb_read(REG_FREQ, word);
+  freq_before = real'($signed(word)) * FreqLsbPpm;
+  startup_tap_energy(energy_before);
+  startup_read_counter(CNT_SLIP_FWD, slips_before[0]);
+  startup_read_counter(CNT_SLIP_BWD, slips_before[1]);
+  $display("slave at %.0f ppm: FREQ %.2f ppm, echo tap energy %.3e", u_line.ppm, freq_before,
+           energy_before);
+
+  // The far end becomes a loop-timed slave, so its crystal no longer counts
+  u_phy.restart_gap = RoleRestartGap;
+  role_master = 1'b1;
+  u_line.retime(0.0);
+  u_line.open_cable(RoleOpenSymbols);
+  startup_watch(4 * LossDetectTarget, 0, spent);
+  startup_check(!link_ok, "no link loss after the cable opened");
+  startup_read_counter(CNT_LINK_LOSS, losses);
+  startup_check(losses >= 1, "no link loss counted");
+
+  // Taps after the cold start, with the local transmitter off in the restart gap
+  wait (int'(u_phy.state) == 5);
+  wait_cycles(RoleRestartGap / 2);
+  startup_tap_energy(energy_after);
+  drop_db = (energy_after > 0.0) ? 10.0 * $log10(energy_after / energy_before) : -300.0;
+  apb_read(REG_STATUS, word);
+  role_seen = word[STATUS_ROLE_MASTER];
+
+  // Window 1 as master: timing held with a cleared integrator, so the code stands still
+  wait (int'(u_phy.state) == 1);
+  restart = u_phy.window1_start;
+  wait_cycles(16);
+  code_last = pi_code;
+  code_moves = 0;
+  apb_read(REG_FREQ, word);
+  freq_after = real'($signed(word)) * FreqLsbPpm;
+  while (int'(u_phy.state) == 1) begin
+    @(posedge clk);
+    if (pi_code != code_last) code_moves++;
+    code_last = pi_code;
+  end
+  startup_read_counter(CNT_SLIP_FWD, slips_after[0]);
+  startup_read_counter(CNT_SLIP_BWD, slips_after[1]);
+
+  startup_watch(StartupTimeout, 1, spent);
+  if (link_ok) relink = startup_rise - u_phy.start_before(startup_rise);
+  apb_read(REG_TRAIN_FAIL, fails);
+
+  startup_figure(target, "role_master", $sformatf("%0b", role_seen), "1", role_seen);
+  startup_figure(target, "train_fail", $sformatf("0x%02h", fails[FAIL_W-1:0]), "0x00",
+                 fails[FAIL_W-1:0] == '0);
+  startup_figure(target, "freq_window1_ppm", $sformatf("%.3f", freq_after), "0",
+                 freq_after == 0.0);
+  startup_figure(target, "code_moves_window1", $sformatf("%0d", code_moves), "0", code_moves == 0);
+  startup_figure(target, "slips_window1", $sformatf("%0d", slips_after[0] + slips_after[1] -
+                 slips_before[0] - slips_before[1]), "0",
+                 slips_after[0] + slips_after[1] == slips_before[0] + slips_before[1]);
+  startup_figure(target, "echo_tap_energy_db", $sformatf("%.1f", drop_db), "<= -10",
+                 drop_db <= RoleTapDropTarget);
+  startup_figure(target, "relink_symbols", $sformatf("%0d", relink), "<= 150000",
+                 relink >= 0 && relink <= StartupTarget);
+  startup_check(role_seen, "STATUS.ROLE_MASTER is 0 after the retrain");
+  startup_check(fails[FAIL_W-1:0] == '0, $sformatf(
+                "TRAIN_FAIL 0x%02h after the retrain as master", fails[FAIL_W-1:0]));
+  startup_check(freq_after == 0.0, $sformatf("FREQ %.3f ppm in window 1 as master", freq_after));
+  startup_check(code_moves == 0, $sformatf("pi_code moved %0d times in window 1", code_moves));
+  startup_check(slips_after[0] + slips_after[1] == slips_before[0] + slips_before[1],
+                "slip counted in window 1");
+  startup_check(drop_db <= RoleTapDropTarget, $sformatf(
+                "echo taps kept %.1f dB of their energy over the retrain", drop_db));
+  startup_check(relink >= 0 && relink <= StartupTarget, $sformatf(
+                "link_ok %0d symbols after the schedule restart as master", relink));
+
+  if (relink >= 0) begin
+    startup_full_duplex();
+    startup_steady(symbols, 1'b0, snr_db, errors, checked);
+    startup_figure(target, "symbol_errors", $sformatf("%0d", errors), "0", errors == 0);
+    startup_figure(target, "snr_db", $sformatf("%.2f", snr_db), ">= 21.0",
+                   snr_db >= StartupSnrTarget);
+    startup_check(errors == 0, $sformatf("%0d symbol errors as master", errors));
+    startup_check(snr_db >= StartupSnrTarget, $sformatf("slicer SNR %.2f dB as master", snr_db));
+  end
+  startup_report(target);
+endtask
+
 task automatic test_startup(input string name);
   case (name)
     "cold_start_slave": test_cold_start_slave();
     "cold_start_master": test_cold_start_master();
+    "holdover_master": test_holdover_master();
+    "role_change": test_role_change();
     default: test_loss(name.substr(5, name.len() - 1));
   endcase
 endtask

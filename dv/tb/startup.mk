@@ -4,7 +4,7 @@ TB_STARTUP_PROFILE := $(TB_CASES_DIR)/profile_len07_con4.txt
 TB_STARTUP_SYMBOLS ?= 100000
 TB_STARTUP_LONG_SYMBOLS ?= 1000000
 TB_COLD_CASES := slave-m200 slave-0 slave-p200 master-0
-TB_DISTURB_CASES := burst open echo_step none
+TB_DISTURB_CASES := burst open echo_step none burst-master open-master echo_step-master none-master
 tb_cold_role = $(firstword $(subst -, ,$(1)))
 tb_cold_ppm = $(subst p,,$(subst m,-,$(lastword $(subst -, ,$(1)))))
 
@@ -16,22 +16,46 @@ $(TB_BUILD)/cold-%/done: $(TB_BIN)
 		+seed=12 +verilator+rand+reset+2 +verilator+seed+$(words $(subst -, ,$*))3 +out=$(@D)/
 	@touch $@
 
+# Slave cases keep their plain names, master cases end in -master
 $(TB_BUILD)/loss-%/done: $(TB_BIN)
 	@rm -rf $(@D) && mkdir -p $(@D)
-	$(RUN_TEST) loss_$* -- $(TB_BIN) +test=loss_$* +name=loss_$* +profile=$(TB_STARTUP_PROFILE) \
+	$(RUN_TEST) loss_$* -- $(TB_BIN) +test=loss_$(firstword $(subst -, ,$*)) +name=loss_$* \
+		+role=$(if $(findstring -master,$*),master,slave) +profile=$(TB_STARTUP_PROFILE) \
 		+symbols=$(TB_STARTUP_SYMBOLS) +seed=13 +verilator+rand+reset+2 +verilator+seed+17 +out=$(@D)/
 	@touch $@
 
-# Long steady state without a disturbance, outside the CI set
-$(TB_BUILD)/loss-long/done: $(TB_BIN)
+# Long steady state without a disturbance in both roles, outside the CI set
+$(TB_BUILD)/loss_long-%/done: $(TB_BIN)
 	@rm -rf $(@D) && mkdir -p $(@D)
-	$(RUN_TEST) loss_none-long -- $(TB_BIN) +test=loss_none +name=loss_none-long \
+	$(RUN_TEST) loss_none-long-$* -- $(TB_BIN) +test=loss_none +name=loss_none-long-$* +role=$* \
 		+profile=$(TB_STARTUP_PROFILE) +symbols=$(TB_STARTUP_LONG_SYMBOLS) +seed=13 +out=$(@D)/
 	@touch $@
 
-.PHONY: test-top-cold test-top-disturb test-top-disturb-long
+# Master with the partner's holdover drift of one code over window 2, in both directions
+TB_HOLDOVER_CASES := p1 m1
+
+$(TB_BUILD)/holdover-%/done: $(TB_BIN)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) holdover-$* -- $(TB_BIN) +test=holdover_master +name=holdover-$* \
+		+profile=$(TB_STARTUP_PROFILE) +holdover_codes=$(call tb_cold_ppm,x-$*) \
+		+symbols=$(TB_STARTUP_SYMBOLS) +seed=14 +out=$(@D)/
+	@touch $@
+
+# Slave at +/-200 ppm that loses the link and restarts as master
+TB_ROLE_CASES := p200 m200
+
+$(TB_BUILD)/role-%/done: $(TB_BIN)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) role_change-$* -- $(TB_BIN) +test=role_change +name=role_change-$* \
+		+profile=$(TB_STARTUP_PROFILE) +ppm=$(call tb_cold_ppm,x-$*) +symbols=20000 +seed=15 \
+		+watchdog=800000 +out=$(@D)/
+	@touch $@
+
+.PHONY: test-top-cold test-top-disturb test-top-disturb-long test-top-holdover test-top-role
 test-top-cold: $(addprefix $(TB_BUILD)/cold-,$(addsuffix /done,$(TB_COLD_CASES)))
 test-top-disturb: $(addprefix $(TB_BUILD)/loss-,$(addsuffix /done,$(TB_DISTURB_CASES)))
-test-top-disturb-long: $(TB_BUILD)/loss-long/done
+test-top-disturb-long: $(TB_BUILD)/loss_long-slave/done $(TB_BUILD)/loss_long-master/done
+test-top-holdover: $(addprefix $(TB_BUILD)/holdover-,$(addsuffix /done,$(TB_HOLDOVER_CASES)))
+test-top-role: $(addprefix $(TB_BUILD)/role-,$(addsuffix /done,$(TB_ROLE_CASES)))
 
-TOP_TESTS += test-top-cold test-top-disturb
+TOP_TESTS += test-top-cold test-top-disturb test-top-holdover test-top-role

@@ -1,0 +1,35 @@
+# Master tracking a moving round trip, and slips while every loop adapts
+
+TB_DRIFT_PROFILE := $(TB_CASES_DIR)/profile_len07_con4.txt
+TB_DRIFT_SYMBOLS ?= 200000
+TB_DRIFT_LONG_SYMBOLS ?= 1000000
+
+# Sinusoidal wander of 4 codes over 1e5 symbols
+$(TB_BUILD)/drift-wander/done: $(TB_BIN)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) drift-wander -- $(TB_BIN) +test=master_drift +name=drift-wander \
+		+profile=$(TB_DRIFT_PROFILE) +wander_codes=4 +wander_period=100000 \
+		+symbols=$(TB_DRIFT_SYMBOLS) +seed=16 +out=$(@D)/
+	@touch $@
+
+# Steady drift of 0.05 ppm over 1e6 symbols, outside the CI set
+$(TB_BUILD)/drift-slow/done: $(TB_BIN)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) drift-slow -- $(TB_BIN) +test=master_drift +name=drift-slow \
+		+profile=$(TB_DRIFT_PROFILE) +drift_ppm=0.05 +symbols=$(TB_DRIFT_LONG_SYMBOLS) +seed=16 \
+		+out=$(@D)/
+	@touch $@
+
+# Two net revolutions down, four up and two down again, one code per 1,000 symbols
+$(TB_BUILD)/drift-revolutions/done: $(TB_BIN)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) drift-revolutions -- $(TB_BIN) +test=master_slips +name=drift-revolutions \
+		+profile=$(TB_DRIFT_PROFILE) +slips=dduuuudd +slip_rate=0.001 +symbols=100000 \
+		+watchdog=3000000 +seed=17 +out=$(@D)/
+	@touch $@
+
+.PHONY: test-top-drift test-top-drift-long
+test-top-drift: $(TB_BUILD)/drift-wander/done $(TB_BUILD)/drift-revolutions/done
+test-top-drift-long: $(TB_BUILD)/drift-slow/done
+
+TOP_TESTS += test-top-drift
