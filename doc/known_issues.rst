@@ -39,13 +39,17 @@ Features and tests not built yet
   0.5 dB comparison runs on the fixed-coefficient chain (``test-top-fixed``) and the steady state after a cold
   start is checked against 21 dB only (``test-top-cold``).
 - The symbol error rate over 1e6 symbols is measured in ``test-top-ppm`` only. ``test-top-disturb-long`` (1e6
-  steady symbols after a cold start) exists outside ``make test`` and has not been run.
-- Master start-up with the partner's holdover error at its limit (DR-7) and a role change after a loss (DR-9)
-  have no test yet.
+  steady symbols after a cold start in each role) and ``test-top-drift-long`` (0.05 ppm of round-trip drift
+  for 1e6 symbols) exist outside ``make test`` and have not been run.
 - Mutants of the front end and the FFE are not in ``make mutants`` yet. Their adaptive paths (AGC in
   decision-directed mode, FFE adaptation) have no test against a model, so those mutants would survive.
 - After each master forward slip, the echo canceller's tracking update uses a regressor one cycle off for the
   next p decisions, because its alignment counts clocks while the FFE counts valid samples. The effect is p
   slightly wrong updates per slip at a tracking step of 2^-12 or smaller.
-- The retrain time after a 1 ms open cable depends on where the PHY control's schedule is when the cable
-  closes (about 200k symbols in ``test-top-disturb``). The specification does not state a limit for it.
+- The time from the end of a disturbance to ``link_ok`` depends on where the PHY control's schedule is when
+  the disturbance ends. After the 1 ms open cable in both roles, and after the 20 dB burst in the slave, the
+  schedule that was running does not bring the link up, so window 4 times out and the schedule starts again
+  (about 233k symbols from the disturbance to ``link_ok`` in ``test-top-disturb``). In the slave the burst
+  still covers the start of window 1, acquisition locks about 29 codes from the usual phase, and the link
+  does not qualify in that schedule. From that restart ``link_ok`` takes about 102k
+  symbols, inside the 150,000 that the interface specification states.

@@ -327,6 +327,21 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        least 21 dB.
      - Use case 3
      - DR-9
+   * - ``far_silent``
+     - ``test-top-far``
+     - Master on ``len07_con4`` whose far end stays silent through the whole schedule, 150,000 symbols (echo
+       training in windows 1 and 3 and beyond). ``link_ok`` never rises and no saturation counter moves
+       (``CNT_SAT_EC`` to ``CNT_SAT_TR``). ``FREQ`` is reported.
+     - Far end silent during echo training
+     -
+   * - ``far_in_echo``
+     - ``test-top-far``
+     - Master on ``len07_con4`` whose far end starts 5,000 symbols into window 1, after the echo average has
+       settled and before the echo gears end, and stays on to the end of window 1. ``TRAIN_FAIL.FAR_END_IN_ECHO``
+       is set, ``CNT_RETRAIN`` counts at least one retrain and ``link_ok`` stays low. The far end then follows
+       the windows again, and ``link_ok`` returns within 150,000 symbols of the last schedule start.
+     - Far end present during echo training
+     -
    * - ``master_drift``
      - ``test-top-drift``
      - Master cold start on ``len07_con4``, then a round trip that moves on its own in window 4: a sinusoidal

@@ -106,7 +106,15 @@ module dfy_phy_ctrl
     endcase
   end
 
-  assign far_enable = (state == PHY_FREE) ? far_on : (role_master ? slave_tx : master_tx);
+  // Far end forced silent (1) or always on (2) through the schedule, 0 follows the windows
+  int far_override = 0;
+
+  always_comb begin
+    if (state == PHY_FREE) far_enable = far_on;
+    else if (far_override == 1) far_enable = 1'b0;
+    else if (far_override == 2) far_enable = 1'b1;
+    else far_enable = role_master ? slave_tx : master_tx;
+  end
 
   // Local transmitter
   always @(posedge clk) begin

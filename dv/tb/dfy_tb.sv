@@ -315,7 +315,7 @@ module dfy_tb
       "echo_taps", "wander_runs", "agc_clip": test_corner(test);
       "cold_start_slave", "cold_start_master", "loss_burst", "loss_open", "loss_echo_step", "loss_none":
       test_startup(test);
-      "holdover_master", "role_change": test_startup(test);
+      "holdover_master", "role_change", "far_silent", "far_in_echo": test_startup(test);
       "master_drift", "master_slips": test_drift(test);
       "force": test_force();
       default: fail($sformatf("unknown test %s", test));

@@ -142,7 +142,7 @@ task automatic test_master_slips();
   startup_erle_on = 1'b1;
   for (int i = 0; i < plan.len(); i++) begin
     up = (plan[i] == "u");
-    expected[up ? 0 : 1]++;
+    expected[up?0 : 1]++;
     u_line.drift(up ? rate : -rate);
     leg_start = edge_count;
     do begin
@@ -153,8 +153,9 @@ task automatic test_master_slips();
                edge_count - leg_start < longint'(200.0 / rate));
     u_line.drift(0.0);
     if (counts[0] != expected[0] || counts[1] != expected[1]) begin
-      startup_check(1'b0, $sformatf("slip %0d of %s: counters %0d forward, %0d backward", i + 1,
-                                    plan, counts[0], counts[1]));
+      startup_check(
+          1'b0, $sformatf(
+          "slip %0d of %s: counters %0d forward, %0d backward", i + 1, plan, counts[0], counts[1]));
       break;
     end
 
@@ -163,7 +164,7 @@ task automatic test_master_slips();
     startup_erle_on = 1'b1;
     if (startup_echo.size() > SlipErleRecord) begin
       startup_echo = startup_echo[startup_echo.size()-SlipErleRecord:$];
-      startup_tx = startup_tx[startup_tx.size()-SlipErleRecord:$];
+      startup_tx   = startup_tx[startup_tx.size()-SlipErleRecord:$];
     end
     if (erle_db < worst_erle) worst_erle = erle_db;
     startup_figure(target, $sformatf("erle_after_slip_%0d_db", i + 1), $sformatf("%.2f", erle_db),
@@ -173,16 +174,16 @@ task automatic test_master_slips();
   startup_erle_on = 1'b0;
   u_recorder.stop();
   u_monitor.stop();
-  snr_db = u_recorder.snr_db();
-  errors = u_monitor.errors;
+  snr_db  = u_recorder.snr_db();
+  errors  = u_monitor.errors;
   checked = u_monitor.checked;
   startup_read_counter(CNT_LINK_LOSS, losses);
   backward = expected[1];
 
-  startup_figure(target, "slips_forward", $sformatf("%0d", counts[0]), $sformatf("%0d", expected[0]),
-                 counts[0] == expected[0]);
-  startup_figure(target, "slips_backward", $sformatf("%0d", counts[1]), $sformatf(
-                 "%0d", expected[1]), counts[1] == expected[1]);
+  startup_figure(target, "slips_forward", $sformatf("%0d", counts[0]), $sformatf("%0d", expected[0]
+                 ), counts[0] == expected[0]);
+  startup_figure(target, "slips_backward", $sformatf("%0d", counts[1]), $sformatf("%0d", expected[1]
+                 ), counts[1] == expected[1]);
   startup_figure(target, "worst_erle_db", $sformatf("%.2f", worst_erle), ">= 40.0",
                  worst_erle >= ErleTarget);
   startup_figure(target, "link_losses", $sformatf("%0d", losses), "0", losses == 0);

@@ -19,7 +19,7 @@ endfunction
 
 // APB access that reports pslverr instead of ending the test
 task automatic force_transfer(input logic [APB_ADDR_W-1:0] addr, input bit write,
-                            input logic [31:0] word, output logic [31:0] data, output bit error);
+                              input logic [31:0] word, output logic [31:0] data, output bit error);
   logic raw_error;
   apb.transfer(addr, write, word, data, raw_error);
   error = raw_error;
@@ -57,14 +57,20 @@ task automatic force_one(input string name, input logic [APB_ADDR_W-1:0] addr,
   force_expect(!error, $sformatf("%s: read of 0x%03h got pslverr", name, addr));
   force_transfer(REG_IRQ_STATUS, 1'b0, '0, status, error);
 
-  force_expect(value == expected, $sformatf("%s: wrote 0x%08h, reads 0x%08h, expected 0x%08h", name,
-                                            word, value, expected));
+  force_expect(value == expected, $sformatf(
+               "%s: wrote 0x%08h, reads 0x%08h, expected 0x%08h", name, word, value, expected));
   force_expect(count_after - count_before == int'(clamps), $sformatf(
-               "%s: word 0x%08h moved %s by %0d, expected %0d", name, word, counter.name(),
-               count_after - count_before, int'(clamps)));
-  force_expect(!status[IRQ_CNT_SAT] && irq === 1'b0, $sformatf(
-               "%s: CNT_SAT %0b irq %b with the counter at %0d", name, status[IRQ_CNT_SAT], irq, count_after
+               "%s: word 0x%08h moved %s by %0d, expected %0d",
+               name,
+               word,
+               counter.name(),
+               count_after - count_before,
+               int'(clamps)
                ));
+  force_expect(
+      !status[IRQ_CNT_SAT] && irq === 1'b0, $sformatf(
+      "%s: CNT_SAT %0b irq %b with the counter at %0d", name, status[IRQ_CNT_SAT], irq, count_after
+      ));
   $display("force %-14s 0x%08h -> 0x%08h (expected 0x%08h), %s +%0d (expected +%0d)", name, word,
            value, expected, counter.name(), count_after - count_before, int'(clamps));
 endtask
@@ -91,11 +97,10 @@ function automatic void force_add(input string name, input logic [APB_ADDR_W-1:0
 endfunction
 
 // Out of range at both ends, one word inside, and back to a resting value, which must not count
-function automatic void force_add_loop(input string name, input logic [APB_ADDR_W-1:0] addr,
-                                       input cnt_e counter, input bit window,
-                                       input logic [31:0] high_word, input logic [31:0] high_end,
-                                       input logic [31:0] low_word, input logic [31:0] low_end,
-                                       input logic [31:0] in_range, input logic [31:0] rest);
+function automatic void force_add_loop(
+    input string name, input logic [APB_ADDR_W-1:0] addr, input cnt_e counter, input bit window,
+    input logic [31:0] high_word, input logic [31:0] high_end, input logic [31:0] low_word,
+    input logic [31:0] low_end, input logic [31:0] in_range, input logic [31:0] rest);
   force_add(name, addr, high_word, high_end, counter, window, 1'b1);
   force_add(name, addr, 32'h7FFF_FFFF, high_end, counter, window, 1'b1);
   force_add(name, addr, low_word, low_end, counter, window, 1'b1);
@@ -105,8 +110,8 @@ function automatic void force_add_loop(input string name, input logic [APB_ADDR_
 endfunction
 
 // One counter driven to 0xFFFF by clamped forces: CNT_SAT and irq at exactly that count
-task automatic force_irq(input string name, input logic [APB_ADDR_W-1:0] addr, input logic [31:0] word,
-                         input cnt_e counter);
+task automatic force_irq(input string name, input logic [APB_ADDR_W-1:0] addr,
+                         input logic [31:0] word, input cnt_e counter);
   int count;
   logic [31:0] status;
   logic [31:0] unused;
@@ -122,8 +127,8 @@ task automatic force_irq(input string name, input logic [APB_ADDR_W-1:0] addr, i
   force_counter(counter, count);
   force_transfer(REG_IRQ_STATUS, 1'b0, '0, status, error);
   irq_before = irq;
-  force_expect(count == 32'hFFFE, $sformatf("%s: counter at %0d after the forces, expected 65534",
-                                            name, count));
+  force_expect(count == 32'hFFFE, $sformatf(
+               "%s: counter at %0d after the forces, expected 65534", name, count));
   force_expect(!status[IRQ_CNT_SAT] && irq_before === 1'b0, $sformatf(
                "%s: CNT_SAT %0b irq %b below 0xFFFF", name, status[IRQ_CNT_SAT], irq_before));
 
@@ -153,7 +158,7 @@ task automatic test_force();
   int count_after;
   int count;
   string reasons;
-  string irq_loop = "dfe";
+  string irq_loop = "fe";
   logic [APB_ADDR_W-1:0] irq_addr;
   cnt_e irq_counter;
 
@@ -174,6 +179,52 @@ task automatic test_force();
   wait_cycles(200);
   apb_write(REG_CNT_CLEAR, 32'hFFF);
   apb_write(REG_IRQ_STATUS, 32'h3F);
+
+  // One counter all the way to 0xFFFF, then cleared for the table
+  case (irq_loop)
+    "ec": begin
+      irq_addr = REG_EC_COEF_BASE;
+      irq_counter = CNT_SAT_EC;
+    end
+    "ffe": begin
+      irq_addr = REG_FFE_COEF_BASE;
+      irq_counter = CNT_SAT_FFE;
+    end
+    "dfe": begin
+      irq_addr = REG_DFE_COEF_BASE;
+      irq_counter = CNT_SAT_DFE;
+    end
+    default: begin
+      irq_addr = REG_OFFSET;
+      irq_counter = CNT_SAT_FE;
+    end
+  endcase
+  force_irq(irq_loop, irq_addr, 32'h7FFF_FFFF, irq_counter);
+  apb_write(REG_CNT_CLEAR, 32'hFFF);
+
+  // A gain of 16383 fits FORCE_AGC, and a word beyond the echo taps is refused
+  apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 16383));
+  wait_cycles(4);
+  force_counter(CNT_SAT_FE, count_before);
+  apb_write(REG_FORCE_AGC, force_agc_word(1'b0, 16383));
+  force_transfer(REG_EC_COEF_BASE + 12'(4 * EC_TAPS), 1'b1, 32'h7FFF_FFFF, unused, error);
+  force_counter(CNT_SAT_FE, count_after);
+  force_expect(count_after == count_before, $sformatf(
+               "FORCE_AGC.GAIN 16383 moved CNT_SAT_FE by %0d", count_after - count_before));
+  force_expect(error, "EC_COEF[80] write completed without pslverr");
+
+  // FORCE_PI walks and never clamps
+  force_counter(CNT_SAT_TR, count_before);
+  apb_write(REG_FORCE_PI, force_pi_word(1'b1, 100));
+  wait_cycles(150);
+  apb_read(REG_PI_CODE, word);
+  force_counter(CNT_SAT_TR, count_after);
+  force_expect(word[PI_W-1:0] == 7'd100 && count_after == count_before, $sformatf(
+               "FORCE_PI to 100: PI_CODE %0d, CNT_SAT_TR moved by %0d",
+               word[PI_W-1:0],
+               count_after - count_before
+               ));
+  apb_write(REG_FORCE_PI, force_pi_word(1'b0, 100));
 
   // Coefficient windows, then the front-end loop states read back live
   force_add_loop("ec_tap_0", REG_EC_COEF_BASE, CNT_SAT_EC, 1'b1, 32'h0080_0000, ForceMaxSigned24,
@@ -206,75 +257,21 @@ task automatic test_force();
   force_add("ffe_main_tap", REG_FFE_COEF_BASE + 12'(4 * int'(FFE_MAIN_POS_DEF)), 32'h7FFF_FFFF,
             32'(FFE_MAIN_VALUE_DEF) << 8, CNT_SAT_FFE, 1'b1, 1'b0);
   force_add("agc_held", REG_AGC_GAIN, 32'hFFFF_FFFF, 32'd2048, CNT_SAT_FE, 1'b0, 1'b0);
-
-  foreach (force_names[i]) begin
-    if (force_names[i] == "agc_held") begin
-      apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 2048));
-      wait_cycles(4);
-    end
-    force_one(force_names[i], force_addrs[i], force_words[i], force_expected[i],
-              force_counters[i], force_windows[i], force_clamps[i]);
-  end
-
-  // A gain of 16383 fits FORCE_AGC, and a word beyond the echo taps is refused
-  apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 16383));
-  wait_cycles(4);
-  force_counter(CNT_SAT_FE, count_before);
-  apb_write(REG_FORCE_AGC, force_agc_word(1'b0, 16383));
-  force_transfer(REG_EC_COEF_BASE + 12'(4 * EC_TAPS), 1'b1, 32'h7FFF_FFFF, unused, error);
-  force_counter(CNT_SAT_FE, count_after);
-  force_expect(count_after == count_before, $sformatf(
-               "FORCE_AGC.GAIN 16383 moved CNT_SAT_FE by %0d", count_after - count_before));
-  force_expect(error, "EC_COEF[80] write completed without pslverr");
-
-  // FORCE_PI walks and never clamps
-  force_counter(CNT_SAT_TR, count_before);
-  apb_write(REG_FORCE_PI, force_pi_word(1'b1, 100));
-  wait_cycles(150);
-  apb_read(REG_PI_CODE, word);
-  force_counter(CNT_SAT_TR, count_after);
-  force_expect(word[PI_W-1:0] == 7'd100 && count_after == count_before, $sformatf(
-               "FORCE_PI to 100: PI_CODE %0d, CNT_SAT_TR moved by %0d", word[PI_W-1:0],
-               count_after - count_before));
-  apb_write(REG_FORCE_PI, force_pi_word(1'b0, 100));
-
-  // No stray interrupt so far, then one counter all the way to 0xFFFF
-  force_expect(irq === 1'b0, "irq high before any counter reached 0xFFFF");
-  case (irq_loop)
-    "ec": begin
-      irq_addr = REG_EC_COEF_BASE;
-      irq_counter = CNT_SAT_EC;
-    end
-    "ffe": begin
-      irq_addr = REG_FFE_COEF_BASE;
-      irq_counter = CNT_SAT_FFE;
-    end
-    "fe": begin
-      irq_addr = REG_OFFSET;
-      irq_counter = CNT_SAT_FE;
-    end
-    default: begin
-      irq_addr = REG_DFE_COEF_BASE;
-      irq_counter = CNT_SAT_DFE;
-    end
-  endcase
-  force_irq(irq_loop, irq_addr, 32'h7FFF_FFFF, irq_counter);
-
   // BW_TRAIN goes last: the register bank's bound checker does not expect a force from it and
   // stops the simulation
-  force_names.delete();
-  force_addrs.delete();
-  force_words.delete();
-  force_expected.delete();
-  force_counters.delete();
-  force_windows.delete();
-  force_clamps.delete();
-  apb_write(REG_CNT_CLEAR, 32'hFFF);
   force_add_loop("bw_train", REG_BW_TRAIN, CNT_SAT_FE, 1'b0, 32'h0080_0000, ForceMaxSigned24,
                  32'hFF7F_FFFF, ForceMinSigned24, 32'h0000_0400, '0);
-  foreach (force_names[i])
-    force_one(force_names[i], force_addrs[i], force_words[i], force_expected[i],
-              force_counters[i], force_windows[i], force_clamps[i]);
+
+  foreach (force_names[i]) begin
+    if (force_names[i] == "agc_held" || force_names[i] == "bw_train") begin
+      apb_write(REG_FORCE_AGC, force_agc_word(force_names[i] == "agc_held", 2048));
+      wait_cycles(4);
+    end
+    force_one(force_names[i], force_addrs[i], force_words[i], force_expected[i], force_counters[i],
+              force_windows[i], force_clamps[i]);
+  end
+
+  force_expect(irq === 1'b0, "irq high after the table");
   force_counter(CNT_SAT_TR, count);
   force_expect(count == 0, $sformatf("CNT_SAT_TR at %0d", count));
 

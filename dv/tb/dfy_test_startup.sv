@@ -104,17 +104,37 @@ endtask
 
 // Run for a number of cycles, polling the state. Stop early when link_ok reaches the level asked for
 // (stop_level 0 or 1), when the PHY control enters window 4 (stop_level 4) or never (stop_level -1).
-task automatic startup_watch(input longint cycles, input int stop_level, output longint spent);
-  longint first = edge_count;
-  spent = 0;
-  while (edge_count - first < cycles) begin
-    startup_poll();
-    if (stop_level == 1 && link_ok) break;
-    if (stop_level == 0 && !link_ok) break;
-    if (stop_level == FullDuplexWindow && int'(u_phy.state) == FullDuplexWindow) break;
-    wait_cycles(longint'(StartupPollGap));
+// The polling runs in a process of its own and the caller waits for it, so the bus still has one
+// user at a time. Verilator copies a task into every call site, and this keeps the APB reads of
+// the poll in one place.
+longint watch_cycles = 0;
+int watch_stop = -1;
+longint watch_spent = 0;
+bit watch_request = 1'b0;
+
+initial begin
+  longint first;
+  forever begin
+    wait (watch_request);
+    first = edge_count;
+    while (edge_count - first < watch_cycles) begin
+      startup_poll();
+      if (watch_stop == 1 && link_ok) break;
+      if (watch_stop == 0 && !link_ok) break;
+      if (watch_stop == FullDuplexWindow && int'(u_phy.state) == FullDuplexWindow) break;
+      wait_cycles(longint'(StartupPollGap));
+    end
+    watch_spent   = edge_count - first;
+    watch_request = 1'b0;
   end
-  spent = edge_count - first;
+end
+
+task automatic startup_watch(input longint cycles, input int stop_level, output longint spent);
+  watch_cycles  = cycles;
+  watch_stop    = stop_level;
+  watch_request = 1'b1;
+  wait (!watch_request);
+  spent = watch_spent;
 endtask
 
 task automatic startup_read_counter(input cnt_e index, output int value);
@@ -167,12 +187,11 @@ task automatic startup_erle(output real erle_db, output int best_offset,
   apb.transfer(REG_EC_COEF_BASE + 12'(4 * EC_TAIL_INDEX), 1'b0, '0, word, error);
   tail_gain = error ? 0.0 : real'($signed(word)) / 4096.0;
   apb.transfer(REG_EC_TAIL, 1'b0, '0, word, error);
-  pole = error ? 0.0 : startup_tail_pole(word);
+  pole  = error ? 0.0 : startup_tail_pole(word);
 
   last  = startup_echo.size() - 8;
   first = last - window;
-  if (first < bulk + span + 4)
-    fail($sformatf("ERLE record of %0d cycles is too short", last));
+  if (first < bulk + span + 4) fail($sformatf("ERLE record of %0d cycles is too short", last));
   for (int c = first; c < last; c++) echo_mean += startup_echo[c];
   echo_mean /= real'(window);
   for (int c = first; c < last; c++)
@@ -206,8 +225,8 @@ task automatic startup_erle(output real erle_db, output int best_offset,
   end
   erle_db = 10.0 * $log10(echo_power / best);
   startup_dump_erle(taps, bulk);
-  $display("ERLE %.2f dB at offset %0d, tail gain %.4f, pole %.6f", erle_db, best_offset, tail_gain,
-           pole);
+  $display("ERLE %.2f dB at offset %0d, tail gain %.4f, pole %.6f", erle_db, best_offset,
+           tail_gain, pole);
 endtask
 
 // Cold start from reset on the window schedule stop_level link_ok
@@ -256,8 +275,8 @@ endtask
 
 // Pole of the tail section from an EC_TAIL word
 function automatic real startup_tail_pole(input logic [31:0] word);
-  int k1 = int'(word[EC_TAIL_K1_LSB+:EC_TAIL_K1_W]);
-  int k2 = int'(word[EC_TAIL_K2_LSB+:EC_TAIL_K2_W]);
+  int  k1 = int'(word[EC_TAIL_K1_LSB+:EC_TAIL_K1_W]);
+  int  k2 = int'(word[EC_TAIL_K2_LSB+:EC_TAIL_K2_W]);
   real pole;
   if (k1 == 0) return 0.0;
   pole = 1.0 - 2.0 ** (-k1);
@@ -495,8 +514,9 @@ task automatic test_loss(input string kind);
     if (link_ok) begin
       restart = u_phy.start_before(startup_rise);
       relink  = startup_rise - restart;
-      $display("link_ok back %0d symbols after the disturbance, %0d after the schedule start at %0d (%s the disturbance ended)",
-               startup_rise - start, relink, restart, restart >= disturbance_end ? "after" : "before");
+      $display("link_ok back %0d symbols after the disturbance", startup_rise - start);
+      $display("link_ok back %0d symbols after the schedule start at %0d, %s the disturbance ended",
+               relink, restart, restart >= disturbance_end ? string'("after") : string'("before"));
     end
     startup_read_counter(CNT_RETRAIN, retrains);
     startup_read_counter(CNT_LINK_LOSS, losses_after);
@@ -654,7 +674,7 @@ task automatic test_role_change();
   wait (int'(u_phy.state) == 1);
   restart = u_phy.window1_start;
   wait_cycles(16);
-  code_last = pi_code;
+  code_last  = pi_code;
   code_moves = 0;
   apb_read(REG_FREQ, word);
   freq_after = real'($signed(word)) * FreqLsbPpm;
@@ -673,11 +693,10 @@ task automatic test_role_change();
   startup_figure(target, "role_master", $sformatf("%0b", role_seen), "1", role_seen);
   startup_figure(target, "train_fail", $sformatf("0x%02h", fails[FAIL_W-1:0]), "0x00",
                  fails[FAIL_W-1:0] == '0);
-  startup_figure(target, "freq_window1_ppm", $sformatf("%.3f", freq_after), "0",
-                 freq_after == 0.0);
+  startup_figure(target, "freq_window1_ppm", $sformatf("%.3f", freq_after), "0", freq_after == 0.0);
   startup_figure(target, "code_moves_window1", $sformatf("%0d", code_moves), "0", code_moves == 0);
-  startup_figure(target, "slips_window1", $sformatf("%0d", slips_after[0] + slips_after[1] -
-                 slips_before[0] - slips_before[1]), "0",
+  startup_figure(target, "slips_window1", $sformatf(
+                 "%0d", slips_after[0] + slips_after[1] - slips_before[0] - slips_before[1]), "0",
                  slips_after[0] + slips_after[1] == slips_before[0] + slips_before[1]);
   startup_figure(target, "echo_tap_energy_db", $sformatf("%.1f", drop_db), "<= -10",
                  drop_db <= RoleTapDropTarget);
@@ -707,12 +726,87 @@ task automatic test_role_change();
   startup_report(target);
 endtask
 
+// Far end silent through and beyond echo training: no link, no loop saturating
+localparam longint SilentCycles = 150000;
+
+task automatic test_far_silent();
+  longint spent;
+  int count;
+  int saturations = 0;
+  logic [31:0] word;
+  string target = "test-top-far";
+
+  role_master = 1'b1;
+  u_line.load_profile(profile_path);
+  u_phy.set_windows(30000, 40000, 30000, 30000);
+  u_phy.far_override = 1;
+  apply_reset();
+  startup_program_tail();
+  u_phy.start_training();
+  startup_watch(SilentCycles, -1, spent);
+  for (int index = int'(CNT_SAT_EC); index <= int'(CNT_SAT_TR); index++) begin
+    startup_read_counter(cnt_e'(index), count);
+    saturations += count;
+  end
+  apb_read(REG_FREQ, word);
+  startup_figure(target, "link_ok_rises", $sformatf("%0d", startup_rises), "0", startup_rises == 0);
+  startup_figure(target, "saturation_counts", $sformatf("%0d", saturations), "0", saturations == 0);
+  startup_figure(target, "freq_lsb", $sformatf("%0d", $signed(word)), "reported", 1'b1);
+  startup_check(startup_rises == 0, "link_ok rose with the far end silent");
+  startup_check(saturations == 0, $sformatf(
+                "%0d saturation events with the far end silent", saturations));
+  startup_report(target);
+endtask
+
+// Far end present during the master's echo training in window 1: TRAIN_FAIL and a retrain, then
+// a normal schedule brings the link up. The far end starts after the echo average has settled and
+// before the echo gears end, because only then does the block see it as a far end.
+localparam longint FarInEchoStart = 5000;
+
+task automatic test_far_in_echo();
+  longint spent;
+  longint relink = -1;
+  logic [31:0] fails;
+  int retrains;
+  string target = "test-top-far";
+
+  role_master = 1'b1;
+  u_line.load_profile(profile_path);
+  u_phy.set_windows(30000, 40000, 30000, 30000);
+  apply_reset();
+  startup_program_tail();
+  u_phy.start_training();
+  wait_cycles(FarInEchoStart);
+  u_phy.far_override = 2;
+  wait (int'(u_phy.state) == 2);
+  apb_read(REG_TRAIN_FAIL, fails);
+  startup_read_counter(CNT_RETRAIN, retrains);
+  u_phy.far_override = 0;
+  startup_figure(target, "train_fail_far_end", $sformatf("%0b", fails[FAIL_FAR_END_IN_ECHO]), "1",
+                 fails[FAIL_FAR_END_IN_ECHO]);
+  startup_figure(target, "retrains_window1", $sformatf("%0d", retrains), ">= 1", retrains >= 1);
+  startup_check(fails[FAIL_FAR_END_IN_ECHO], $sformatf(
+                "TRAIN_FAIL 0x%02h after window 1 with the far end on", fails[FAIL_W-1:0]));
+  startup_check(retrains >= 1, "no retrain after the far end was seen in echo training");
+  startup_check(startup_rises == 0, "link_ok rose with the far end in echo training");
+
+  startup_watch(RelinkTimeout, 1, spent);
+  if (link_ok) relink = startup_rise - u_phy.start_before(startup_rise);
+  startup_figure(target, "relink_symbols", $sformatf("%0d", relink), "<= 150000",
+                 relink >= 0 && relink <= StartupTarget);
+  startup_check(relink >= 0 && relink <= StartupTarget, $sformatf(
+                "link_ok %0d symbols after the schedule restart", relink));
+  startup_report(target);
+endtask
+
 task automatic test_startup(input string name);
   case (name)
     "cold_start_slave": test_cold_start_slave();
     "cold_start_master": test_cold_start_master();
     "holdover_master": test_holdover_master();
     "role_change": test_role_change();
+    "far_silent": test_far_silent();
+    "far_in_echo": test_far_in_echo();
     default: test_loss(name.substr(5, name.len() - 1));
   endcase
 endtask

@@ -59,3 +59,15 @@ test-top-holdover: $(addprefix $(TB_BUILD)/holdover-,$(addsuffix /done,$(TB_HOLD
 test-top-role: $(addprefix $(TB_BUILD)/role-,$(addsuffix /done,$(TB_ROLE_CASES)))
 
 TOP_TESTS += test-top-cold test-top-disturb test-top-holdover test-top-role
+
+# Master with the far end silent through the schedule, and with the far end on during window 1
+$(TB_BUILD)/far-%/done: $(TB_BIN)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) far_$* -- $(TB_BIN) +test=far_$* +name=far_$* +profile=$(TB_STARTUP_PROFILE) \
+		+symbols=100000 +seed=19 +out=$(@D)/
+	@touch $@
+
+.PHONY: test-top-far
+test-top-far: $(TB_BUILD)/far-silent/done $(TB_BUILD)/far-in_echo/done
+
+TOP_TESTS += test-top-far
