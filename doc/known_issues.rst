@@ -17,6 +17,29 @@ Failing tests
   structure, which is an architecture change.
 - ``test:echo_taps-len15_con4`` ERLE is 38.9 dB against 40 dB (300 kHz corner), same cause.
 
+- ``test:apb_chain`` A write whose setup phase is the cycle right after the access phase of a read never
+  gets ``pready``: the bus-functional model gives up after 16 cycles. The register specification allows no
+  wait state, and APB3 allows a setup phase right after an access phase.
+- ``test:force`` Checked against the force rule of the interface specification (a clamped force counts as a
+  saturation of its loop). The echo canceller and the DFE clamp the word but do not count it, the tail gain
+  at window index 127 answers with ``pslverr`` until the echo tail section is merged, and the register
+  bank's bound checker stops the run at the first ``BW_TRAIN`` write because it expects no force from that
+  address, although the register map makes ``BW_TRAIN`` a forced register. The front-end loops and the FFE
+  count as specified.
+- ``test:role_change-p200`` After the slave loses the link and restarts as master, the cold start is as
+  specified (``ROLE_MASTER`` 1, ``FREQ`` 0 and no code move in window 1, echo taps 15 dB down) and the link
+  returns 101,900 symbols after the schedule restart, but ``TRAIN_FAIL.SEARCH`` is set in the first cycles
+  of window 2. The state log shows a failed search and a retrain about 30 symbols into window 2, where no
+  failure condition of the sequencer document holds. Without the echo tail section the run also fails on
+  ``EC_TAIL``.
+- ``test:role_change-m200`` Same as ``role_change-p200`` (taps 23 dB down).
+- ``test:holdover-p1`` ERLE 33.7 dB against 40 dB on the RTL without the echo tail section (``EC_TAIL``
+  answers with ``pslverr``). Slicer SNR 31.2 dB, zero errors and zero code changes meet their targets.
+- ``test:holdover-m1`` Same as ``holdover-p1`` (ERLE 33.8 dB).
+- ``test:drift-wander`` The sampling phase lags the 4-code wander by up to 4.09 codes in a 5,000-symbol
+  block against 3 codes (the dead band's 2.5 codes and half a code), and the ERLE is 32.7 dB without the
+  echo tail section. No link loss, zero errors, slicer SNR 30.6 dB.
+
 Missed targets
 --------------
 

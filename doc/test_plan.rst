@@ -354,13 +354,23 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      - DR-7
    * - ``master_slips``
      - ``test-top-drift``
-     - Master cold start on ``len07_con4``, then the round trip drifts at one code per 1,000 symbols with
-       every loop adapting: two net revolutions down, four up and two down (``drift-revolutions``). After
-       each slip the drift stops, and the ERLE of a snapshot over the 8,000 symbols after a settling time of
-       2,000 must be at least 40 dB. Four forward and four backward slips in ``CNT_SLIP_*``, no link loss,
-       at most 8 symbol errors per backward slip and slicer SNR at least 21 dB over the run.
+     - Master cold start on ``len07_con4`` with every loop adapting, then the round trip drifts until the
+       next slip of a plan, stops, and the ERLE of a snapshot over the 8,000 symbols after a settling time
+       of 2,000 must be at least 40 dB. ``drift-crossing`` starts from a lock point a few codes below the
+       wrap (far-end phase 0.83 UI) and drifts at 2 ppm for one forward slip and one backward slip back.
+       ``drift-revolutions`` (in ``test-top-drift-long``, not part of ``make test``) drifts at one code per
+       1,000 symbols for two net revolutions down, four up and two down. The slips in ``CNT_SLIP_*`` must
+       follow the plan, with no link loss, at most 8 symbol errors per backward slip and a slicer SNR of at
+       least 21 dB over the run.
      - Use case 3
      - DR-4, R2-1
+   * - ``apb_chain``
+     - ``test-top-force``
+     - Pairs of transfers to ``IRQ_ENABLE`` whose second setup phase is the cycle right after the first
+       access phase, in all four orders of read and write. Each completes without a wait state and a read
+       returns the last written value.
+     - Register bank
+     -
    * - ``force``
      - ``test-top-force``
      - Manual mode with every loop held and both transmitters off. Out-of-range words at both ends and an

@@ -318,6 +318,7 @@ module dfy_tb
       "holdover_master", "role_change", "far_silent", "far_in_echo": test_startup(test);
       "master_drift", "master_slips": test_drift(test);
       "force": test_force();
+      "apb_chain": test_apb_chain();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -19,16 +19,17 @@ endfunction
 
 // APB access that reports pslverr instead of ending the test
 task automatic force_transfer(input logic [APB_ADDR_W-1:0] addr, input bit write,
-                              input logic [31:0] word, output logic [31:0] data, output bit error);
+                              input logic [31:0] word, output logic [31:0] data, output bit error,
+                              input bit chain = 1'b0);
   logic raw_error;
-  apb.transfer(addr, write, word, data, raw_error);
+  bus_access(addr, write, word, data, raw_error, chain);
   error = raw_error;
 endtask
 
-task automatic force_counter(input cnt_e index, output int value);
+task automatic force_counter(input cnt_e index, output int value, input bit chain = 1'b0);
   logic [31:0] word;
   bit error;
-  force_transfer(REG_CNT_BASE + 12'(4 * int'(index)), 1'b0, '0, word, error);
+  force_transfer(REG_CNT_BASE + 12'(4 * int'(index)), 1'b0, '0, word, error, chain);
   value = int'(word[CNT_W-1:0]);
 endtask
 
@@ -46,8 +47,7 @@ task automatic force_one(input string name, input logic [APB_ADDR_W-1:0] addr,
 
   force_counter(counter, count_before);
   force_transfer(addr, 1'b1, word, unused, error);
-  apb.back_to_back();
-  force_counter(counter, count_after);
+  force_counter(counter, count_after, 1'b1);
   force_expect(!error, $sformatf("%s: write 0x%08h to 0x%03h got pslverr", name, word, addr));
   if (window) begin
     force_transfer(REG_CMD, 1'b1, 32'(1 << CMD_SNAPSHOT), unused, error);
@@ -120,7 +120,6 @@ task automatic force_irq(input string name, input logic [APB_ADDR_W-1:0] addr,
 
   force_counter(counter, count);
   while (count < 32'hFFFE) begin
-    apb.back_to_back();
     force_transfer(addr, 1'b1, word, unused, error);
     count++;
   end
@@ -173,12 +172,12 @@ task automatic test_force();
 
   // Every loop held, so only the forces move a state
   foreach (modes[k]) modes[k] = MODE_HOLD;
-  apb_write(REG_CTRL, 32'((1 << CTRL_MANUAL) | (1 << CTRL_ENABLE)));
-  apb_write(REG_MANUAL_MODE, manual_word(modes, 0));
-  apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_CNT_SAT));
+  st_write(REG_CTRL, 32'((1 << CTRL_MANUAL) | (1 << CTRL_ENABLE)));
+  st_write(REG_MANUAL_MODE, manual_word(modes, 0));
+  st_write(REG_IRQ_ENABLE, 32'(1 << IRQ_CNT_SAT));
   wait_cycles(200);
-  apb_write(REG_CNT_CLEAR, 32'hFFF);
-  apb_write(REG_IRQ_STATUS, 32'h3F);
+  st_write(REG_CNT_CLEAR, 32'hFFF);
+  st_write(REG_IRQ_STATUS, 32'h3F);
 
   // One counter all the way to 0xFFFF, then cleared for the table
   case (irq_loop)
@@ -200,13 +199,13 @@ task automatic test_force();
     end
   endcase
   force_irq(irq_loop, irq_addr, 32'h7FFF_FFFF, irq_counter);
-  apb_write(REG_CNT_CLEAR, 32'hFFF);
+  st_write(REG_CNT_CLEAR, 32'hFFF);
 
   // A gain of 16383 fits FORCE_AGC, and a word beyond the echo taps is refused
-  apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 16383));
+  st_write(REG_FORCE_AGC, force_agc_word(1'b1, 16383));
   wait_cycles(4);
   force_counter(CNT_SAT_FE, count_before);
-  apb_write(REG_FORCE_AGC, force_agc_word(1'b0, 16383));
+  st_write(REG_FORCE_AGC, force_agc_word(1'b0, 16383));
   force_transfer(REG_EC_COEF_BASE + 12'(4 * EC_TAPS), 1'b1, 32'h7FFF_FFFF, unused, error);
   force_counter(CNT_SAT_FE, count_after);
   force_expect(count_after == count_before, $sformatf(
@@ -215,16 +214,16 @@ task automatic test_force();
 
   // FORCE_PI walks and never clamps
   force_counter(CNT_SAT_TR, count_before);
-  apb_write(REG_FORCE_PI, force_pi_word(1'b1, 100));
+  st_write(REG_FORCE_PI, force_pi_word(1'b1, 100));
   wait_cycles(150);
-  apb_read(REG_PI_CODE, word);
+  st_read(REG_PI_CODE, word);
   force_counter(CNT_SAT_TR, count_after);
   force_expect(word[PI_W-1:0] == 7'd100 && count_after == count_before, $sformatf(
                "FORCE_PI to 100: PI_CODE %0d, CNT_SAT_TR moved by %0d",
                word[PI_W-1:0],
                count_after - count_before
                ));
-  apb_write(REG_FORCE_PI, force_pi_word(1'b0, 100));
+  st_write(REG_FORCE_PI, force_pi_word(1'b0, 100));
 
   // Coefficient windows, then the front-end loop states read back live
   force_add_loop("ec_tap_0", REG_EC_COEF_BASE, CNT_SAT_EC, 1'b1, 32'h0080_0000, ForceMaxSigned24,
@@ -264,7 +263,7 @@ task automatic test_force();
 
   foreach (force_names[i]) begin
     if (force_names[i] == "agc_held" || force_names[i] == "bw_train") begin
-      apb_write(REG_FORCE_AGC, force_agc_word(force_names[i] == "agc_held", 2048));
+      st_write(REG_FORCE_AGC, force_agc_word(force_names[i] == "agc_held", 2048));
       wait_cycles(4);
     end
     force_one(force_names[i], force_addrs[i], force_words[i], force_expected[i], force_counters[i],
@@ -285,4 +284,34 @@ task automatic test_force();
     u_recorder.write_summary();
     fail($sformatf("%0d of %0d force checks: %s", force_failures.size(), force_checks, reasons));
   end
+endtask
+
+// Back-to-back transfers in every order, each setup phase in the cycle after the previous access
+task automatic test_apb_chain();
+  logic [31:0] data;
+  logic [31:0] last = '0;
+  logic error;
+  string order[4] = '{
+      "write after read",
+      "read after write",
+      "write after write",
+      "read after read"
+  };
+  bit first_write[4] = '{1'b0, 1'b1, 1'b1, 1'b0};
+  bit second_write[4] = '{1'b1, 1'b0, 1'b1, 1'b0};
+
+  apply_reset();
+  wait_cycles(20);
+  foreach (order[i]) begin
+    $display("apb_chain: %s", order[i]);
+    bus_access(REG_IRQ_ENABLE, first_write[i], 32'(2 * i + 1), data, error);
+    if (first_write[i]) last = 32'(2 * i + 1);
+    bus_access(REG_IRQ_ENABLE, second_write[i], 32'(2 * i + 2), data, error, 1'b1);
+    force_expect(!error, $sformatf("%s: pslverr", order[i]));
+    if (second_write[i]) last = 32'(2 * i + 2);
+    else
+      force_expect(data == last, $sformatf(
+                   "%s: IRQ_ENABLE reads 0x%08h, expected 0x%08h", order[i], data, last));
+  end
+  if (force_failures.size() != 0) fail(force_failures[0]);
 endtask

@@ -20,7 +20,17 @@ $(TB_BUILD)/drift-slow/done: $(TB_BIN)
 		+out=$(@D)/
 	@touch $@
 
-# Two net revolutions down, four up and two down again, one code per 1,000 symbols
+# One slip up and one back across the wrap at 2 ppm of round-trip drift, from a lock point a few
+# codes below it
+$(TB_BUILD)/drift-crossing/done: $(TB_BIN)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) drift-crossing -- $(TB_BIN) +test=master_slips +name=drift-crossing \
+		+profile=$(TB_DRIFT_PROFILE) +fe_offset=0.83 +slips=ud +slip_rate=0.00025 +symbols=100000 \
+		+watchdog=2000000 +seed=17 +out=$(@D)/
+	@touch $@
+
+# Two net revolutions down, four up and two down again, one code per 1,000 symbols, outside the
+# CI set
 $(TB_BUILD)/drift-revolutions/done: $(TB_BIN)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(RUN_TEST) drift-revolutions -- $(TB_BIN) +test=master_slips +name=drift-revolutions \
@@ -29,7 +39,7 @@ $(TB_BUILD)/drift-revolutions/done: $(TB_BIN)
 	@touch $@
 
 .PHONY: test-top-drift test-top-drift-long
-test-top-drift: $(TB_BUILD)/drift-wander/done $(TB_BUILD)/drift-revolutions/done
-test-top-drift-long: $(TB_BUILD)/drift-slow/done
+test-top-drift: $(TB_BUILD)/drift-wander/done $(TB_BUILD)/drift-crossing/done
+test-top-drift-long: $(TB_BUILD)/drift-slow/done $(TB_BUILD)/drift-revolutions/done
 
 TOP_TESTS += test-top-drift

@@ -10,3 +10,11 @@ $(TB_BUILD)/force/done: $(TB_BIN)
 test-top-force: $(TB_BUILD)/force/done
 
 TOP_TESTS += test-top-force
+
+# Back-to-back APB transfers in every order
+$(TB_BUILD)/apb_chain/done: $(TB_BIN)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) apb_chain -- $(TB_BIN) +test=apb_chain +name=apb_chain +seed=18 +out=$(@D)/
+	@touch $@
+
+test-top-force: $(TB_BUILD)/apb_chain/done
