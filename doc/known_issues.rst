@@ -17,9 +17,6 @@ Failing tests
   structure, which is an architecture change.
 - ``test:echo_taps-len15_con4`` ERLE is 38.9 dB against 40 dB (300 kHz corner), same cause.
 
-- ``test:apb_chain`` A write whose setup phase is the cycle right after the access phase of a read never
-  gets ``pready``: the bus-functional model gives up after 16 cycles. The register specification allows no
-  wait state, and APB3 allows a setup phase right after an access phase.
 - ``test:force`` Checked against the force rule of the interface specification (a clamped force counts as a
   saturation of its loop). The echo canceller and the DFE clamp the word but do not count it, the tail gain
   at window index 127 answers with ``pslverr`` until the echo tail section is merged, and the register

@@ -368,7 +368,7 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      - ``test-top-force``
      - Pairs of transfers to ``IRQ_ENABLE`` whose second setup phase is the cycle right after the first
        access phase, in all four orders of read and write. Each completes without a wait state and a read
-       returns the last written value.
+       returns the last written value. The force test relies on this timing for its counter reads.
      - Register bank
      -
    * - ``force``

@@ -7,11 +7,29 @@ localparam int SlipErleWindow = 8000;
 localparam int SlipErleRecord = 60000;
 localparam int SlipErrorsPerBackward = 8;
 
+// Master slips seen at pi_code, with the cycle of each
+longint drift_slips[2] = '{0, 0};
+logic [PI_W-1:0] drift_code_before = '0;
+
+always @(posedge clk) begin
+  if (rst_n && role_master) begin
+    if (drift_code_before == PI_W'(PI_STEPS - 1) && pi_code == '0) begin
+      drift_slips[0]++;
+      $display("slip: forward at cycle %0d", edge_count);
+    end
+    if (drift_code_before == '0 && pi_code == PI_W'(PI_STEPS - 1)) begin
+      drift_slips[1]++;
+      $display("slip: backward at cycle %0d", edge_count);
+    end
+  end
+  drift_code_before = pi_code;
+end
+
 // Sampling phase against the far-end grid, block by block, relative to the phase before the drift
-bit drift_monitor_on = 1'b0;
+bit  drift_monitor_on = 1'b0;
 real drift_phase_ref = 0.0;
 real drift_phase_worst = 0.0;
-int drift_blocks = 0;
+int  drift_blocks = 0;
 
 function automatic real drift_circular(input real ticks);
   real value = ticks;
@@ -111,6 +129,7 @@ task automatic test_master_slips();
   int offset;
   real snr_db;
   real worst_erle = 1.0e9;
+  int erle_count = 0;
   int counts[2];
   int expected[2] = '{0, 0};
   int losses;
@@ -142,25 +161,29 @@ task automatic test_master_slips();
   startup_erle_on = 1'b1;
   for (int i = 0; i < plan.len(); i++) begin
     up = (plan[i] == "u");
-    expected[up?0 : 1]++;
+    if (up) expected[0]++;
+    else expected[1]++;
     u_line.drift(up ? rate : -rate);
     leg_start = edge_count;
-    do begin
-      startup_watch(500, -1, spent);
-      startup_read_counter(CNT_SLIP_FWD, counts[0]);
-      startup_read_counter(CNT_SLIP_BWD, counts[1]);
-    end while ((counts[0] < expected[0] || counts[1] < expected[1]) &&
-               edge_count - leg_start < longint'(200.0 / rate));
+    while ((drift_slips[0] < expected[0] || drift_slips[1] < expected[1]) &&
+           edge_count - leg_start < longint'(200.0 / rate))
+    @(posedge clk);
     u_line.drift(0.0);
-    if (counts[0] != expected[0] || counts[1] != expected[1]) begin
-      startup_check(
-          1'b0, $sformatf(
-          "slip %0d of %s: counters %0d forward, %0d backward", i + 1, plan, counts[0], counts[1]));
+    startup_watch(SlipSettle, -1, spent);
+    if (drift_slips[0] != expected[0] || drift_slips[1] != expected[1]) begin
+      startup_check(1'b0, $sformatf(
+                    "slip %0d of %s: %0d forward and %0d backward slips at pi_code",
+                    i + 1,
+                    plan,
+                    drift_slips[0],
+                    drift_slips[1]
+                    ));
       break;
     end
 
-    startup_watch(SlipSettle + SlipErleWindow, -1, spent);
+    startup_watch(SlipErleWindow, -1, spent);
     startup_erle(erle_db, offset, SlipErleWindow);
+    erle_count++;
     startup_erle_on = 1'b1;
     if (startup_echo.size() > SlipErleRecord) begin
       startup_echo = startup_echo[startup_echo.size()-SlipErleRecord:$];
@@ -178,20 +201,31 @@ task automatic test_master_slips();
   errors  = u_monitor.errors;
   checked = u_monitor.checked;
   startup_read_counter(CNT_LINK_LOSS, losses);
+  startup_read_counter(CNT_SLIP_FWD, counts[0]);
+  startup_read_counter(CNT_SLIP_BWD, counts[1]);
   backward = expected[1];
 
-  startup_figure(target, "slips_forward", $sformatf("%0d", counts[0]), $sformatf("%0d", expected[0]
-                 ), counts[0] == expected[0]);
-  startup_figure(target, "slips_backward", $sformatf("%0d", counts[1]), $sformatf("%0d", expected[1]
-                 ), counts[1] == expected[1]);
-  startup_figure(target, "worst_erle_db", $sformatf("%.2f", worst_erle), ">= 40.0",
-                 worst_erle >= ErleTarget);
+  startup_figure(target, "slips_forward", $sformatf("%0d", drift_slips[0]), $sformatf(
+                 "%0d", expected[0]), drift_slips[0] == expected[0]);
+  startup_figure(target, "slips_backward", $sformatf("%0d", drift_slips[1]), $sformatf(
+                 "%0d", expected[1]), drift_slips[1] == expected[1]);
+  startup_figure(target, "worst_erle_db", erle_count > 0 ? $sformatf("%.2f", worst_erle) : "none",
+                 ">= 40.0", erle_count > 0 && worst_erle >= ErleTarget);
   startup_figure(target, "link_losses", $sformatf("%0d", losses), "0", losses == 0);
   startup_figure(target, "symbol_errors", $sformatf("%0d", errors), $sformatf(
                  "<= %0d", SlipErrorsPerBackward * backward),
                  errors <= SlipErrorsPerBackward * backward);
   startup_figure(target, "snr_db", $sformatf("%.2f", snr_db), ">= 21.0",
                  snr_db >= StartupSnrTarget);
+  startup_check(erle_count == plan.len(), $sformatf(
+                "ERLE measured after %0d of %0d slips", erle_count, plan.len()));
+  startup_check(counts[0] == int'(drift_slips[0]) && counts[1] == int'(drift_slips[1]), $sformatf(
+                "CNT_SLIP_FWD %0d and CNT_SLIP_BWD %0d, %0d and %0d slips at pi_code",
+                counts[0],
+                counts[1],
+                drift_slips[0],
+                drift_slips[1]
+                ));
   startup_check(losses == 0, $sformatf("%0d link losses", losses));
   startup_check(errors <= SlipErrorsPerBackward * backward, $sformatf("%0d symbol errors", errors));
   startup_check(snr_db >= StartupSnrTarget, $sformatf("slicer SNR %.2f dB", snr_db));

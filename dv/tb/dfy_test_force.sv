@@ -17,12 +17,14 @@ function automatic void force_expect(input bit ok, input string reason);
   end
 endfunction
 
-// APB access that reports pslverr instead of ending the test
+// APB access that reports pslverr instead of ending the test. chain starts the setup phase in the
+// cycle after the previous access phase.
 task automatic force_transfer(input logic [APB_ADDR_W-1:0] addr, input bit write,
                               input logic [31:0] word, output logic [31:0] data, output bit error,
                               input bit chain = 1'b0);
   logic raw_error;
-  bus_access(addr, write, word, data, raw_error, chain);
+  if (chain) apb.back_to_back();
+  apb.transfer(addr, write, word, data, raw_error);
   error = raw_error;
 endtask
 
@@ -172,12 +174,12 @@ task automatic test_force();
 
   // Every loop held, so only the forces move a state
   foreach (modes[k]) modes[k] = MODE_HOLD;
-  st_write(REG_CTRL, 32'((1 << CTRL_MANUAL) | (1 << CTRL_ENABLE)));
-  st_write(REG_MANUAL_MODE, manual_word(modes, 0));
-  st_write(REG_IRQ_ENABLE, 32'(1 << IRQ_CNT_SAT));
+  apb_write(REG_CTRL, 32'((1 << CTRL_MANUAL) | (1 << CTRL_ENABLE)));
+  apb_write(REG_MANUAL_MODE, manual_word(modes, 0));
+  apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_CNT_SAT));
   wait_cycles(200);
-  st_write(REG_CNT_CLEAR, 32'hFFF);
-  st_write(REG_IRQ_STATUS, 32'h3F);
+  apb_write(REG_CNT_CLEAR, 32'hFFF);
+  apb_write(REG_IRQ_STATUS, 32'h3F);
 
   // One counter all the way to 0xFFFF, then cleared for the table
   case (irq_loop)
@@ -199,13 +201,13 @@ task automatic test_force();
     end
   endcase
   force_irq(irq_loop, irq_addr, 32'h7FFF_FFFF, irq_counter);
-  st_write(REG_CNT_CLEAR, 32'hFFF);
+  apb_write(REG_CNT_CLEAR, 32'hFFF);
 
   // A gain of 16383 fits FORCE_AGC, and a word beyond the echo taps is refused
-  st_write(REG_FORCE_AGC, force_agc_word(1'b1, 16383));
+  apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 16383));
   wait_cycles(4);
   force_counter(CNT_SAT_FE, count_before);
-  st_write(REG_FORCE_AGC, force_agc_word(1'b0, 16383));
+  apb_write(REG_FORCE_AGC, force_agc_word(1'b0, 16383));
   force_transfer(REG_EC_COEF_BASE + 12'(4 * EC_TAPS), 1'b1, 32'h7FFF_FFFF, unused, error);
   force_counter(CNT_SAT_FE, count_after);
   force_expect(count_after == count_before, $sformatf(
@@ -214,16 +216,16 @@ task automatic test_force();
 
   // FORCE_PI walks and never clamps
   force_counter(CNT_SAT_TR, count_before);
-  st_write(REG_FORCE_PI, force_pi_word(1'b1, 100));
+  apb_write(REG_FORCE_PI, force_pi_word(1'b1, 100));
   wait_cycles(150);
-  st_read(REG_PI_CODE, word);
+  apb_read(REG_PI_CODE, word);
   force_counter(CNT_SAT_TR, count_after);
   force_expect(word[PI_W-1:0] == 7'd100 && count_after == count_before, $sformatf(
                "FORCE_PI to 100: PI_CODE %0d, CNT_SAT_TR moved by %0d",
                word[PI_W-1:0],
                count_after - count_before
                ));
-  st_write(REG_FORCE_PI, force_pi_word(1'b0, 100));
+  apb_write(REG_FORCE_PI, force_pi_word(1'b0, 100));
 
   // Coefficient windows, then the front-end loop states read back live
   force_add_loop("ec_tap_0", REG_EC_COEF_BASE, CNT_SAT_EC, 1'b1, 32'h0080_0000, ForceMaxSigned24,
@@ -263,7 +265,7 @@ task automatic test_force();
 
   foreach (force_names[i]) begin
     if (force_names[i] == "agc_held" || force_names[i] == "bw_train") begin
-      st_write(REG_FORCE_AGC, force_agc_word(force_names[i] == "agc_held", 2048));
+      apb_write(REG_FORCE_AGC, force_agc_word(force_names[i] == "agc_held", 2048));
       wait_cycles(4);
     end
     force_one(force_names[i], force_addrs[i], force_words[i], force_expected[i], force_counters[i],
@@ -303,15 +305,16 @@ task automatic test_apb_chain();
   apply_reset();
   wait_cycles(20);
   foreach (order[i]) begin
-    $display("apb_chain: %s", order[i]);
-    bus_access(REG_IRQ_ENABLE, first_write[i], 32'(2 * i + 1), data, error);
+    apb.transfer(REG_IRQ_ENABLE, first_write[i], 32'(2 * i + 1), data, error);
+    apb.back_to_back();
+    apb.transfer(REG_IRQ_ENABLE, second_write[i], 32'(2 * i + 2), data, error);
     if (first_write[i]) last = 32'(2 * i + 1);
-    bus_access(REG_IRQ_ENABLE, second_write[i], 32'(2 * i + 2), data, error, 1'b1);
     force_expect(!error, $sformatf("%s: pslverr", order[i]));
     if (second_write[i]) last = 32'(2 * i + 2);
     else
       force_expect(data == last, $sformatf(
                    "%s: IRQ_ENABLE reads 0x%08h, expected 0x%08h", order[i], data, last));
+    $display("apb_chain: %s checked", order[i]);
   end
   if (force_failures.size() != 0) fail(force_failures[0]);
 endtask

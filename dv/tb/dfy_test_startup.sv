@@ -15,56 +15,6 @@ localparam longint OpenCableSymbols = 66667;
 localparam real EchoStepGain = 2.0;
 localparam int EchoStepShift = 16;
 
-// One process drives the APB master for the start-up, drift and force tests. Verilator copies a
-// task into every call site, so the tests only hand their transfers to this process and wait.
-logic [APB_ADDR_W-1:0] bus_addr = '0;
-logic [31:0] bus_wdata = '0;
-logic [31:0] bus_rdata;
-logic bus_error;
-bit bus_write = 1'b0;
-bit bus_chain = 1'b0;
-bit bus_request = 1'b0;
-
-initial begin
-  logic [31:0] data;
-  logic error;
-  forever begin
-    wait (bus_request);
-    if (bus_chain) apb.back_to_back();
-    apb.transfer(bus_addr, bus_write, bus_wdata, data, error);
-    bus_rdata   = data;
-    bus_error   = error;
-    bus_request = 1'b0;
-  end
-end
-
-// chain starts the setup phase right after the previous transfer, with no idle cycle
-task automatic bus_access(input logic [APB_ADDR_W-1:0] addr, input bit write,
-                          input logic [31:0] wdata, output logic [31:0] rdata, output logic error,
-                          input bit chain = 1'b0);
-  bus_addr    = addr;
-  bus_write   = write;
-  bus_wdata   = wdata;
-  bus_chain   = chain;
-  bus_request = 1'b1;
-  wait (!bus_request);
-  rdata = bus_rdata;
-  error = bus_error;
-endtask
-
-task automatic st_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
-  logic error;
-  bus_access(addr, 1'b0, '0, data, error);
-  if (error) fail($sformatf("APB read 0x%03h: pslverr", addr));
-endtask
-
-task automatic st_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
-  logic [31:0] unused;
-  logic error;
-  bus_access(addr, 1'b1, data, unused, error);
-  if (error) fail($sformatf("APB write 0x%03h = 0x%08h: pslverr", addr, data));
-endtask
-
 // Port events in edges since the start of the run
 longint startup_rise = -1;
 longint startup_fall = -1;
@@ -127,13 +77,13 @@ task automatic startup_poll();
   logic [31:0] level;
   int state;
   string line;
-  st_read(REG_STATUS, status);
+  apb_read(REG_STATUS, status);
   state = int'(status[STATUS_STATE_LSB+:STATUS_STATE_W]);
   if (state == startup_last_state) return;
-  st_read(REG_MSE, mse);
-  st_read(REG_TRAIN_FAIL, fails);
-  st_read(REG_PI_CODE, code);
-  st_read(REG_LEVEL, level);
+  apb_read(REG_MSE, mse);
+  apb_read(REG_TRAIN_FAIL, fails);
+  apb_read(REG_PI_CODE, code);
+  apb_read(REG_LEVEL, level);
   line = $sformatf(
       "%0d %s (window %0d) mse %0d level %0d train_fail 0x%02h pi_code %0d link_ok %0b",
       edge_count,
@@ -189,7 +139,7 @@ endtask
 
 task automatic startup_read_counter(input cnt_e index, output int value);
   logic [31:0] word;
-  st_read(REG_CNT_BASE + 12'(4 * int'(index)), word);
+  apb_read(REG_CNT_BASE + 12'(4 * int'(index)), word);
   value = int'(word[CNT_W-1:0]);
 endtask
 
@@ -226,17 +176,17 @@ task automatic startup_erle(output real erle_db, output int best_offset,
   real value;
   real estimate;
 
-  st_read(REG_EC_CFG, word);
+  apb_read(REG_EC_CFG, word);
   bulk = int'(word[EC_CFG_BULK_LSB+:EC_BULK_W]);
-  st_write(REG_CMD, 32'(1 << CMD_SNAPSHOT));
+  apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT));
   startup_erle_on = 1'b0;
   for (int k = 0; k < EC_TAPS; k++) begin
-    st_read(REG_EC_COEF_BASE + 12'(4 * k), word);
+    apb_read(REG_EC_COEF_BASE + 12'(4 * k), word);
     taps[k] = real'($signed(word)) / 4096.0;
   end
-  bus_access(REG_EC_COEF_BASE + 12'(4 * EC_TAIL_INDEX), 1'b0, '0, word, error);
+  apb.transfer(REG_EC_COEF_BASE + 12'(4 * EC_TAIL_INDEX), 1'b0, '0, word, error);
   tail_gain = error ? 0.0 : real'($signed(word)) / 4096.0;
-  bus_access(REG_EC_TAIL, 1'b0, '0, word, error);
+  apb.transfer(REG_EC_TAIL, 1'b0, '0, word, error);
   pole  = error ? 0.0 : startup_tail_pole(word);
 
   last  = startup_echo.size() - 8;
@@ -315,9 +265,9 @@ task automatic startup_program_tail();
   logic [31:0] value;
   logic error;
   word = ec_tail_word(u_line.hp_corner_hz);
-  bus_access(REG_EC_TAIL, 1'b1, word, value, error);
+  apb.transfer(REG_EC_TAIL, 1'b1, word, value, error);
   startup_check(!error, $sformatf("EC_TAIL write 0x%08h got pslverr", word));
-  bus_access(REG_EC_TAIL, 1'b0, '0, value, error);
+  apb.transfer(REG_EC_TAIL, 1'b0, '0, value, error);
   startup_check(!error && value == word, $sformatf(
                 "EC_TAIL reads 0x%08h (pslverr %0b), written 0x%08h", value, error, word));
   $display("EC_TAIL 0x%08h for the %.0f Hz corner, reads 0x%08h", word, u_line.hp_corner_hz, value);
@@ -655,9 +605,9 @@ localparam real FreqLsbPpm = 1.0e6 / 2147483648.0;
 task automatic startup_tap_energy(output real energy);
   logic [31:0] word;
   energy = 0.0;
-  st_write(REG_CMD, 32'(1 << CMD_SNAPSHOT));
+  apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT));
   for (int k = 0; k < EC_TAPS; k++) begin
-    st_read(REG_EC_COEF_BASE + 12'(4 * k), word);
+    apb_read(REG_EC_COEF_BASE + 12'(4 * k), word);
     energy += real'($signed(word)) * real'($signed(word));
   end
 endtask
@@ -694,7 +644,7 @@ task automatic test_role_change();
   end
   startup_full_duplex();
   startup_watch(5000, -1, spent);
-  st_read(REG_FREQ, word);
+  apb_read(REG_FREQ, word);
   freq_before = real'($signed(word)) * FreqLsbPpm;
   startup_tap_energy(energy_before);
   startup_read_counter(CNT_SLIP_FWD, slips_before[0]);
@@ -717,7 +667,7 @@ task automatic test_role_change();
   wait_cycles(RoleRestartGap / 2);
   startup_tap_energy(energy_after);
   drop_db = (energy_after > 0.0) ? 10.0 * $log10(energy_after / energy_before) : -300.0;
-  st_read(REG_STATUS, word);
+  apb_read(REG_STATUS, word);
   role_seen = word[STATUS_ROLE_MASTER];
 
   // Window 1 as master: timing held with a cleared integrator, so the code stands still
@@ -726,7 +676,7 @@ task automatic test_role_change();
   wait_cycles(16);
   code_last  = pi_code;
   code_moves = 0;
-  st_read(REG_FREQ, word);
+  apb_read(REG_FREQ, word);
   freq_after = real'($signed(word)) * FreqLsbPpm;
   while (int'(u_phy.state) == 1) begin
     @(posedge clk);
@@ -738,7 +688,7 @@ task automatic test_role_change();
 
   startup_watch(StartupTimeout, 1, spent);
   if (link_ok) relink = startup_rise - u_phy.start_before(startup_rise);
-  st_read(REG_TRAIN_FAIL, fails);
+  apb_read(REG_TRAIN_FAIL, fails);
 
   startup_figure(target, "role_master", $sformatf("%0b", role_seen), "1", role_seen);
   startup_figure(target, "train_fail", $sformatf("0x%02h", fails[FAIL_W-1:0]), "0x00",
@@ -798,7 +748,7 @@ task automatic test_far_silent();
     startup_read_counter(cnt_e'(index), count);
     saturations += count;
   end
-  st_read(REG_FREQ, word);
+  apb_read(REG_FREQ, word);
   startup_figure(target, "link_ok_rises", $sformatf("%0d", startup_rises), "0", startup_rises == 0);
   startup_figure(target, "saturation_counts", $sformatf("%0d", saturations), "0", saturations == 0);
   startup_figure(target, "freq_lsb", $sformatf("%0d", $signed(word)), "reported", 1'b1);
@@ -829,7 +779,7 @@ task automatic test_far_in_echo();
   wait_cycles(FarInEchoStart);
   u_phy.far_override = 2;
   wait (int'(u_phy.state) == 2);
-  st_read(REG_TRAIN_FAIL, fails);
+  apb_read(REG_TRAIN_FAIL, fails);
   startup_read_counter(CNT_RETRAIN, retrains);
   u_phy.far_override = 0;
   startup_figure(target, "train_fail_far_end", $sformatf("%0b", fails[FAIL_FAR_END_IN_ECHO]), "1",
