@@ -16,7 +16,6 @@ Failing tests
   throughout gives the best figure, 38.1 dB. Reaching 40 dB needs a tail canceller or another wander-loop
   structure, which is an architecture change.
 - ``test:echo_taps-len15_con4`` ERLE is 38.9 dB against 40 dB (300 kHz corner), same cause.
-
 - ``test:force`` Checked against the force rule of the interface specification (a clamped force counts as a
   saturation of its loop). The echo canceller and the DFE clamp the word but do not count it, the tail gain
   at window index 127 answers with ``pslverr`` until the echo tail section is merged, and the register
@@ -36,6 +35,11 @@ Failing tests
 - ``test:drift-wander`` The sampling phase lags the 4-code wander by up to 4.09 codes in a 5,000-symbol
   block against 3 codes (the dead band's 2.5 codes and half a code), and the ERLE is 32.7 dB without the
   echo tail section. No link loss, zero errors, slicer SNR 30.6 dB.
+- ``test:drift-revolutions`` At one code per 1,000 symbols the echo canceller's tracking gears cannot follow
+  the master's code, which moves the echo by about -37 dB of its power per code. After the first two
+  backward slips the ERLE is 28.9 and 25.6 dB against 40 dB, the link is lost three times on the way to the
+  first forward slip and the run ends with 44,830 symbol errors (slicer SNR 12.8 dB). The run is in
+  ``test-top-drift-long`` and was made on the RTL without the echo tail section.
 
 Missed targets
 --------------

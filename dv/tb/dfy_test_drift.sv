@@ -131,6 +131,7 @@ task automatic test_master_slips();
   real worst_erle = 1.0e9;
   int erle_count = 0;
   int counts[2];
+  int base[2];
   int expected[2] = '{0, 0};
   int losses;
   longint spent;
@@ -159,6 +160,9 @@ task automatic test_master_slips();
   startup_echo.delete();
   startup_tx.delete();
   startup_erle_on = 1'b1;
+  startup_read_counter(CNT_SLIP_FWD, base[0]);
+  startup_read_counter(CNT_SLIP_BWD, base[1]);
+  drift_slips = '{0, 0};
   for (int i = 0; i < plan.len(); i++) begin
     up = (plan[i] == "u");
     if (up) expected[0]++;
@@ -203,6 +207,8 @@ task automatic test_master_slips();
   startup_read_counter(CNT_LINK_LOSS, losses);
   startup_read_counter(CNT_SLIP_FWD, counts[0]);
   startup_read_counter(CNT_SLIP_BWD, counts[1]);
+  counts[0] -= base[0];
+  counts[1] -= base[1];
   backward = expected[1];
 
   startup_figure(target, "slips_forward", $sformatf("%0d", drift_slips[0]), $sformatf(

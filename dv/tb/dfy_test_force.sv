@@ -125,6 +125,9 @@ task automatic force_irq(input string name, input logic [APB_ADDR_W-1:0] addr,
     force_transfer(addr, 1'b1, word, unused, error);
     count++;
   end
+  // Other counters (large slicer errors on the forced states) may have reached 0xFFFF meanwhile
+  force_transfer(REG_CNT_CLEAR, 1'b1, 32'hFFF & ~(32'h1 << int'(counter)), unused, error);
+  force_transfer(REG_IRQ_STATUS, 1'b1, 32'(1 << IRQ_CNT_SAT), unused, error);
   force_counter(counter, count);
   force_transfer(REG_IRQ_STATUS, 1'b0, '0, status, error);
   irq_before = irq;
