@@ -323,8 +323,8 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        with a cleared integrator and a phase without a pending move), no slip is counted there, and the echo
        tap energy in a snapshot taken in the restart gap (transmitter off for 2,000 symbols, so the taps
        cannot adapt) is at least 10 dB below the slave's. ``link_ok`` returns within 150,000 symbols of the
-       schedule restart, and 20,000 symbols of full duplex follow with zero errors and a slicer SNR of at
-       least 21 dB.
+       schedule restart with ``TRAIN_FAIL`` still 0, and 20,000 symbols of full duplex follow with zero
+       errors and a slicer SNR of at least 21 dB.
      - Use case 3
      - DR-9
    * - ``far_silent``
@@ -359,9 +359,9 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        of 2,000 must be at least 40 dB. ``drift-crossing`` starts from a lock point a few codes below the
        wrap (far-end phase 0.83 UI) and drifts at 2 ppm for one forward slip and one backward slip back.
        ``drift-revolutions`` (in ``test-top-drift-long``, not part of ``make test``) drifts at one code per
-       1,000 symbols for two net revolutions down, four up and two down. The slips in ``CNT_SLIP_*`` must
-       follow the plan, with no link loss, at most 8 symbol errors per backward slip and a slicer SNR of at
-       least 21 dB over the run.
+       1,000 symbols for two net revolutions down, four up and two down. The slips seen at ``pi_code`` from
+       the start of the plan must follow it and equal the moves of ``CNT_SLIP_*``, with no link loss, at
+       most 8 symbol errors per backward slip and a slicer SNR of at least 21 dB over the run.
      - Use case 3
      - DR-4, R2-1
    * - ``apb_chain``
@@ -373,16 +373,17 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      -
    * - ``force``
      - ``test-top-force``
-     - Manual mode with every loop held and both transmitters off. Out-of-range words at both ends and an
-       in-range word are forced into echo taps 0 and 79, the tail gain (window index 127), FFE tap 0, DFE tap
-       3, ``AGC_GAIN``, ``OFFSET``, ``BW`` and ``BW_TRAIN``. Each stored value, read through a snapshot or
-       directly, is the nearest end of the accumulator's range (or the word itself), and the loop's counter
-       moves by exactly one for a clamped force and not at all otherwise, already in the transfer that
-       follows the write. A force to the anchored FFE main tap, to ``EC_COEF[80]`` (``pslverr``), to
-       ``AGC_GAIN`` while ``FORCE_AGC`` holds the gain, a ``FORCE_AGC`` gain of 16383 and a ``FORCE_PI`` walk
-       count nothing. Then clamped DFE forces drive ``CNT_SAT_DFE`` to 0xFFFF: ``IRQ_STATUS.CNT_SAT`` and
-       ``irq`` (only that bit enabled) stay low at 0xFFFE, rise at 0xFFFF, the counter stops there and the
-       write-one-to-clear drops ``irq``.
+     - Manual mode with every loop held and both transmitters off. First, clamped ``OFFSET`` forces drive
+       ``CNT_SAT_FE`` to 0xFFFE, the other counters are cleared, and ``IRQ_STATUS.CNT_SAT`` and ``irq`` (only
+       that bit enabled) must be low. The next clamped force must raise both, a further one must leave the
+       counter at 0xFFFF, and the write-one-to-clear must drop ``irq``. A ``FORCE_AGC`` gain of 16383 and a
+       ``FORCE_PI`` walk must count nothing, and a write to ``EC_COEF[80]`` gets ``pslverr``. Then
+       out-of-range words at both ends and an in-range word are forced into echo taps 0 and 79, the tail
+       gain (window index 127), FFE tap 0, DFE tap 3, ``AGC_GAIN``, ``OFFSET``, ``BW`` and ``BW_TRAIN``. Each
+       stored value, read through a snapshot or directly, is the nearest end of the accumulator's range (or
+       the word itself), and the loop's counter moves by exactly one for a clamped force and not at all
+       otherwise, already in the transfer that follows the write. A force to the anchored FFE main tap and
+       to ``AGC_GAIN`` while ``FORCE_AGC`` holds the gain change nothing and count nothing.
      - Register bank, forces
      -
 
