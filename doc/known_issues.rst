@@ -36,7 +36,7 @@ Failing tests
   block against 3 codes (the dead band's 2.5 codes and half a code), and the ERLE is 32.7 dB without the
   echo tail section. No link loss, zero errors, slicer SNR 30.6 dB.
 - ``test:drift-crossing`` The master locks at code 121 and the round trip drifts at 2 ppm. The forward slip
-  comes after about 17 codes of movement and the backward slip after about 16 back, as the wrap hysteresis
+  comes after about 17 codes of drift and the backward slip after about 22 codes back, as the wrap hysteresis
   asks, but the echo canceller's tracking gears do not follow code moves of that size: the ERLE 2,000 to
   10,000 symbols after the slips is 10.4 and 13.9 dB against 40 dB. The link holds (slicer SNR 24.8 dB, one
   symbol error). The run was made on the RTL without the echo tail section, which also fails it on
