@@ -337,9 +337,10 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
    * - ``far_in_echo``
      - ``test-top-far``
      - Master on ``len07_con4`` whose far end starts 5,000 symbols into window 1, after the echo average has
-       settled and before the echo gears end, and stays on to the end of window 1. ``TRAIN_FAIL.FAR_END_IN_ECHO``
-       is set, ``CNT_RETRAIN`` counts at least one retrain and ``link_ok`` stays low. The far end then follows
-       the windows again, and ``link_ok`` returns within 150,000 symbols of the last schedule start.
+       settled and before the echo gears end, and stays on to the end of window 1.
+       ``TRAIN_FAIL.FAR_END_IN_ECHO`` is set, ``CNT_RETRAIN`` counts at least one retrain and ``link_ok``
+       stays low. The far end then follows the windows again, and ``link_ok`` returns within 150,000 symbols
+       of the last schedule start.
      - Far end present during echo training
      -
    * - ``master_drift``
