@@ -17,11 +17,11 @@ Failing tests
   structure, which is an architecture change.
 - ``test:echo_taps-len15_con4`` ERLE is 38.9 dB against 40 dB (300 kHz corner), same cause.
 - ``test:force`` Checked against the force rule of the interface specification (a clamped force counts as a
-  saturation of its loop). The echo canceller and the DFE clamp the word but do not count it, the tail gain
-  at window index 127 answers with ``pslverr`` until the echo tail section is merged, and the register
-  bank's bound checker stops the run at the first ``BW_TRAIN`` write because it expects no force from that
-  address, although the register map makes ``BW_TRAIN`` a forced register. The front-end loops and the FFE
-  count as specified.
+  saturation of its loop). The register bank's bound checker stops the run at the first ``BW_TRAIN`` write
+  because it expects no force from that address, although the register map makes ``BW_TRAIN`` a forced
+  register. On the RTL without the echo tail section the echo canceller and the DFE also clamp the word
+  without counting it and the tail gain at window index 127 answers with ``pslverr``. With the echo tail
+  section every check before ``BW_TRAIN`` passes.
 - ``test:role_change-p200`` After the slave loses the link and restarts as master, the cold start is as
   specified (``ROLE_MASTER`` 1, ``FREQ`` 0 and no code move in window 1, echo taps 15 dB down) and the link
   returns 101,900 symbols after the schedule restart, but ``TRAIN_FAIL.SEARCH`` is set in the first cycles
@@ -29,9 +29,12 @@ Failing tests
   failure condition of the sequencer document holds. Without the echo tail section the run also fails on
   ``EC_TAIL``.
 - ``test:role_change-m200`` Same as ``role_change-p200`` (taps 23 dB down).
-- ``test:holdover-p1`` ERLE 33.7 dB against 40 dB on the RTL without the echo tail section (``EC_TAIL``
-  answers with ``pslverr``). Slicer SNR 31.2 dB, zero errors and zero code changes meet their targets.
-- ``test:holdover-m1`` Same as ``holdover-p1`` (ERLE 33.8 dB).
+- ``test:holdover-p1`` The ERLE of the echo taps and the tail section against the applied echo is 35.5 dB
+  against 40 dB with the echo tail section (33.7 dB without it, where ``EC_TAIL`` answers with ``pslverr``).
+  In full duplex the baseline-wander correction cannot be told apart from the far-end signal, so this
+  figure leaves it out, unlike the ERLE of the echo tests. Slicer SNR 31.2 dB, zero errors and zero code
+  changes meet their targets.
+- ``test:holdover-m1`` Same as ``holdover-p1`` (33.8 dB without the echo tail section).
 - ``test:drift-wander`` The sampling phase lags the 4-code wander by up to 4.09 codes in a 5,000-symbol
   block against 3 codes (the dead band's 2.5 codes and half a code), and the ERLE is 32.7 dB without the
   echo tail section. No link loss, zero errors, slicer SNR 30.6 dB.
