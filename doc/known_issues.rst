@@ -21,7 +21,7 @@ Failing tests
   because it expects no force from that address, although the register map makes ``BW_TRAIN`` a forced
   register. On the RTL without the echo tail section the echo canceller and the DFE also clamp the word
   without counting it and the tail gain at window index 127 answers with ``pslverr``. With the echo tail
-  section every check before ``BW_TRAIN`` passes.
+  section and the force rule in the RTL every check before ``BW_TRAIN`` passes.
 - ``test:role_change-p200`` After the slave loses the link and restarts as master, the cold start is as
   specified (``ROLE_MASTER`` 1, ``FREQ`` 0 and no code move in window 1, echo taps 15 dB down) and the link
   returns 101,900 symbols after the schedule restart, but ``TRAIN_FAIL.SEARCH`` is set in the first cycles
