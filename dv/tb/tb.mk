@@ -14,12 +14,23 @@ TB_FIXED_SYMBOLS ?= 100000
 TB_FIXED_CASES := master-len01_con2 master-len15_con4 slave-len05_con2 slave-len15_con3
 TB_SMOKE_SYMBOLS ?= 5000
 
+# The test sequences inline into one function of over 10 MB of C++, which gcc takes more than ten minutes
+# to optimize. That code runs once per test, so we compile every generated file above TB_COLD_SIZE at -O0
+# first, and the rest with the usual flags.
+TB_COLD_SIZE ?= 4M
+
 $(TB_BIN): $(TB_SRC) $(TB_INC) dv/tb/dfy_tb.vlt $(RTL_F) $(CHK_F) $(RTL_SRC) $(CHK_SRC)
 	@mkdir -p $(TB_BUILD)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module dfy_tb --timescale 1ps/1fs -Idv/tb $(TB_DEFINES) \
-		$(LINT_WAIVERS) dv/tb/dfy_tb.vlt $(RTL_SRC) $(CHK_SRC) $(TB_SRC) \
-		--Mdir $(TB_BUILD)/obj -o Vdfy_tb > $(TB_BUILD)/build.log 2>&1 \
+	$(VERILATOR) $(subst --binary,--cc --exe --main --timing,$(VERILATOR_SIM_FLAGS)) --top-module dfy_tb \
+		--timescale 1ps/1fs -Idv/tb $(TB_DEFINES) $(LINT_WAIVERS) dv/tb/dfy_tb.vlt $(RTL_SRC) $(CHK_SRC) \
+		$(TB_SRC) --Mdir $(TB_BUILD)/obj -o Vdfy_tb > $(TB_BUILD)/build.log 2>&1 \
 		|| { tail -40 $(TB_BUILD)/build.log; exit 1; }
+	@# The precompiled header is made again with the usual flags, and the cold objects are kept as they are
+	cold=$$(cd $(TB_BUILD)/obj && find . -name 'Vdfy_tb*.cpp' -size +$(TB_COLD_SIZE) | sed -e 's/\.cpp$$/.o/'); \
+		{ [ -z "$$cold" ] || { $(MAKE) -C $(TB_BUILD)/obj -f Vdfy_tb.mk -j$(JOBS) VM_USER_CFLAGS=-O0 $$cold && \
+		rm -f $(TB_BUILD)/obj/Vdfy_tb__pch.h.fast.gch; }; } >> $(TB_BUILD)/build.log 2>&1 && \
+		$(MAKE) -C $(TB_BUILD)/obj -f Vdfy_tb.mk -j$(JOBS) $$(printf -- '-o %s ' $$cold) Vdfy_tb \
+		>> $(TB_BUILD)/build.log 2>&1 || { tail -40 $(TB_BUILD)/build.log; exit 1; }
 
 .PHONY: tb-build test-top-fixed test-top-smoke test-top-reset test-top-regs test-top-ppm test-top-echo
 tb-build: $(TB_BIN)
