@@ -76,7 +76,8 @@ module dfy_regs_formal_chk
     end
     expect_force[LOOP_AGC] = word == reg_word(REG_AGC_GAIN);
     expect_force[LOOP_OFS] = word == reg_word(REG_OFFSET);
-    expect_force[LOOP_BW]  = word == reg_word(REG_BW);
+    expect_force[LOOP_BW]  = word == reg_word(REG_BW) || word == reg_word(REG_BW_TRAIN);
+    if (word == reg_word(REG_BW_TRAIN)) expect_index = COEF_IDX_W'(1);
   end
 
   assign cmd_write  = good_write && word == reg_word(REG_CMD);
