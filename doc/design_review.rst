@@ -3,7 +3,10 @@ Design review
 
 The plan was reviewed before any RTL by reviewers who had only the requirements and the plan. They worked
 concrete cases through it and reported the faults they could show. A second reading of the plan added the
-cases R2-1 and R2-2. Each fix is part of the specification. The last column names the test or run that covers
+cases R2-1 and R2-2. When the first build missed ERLE at two coupling corners, the echo tail section, the
+narrower chain and the output slip correction were reviewed the same way by one reviewer who had the
+requirements and the landed echo canceller (DR-13 to DR-16). The later normalization of the tail gain's step
+came from simulation and has had no separate review. Each fix is part of the specification. The last column names the test or run that covers
 the case, and says so plainly where that test is not written yet.
 
 .. list-table::
@@ -99,6 +102,38 @@ the case, and says so plainly where that test is not written yet.
      - low
      - p is part of the FFE latency in ``dfy_pkg``.
      - Latency assertions in every unit checker.
+   * - DR-13
+     - A tail gain adapted on the lag-80 symbol with the taps' gears diverges at the 4 kHz corner, because its
+       error reaches the output with a power gain of 1/(1 - a^2), about 1,330.
+     - high
+     - g adapts on the filtered regressor u, the product is pipelined outside the recursion, and its step is
+       capped from the pole. Simulation then showed that the cap on the mean of u^2 is not enough, because u
+       changes far more slowly than g's loop delay; the step is now also normalized to the present u (see the
+       echo canceller document, tail gain update).
+     - ``test-ec`` (``ec_tail``: g at the 4 kHz and 400 kHz corners, no saturation). ``test-top-erle`` (ERLE
+       on all eight profiles in both roles).
+   * - DR-14
+     - Rounding g to the chain's step adds noise 16.6 times that of the whole chain at 4 kHz, and a truncated
+       shift-and-add state never decays, so it leaves an offset when the transmitter stops.
+     - high
+     - t comes from g's full accumulator, u keeps 12 fraction bits, and the shifted terms round so that u
+       decays to exactly zero.
+     - ``test-ec`` (``ec_tail_decay``: u reaches zero and the estimate returns to the taps' direct form).
+       ``test-top-erle`` at 4 kHz.
+   * - DR-15
+     - An adapted pole needs a multiply in a one-clock loop and can cross one, and in tracking the wander loop
+       removes the error that would drive it.
+     - high
+     - The pole is a register, 1 - 2^-K1 +/- 2^-K2 with K2 > K1, derived by software from the corner.
+     - ``test-top-erle`` (four cases with the real corner 20 % off) and ``make accept`` (every profile 20 %
+       above and below).
+   * - DR-16
+     - Loading the new last tap from g at a backward slip leaves the 79 estimates in flight without g's term,
+       and an opposite slip inside the window shifts a pending correction by one lag.
+     - medium
+     - One correction unit at the output keeps a term for each direction and stays exact when they overlap.
+     - ``test-ec`` (``ec_slip_overlap``: every estimate equals the direct form across a forward slip followed by
+       a backward slip 2, 5 and 40 clocks later, and the reverse).
    * - R2-1
      - The master trains at code 3 and the round trip then shrinks by 12 codes. The code wraps from 0 to 127,
        one far-end symbol is never sampled and the PCS loses its alignment with nothing marked at the ports.
