@@ -53,9 +53,9 @@ the case, and says so plainly where that test is not written yet.
      - high
      - Baseline-wander loop with a training mode on the echo residual and a tracking mode at the slicer input.
        ERLE counts canceller plus wander correction against all of the applied echo.
-     - ``test-top-echo`` (ERLE of canceller plus wander correction against the whole applied echo, with
-       noise and crosstalk off) passes. At the worst coupling corners ``test-top-corner`` misses 40 dB
-       (listed in the known issues). Long same-symbol runs: ``test-top-corner`` (``wander_runs``).
+     - ``test-top-echo`` and ``test-top-erle`` (ERLE of canceller, tail section and wander correction against
+       the whole applied echo on every profile in both roles; misses are in the known issues). Long
+       same-symbol runs: ``test-top-corner`` (``wander_runs``).
    * - DR-6
      - In transposed form a coefficient change at tap k reaches the output k clocks later, so the echo loop
        delay is about 83 (training) or 95 (tracking) and large steps diverge.
@@ -69,8 +69,9 @@ the case, and says so plainly where that test is not written yet.
      - medium
      - The slave steps its timing gear down before holdover. The master clears its integrator at window 3,
        applies a dead band in full duplex and starts the echo canceller on a re-convergence gear.
-     - ``test-top-cold`` (master start-up: code changes per 1e5 symbols, SNR in window 4). The partner's
-       holdover error at its limit: not written yet.
+     - ``test-top-cold`` (master start-up: code changes per 1e5 symbols, SNR in window 4).
+       ``test-top-holdover`` (the partner's holdover error at its limit of one code: SNR and code changes
+       met, ERLE misses, see the known issues).
    * - DR-8
      - Echo leakage keeps running while the local transmitter is off and decays trained taps by up to 26 % over
        a 30k-symbol window.
@@ -81,7 +82,9 @@ the case, and says so plainly where that test is not written yet.
      - A slave locked at +200 ppm retrains as master with its integrator kept, and the retrain loops forever.
      - medium
      - A role change at retrain is a cold start of the timing integrator, phase, slip state and echo taps.
-     - Top-level role change after a loss: not written yet.
+     - ``test-top-role`` (a slave at +200 and -200 ppm loses the link and restarts as master: cold start
+       of timing, phase, slips and echo taps, link back within the cold-start budget; the search failure it
+       reports is in the known issues).
    * - DR-10
      - During soft reset a force, snapshot or retrain request is accepted and silently lost, and holding
        ``pready`` low instead would deadlock software.
