@@ -365,14 +365,17 @@ g adapts by delayed LMS on its true gradient, the tail state of the error's samp
 
 .. math::
 
-   \Delta g = e\; u_r[m]\; 2^{-\mathrm{shift}_g}, \qquad \mathrm{shift}_g = \max(\mathrm{loop.shift} + 2E - 1,\
+   \Delta g = e\; u_r[m]\; 2^{-\mathrm{shift}_g}, \qquad \mathrm{shift}_g = \max(\mathrm{loop.shift} + 2E - O,\
    K_1 + \mathtt{EC\_TAIL\_SHIFT\_MARGIN}), \quad \mathtt{EC\_TAIL\_SHIFT\_MARGIN} = 3
 
-where E is the bit length of floor(\|u_r[m]\| / 16), the whole-symbol magnitude of the regressor used in that
-update. So 2^(E-1) <= \|u\| < 2^E symbols, and E = 0 for \|u\| below one symbol. For example, u_r = 3200
-(200 symbols) gives E = 8, u_r = -24 (1.5 symbols) gives E = 1 and u_r = 15 gives E = 0. The step is
-normalized to the present u by a power of two and still capped by the pole (see `Loop delay and step
-range`_). Otherwise g has the same error, mode, validity, gate, force, snapshot and leakage as the taps. The
+with the offset O = ``EC_TAIL_NORM_TRAIN`` = 3 for a training step and O = ``EC_TAIL_NORM_TRACK`` = 1
+otherwise. A step is a training step when its error was selected in TRAIN, which is the flag T that also
+picks the taps' training regressor. Training allows the larger offset because g's loop delay is far shorter
+there (see `Loop delay and step range`_). E is the bit length of floor(\|u_r[m]\| / 16), the whole-symbol
+magnitude of the regressor used in that update. So 2^(E-1) <= \|u\| < 2^E symbols, and E = 0 for \|u\|
+below one symbol. For example, u_r = 3200 (200 symbols) gives E = 8, u_r = -24 (1.5 symbols) gives E = 1
+and u_r = 15 gives E = 0. The step is normalized to the present u by a power of two and still capped by the
+pole. Otherwise g has the same error, mode, validity, gate, force, snapshot and leakage as the taps. The
 product needs its own pipeline, so g's step reaches g two cycles after the taps' step of the same error:
 
 .. list-table::
@@ -383,10 +386,11 @@ product needs its own pipeline, so g's step reaches g two cycles after the taps'
      - Registers loaded
    * - c+1
      - E_1 = e(c), M_1 = u_r[m] of the error's sample m (training m = c - 3, tracking m = c - 11 - p(c) -
-       G(c)), H_g1 = ``loop.shift`` and C_g1 = K1 + 3 with ``loop.shift`` and K1 of cycle c, V_g1 = V(c+1)
+       G(c)), H_g1 = ``loop.shift`` and C_g1 = K1 + 3 with ``loop.shift`` and K1 of cycle c, T_g1 = T(c+1),
+       V_g1 = V(c+1)
    * - c+2
-     - P_g = E_1 M_1 (36 bits, the multiply alone in its cycle), H_g2 = max(H_g1 + 2E - 1, C_g1) with E
-       from M_1, V_g2 = V_g1
+     - P_g = E_1 M_1 (36 bits, the multiply alone in its cycle), H_g2 = max(H_g1 + 2E - O, C_g1) with E
+       from M_1 and O = 3 if T_g1, 1 otherwise, V_g2 = V_g1
    * - c+3
      - Δg = clamp_37(floor((P_g + 2^(h-19)) / 2^(h-18))) for h = H_g2 >= 19, clamp_37(P_g 2^(18-h)) for
        h <= 18, V_g3 = V_g2
@@ -399,7 +403,7 @@ Every h of 54 or more gives Δg = 0, so the implementation may limit H_g2 to 54.
 The accumulator G keeps ``EC_TAIL_GAIN_EXTRA`` = 12 fraction bits below g, and g = floor(G / 4096) is what
 the tail term, the leak amount, the snapshot, the readback and a backward slip use. The normalized step is
 often far below one LSB of g. At the 4 kHz corner in the last training gear (shift 13, \|u\| about 30
-symbols, shift_g = 22), an error of 1 SAMPLE moves g by 0.007 LSB, which g alone would round away. In cycle c
+symbols, shift_g = 20), an error of 1 SAMPLE moves g by 0.03 LSB, which g alone would round away. In cycle c
 the next G is built like a tap, with U_g(c) = A(c) and V_g3(c) and K1(c) != 0:
 
 1. Update or leak. If L(c) and ptr(c) = 80 and K1(c) != 0: raw_G = G - 4096 a(c). Otherwise, if U_g(c):
@@ -411,10 +415,11 @@ the next G is built like a tap, with U_g(c) = A(c) and V_g3(c) and K1(c) != 0:
 5. Force: if ``force_valid`` and ``force_index`` = 127, G takes 4096 times ``force_data`` clamped to the
    24-bit range, so g takes the clamped word and the fraction bits clear.
 
-Then G(c+1) = the result. For example, at ``loop.shift`` = 7 and K1 = 6, an error of 40 SAMPLE with
-u_r = 3200 (E = 8) gives shift_g = max(22, 9) = 22, P_g = 128000 and Δg = floor((128000 + 2^3) / 2^4) =
-8000, that is 1.95 LSB of g. The same error with u_r = 24 (E = 1) gives shift_g = max(8, 9) = 9,
-P_g = 960 and Δg = 960 x 2^9 = 491520, that is 120 LSB of g.
+Then G(c+1) = the result. For example, in training at ``loop.shift`` = 7 and K1 = 6, an error of 40 SAMPLE
+with u_r = 3200 (E = 8) gives shift_g = max(20, 9) = 20, P_g = 128000 and Δg = floor((128000 + 2^1) / 2^2)
+= 32000, that is 7.8 LSB of g. In tracking the same numbers give shift_g = 22 and Δg =
+floor((128000 + 2^3) / 2^4) = 8000. The same error with u_r = 24 (E = 1) gives shift_g = max(6, 9) = 9 in
+training, so P_g = 960 and Δg = 960 x 2^9 = 491520, that is 120 LSB of g.
 
 Leakage
 ~~~~~~~
@@ -612,14 +617,17 @@ gain and is stable only while
    2^{-\mathrm{shift}_g}\, G\, u^2 < 2 \sin\frac{\pi}{2\,(2 L_g - 1)}
 
 for the present u. The power-of-two normalization keeps that product in a fixed range. With
-2^(E-1) <= \|u\| < 2^E and shift_g >= ``loop.shift`` + 2E - 1,
+2^(E-1) <= \|u\| < 2^E and shift_g >= ``loop.shift`` + 2E - O,
 
 .. math::
 
-   2^{-\mathrm{shift}_g}\, G\, u^2 < 2^{-(\mathrm{loop.shift} - 1)}\, G
+   2^{-\mathrm{shift}_g}\, G\, u^2 < 2^{-(\mathrm{loop.shift} - O)}\, G
 
-whatever u is. The taps' own bound asks 2^-shift G < 1.5 x 2 sin(π / (2 (2 L_79 - 1))), so any gear that
-keeps the taps stable keeps g's product below three times that sine, which is inside g's bound:
+whatever u is, that is 2^-(shift-3) in training (G = 1) and 2^-(shift-1) G in tracking. The taps' own bound
+asks 2^-shift G < 1.5 x 2 sin(π / (2 (2 L_79 - 1))). In tracking, any gear that keeps the taps stable keeps
+g's product below twice that bound, which is inside g's bound. In training, g's bound is 7.3 times the taps',
+which leaves room for the offset 3. The smallest shift the taps allow there is 6, and it keeps g's product
+below 2^-3 = 0.125 against 0.209. The default training gears start at shift 7 (below 0.0625).
 
 .. list-table::
    :header-rows: 1
@@ -630,11 +638,11 @@ keeps the taps stable keeps g's product below three times that sine, which is in
      - Bound for g
      - L_79
      - Largest product under the taps' bound
-   * - Training
+   * - Training (O = 3)
      - 8
      - 0.209
      - 83
-     - 0.057
+     - 0.125 (shift 6)
    * - Tracking, p = 0
      - 16
      - 0.101
@@ -651,8 +659,9 @@ keeps the taps stable keeps g's product below three times that sine, which is in
      - 106
      - 0.045
 
-Tracking at p = 15 has the least margin (1.15x). Wherever the pole does not cap the step, the product lies
-between 2^-(shift+1) G and 2^-(shift-1) G, so g converges at about the rate of a tap at the same gear,
+Tracking at p = 15 has the least margin (1.15x), and training at shift 6 the next least (1.67x). Wherever
+the pole does not cap the step, the product lies between 2^-(shift+2-O) G and 2^-(shift-O) G. So in
+tracking g converges at about the rate of a tap at the same gear, and in training about four times faster,
 whatever the corner.
 
 The second term caps the step from the pole. The regressor power is E[u^2] = (2/3) / (1 - a^2), about 910
@@ -827,8 +836,8 @@ Checker
    * - ``a_tail_regressor_aligned``
      - every u_r used in an update of g equals the checker's rounded tail state of the same error sample
    * - ``a_tail_step``
-     - Δg equals the rounded, clamped e M_1 2^-shift_g, with shift_g from ``loop.shift`` and K1 of the
-       error's cycle and E from M_1
+     - Δg equals the rounded, clamped e M_1 2^-shift_g, with shift_g from ``loop.shift``, K1 and the mode of
+       the error's cycle and E from M_1
    * - ``a_force_wins``, ``a_force_gain_wins``
      - a force to tap i or to g shows in the next cycle, whatever else happened
    * - ``a_freeze_keeps_state``, ``a_tx_off_keeps_taps``, ``a_no_update_when_off``, ``a_gain_gated``
