@@ -70,6 +70,11 @@ module dfy_ec_tail
     $error("dfy_ec_tail delay line shorter than the tracking lag");
   end
 
+  if (EC_TAIL_NORM_TRAIN > EC_TAIL_SHIFT_MARGIN || EC_TAIL_NORM_TRACK > EC_TAIL_SHIFT_MARGIN)
+  begin : g_offset_check
+    $error("dfy_ec_tail step offset larger than the shift margin");
+  end
+
   // Recursion: u - sign(u) ceil(|u| / 2^k1) +/- sign(u) floor(|u| / 2^k2) + symbol.
   // Both shifted terms are an arithmetic shift plus a sticky correction, which rounds them so
   // that u reaches exactly zero after the input stops.
@@ -188,6 +193,7 @@ module dfy_ec_tail
   logic signed [UR_W-1:0] regressor_q;
   logic [SHIFT_W-1:0] shift1_q;
   logic [SHIFT_W-1:0] cap1_q;
+  logic train1_q;
   logic [GAIN_SHIFT_W-1:0] shift2_q;
   logic valid1_q;
   logic valid2_q;
@@ -212,6 +218,7 @@ module dfy_ec_tail
   logic [WHOLE_W-1:0] whole;
   logic [LENGTH_W-1:0] length;
   logic [SUM_SHIFT_W-1:0] normalized;
+  logic [SUM_SHIFT_W-1:0] offset;
   logic [GAIN_SHIFT_W-1:0] step_shift;
 
   assign magnitude = regressor_q[UR_W-1] ? UR_W'(-regressor_q) : UR_W'(regressor_q);
@@ -225,14 +232,17 @@ module dfy_ec_tail
   end
 
   assign normalized = SUM_SHIFT_W'(shift1_q) + (SUM_SHIFT_W'(length) << 1);
+  assign offset = train1_q ? SUM_SHIFT_W'(EC_TAIL_NORM_TRAIN) : SUM_SHIFT_W'(EC_TAIL_NORM_TRACK);
 
+  // The cap is at least EC_TAIL_SHIFT_MARGIN, which is not below either offset, so
+  // normalized - offset is only formed when it is not negative.
   always_comb begin
-    if (normalized < SUM_SHIFT_W'(cap1_q) + 1'b1) begin
+    if (normalized < SUM_SHIFT_W'(cap1_q) + offset) begin
       step_shift = GAIN_SHIFT_W'(cap1_q);
-    end else if (normalized > SUM_SHIFT_W'(GAIN_SHIFT_MAX) + 1'b1) begin
+    end else if (normalized > SUM_SHIFT_W'(GAIN_SHIFT_MAX) + offset) begin
       step_shift = GAIN_SHIFT_W'(GAIN_SHIFT_MAX);
     end else begin
-      step_shift = GAIN_SHIFT_W'(normalized - 1'b1);
+      step_shift = GAIN_SHIFT_W'(normalized - offset);
     end
   end
 
@@ -242,6 +252,7 @@ module dfy_ec_tail
       regressor_q <= '0;
       shift1_q <= '0;
       cap1_q <= '0;
+      train1_q <= 1'b0;
       shift2_q <= '0;
       valid1_q <= 1'b0;
       valid2_q <= 1'b0;
@@ -252,6 +263,7 @@ module dfy_ec_tail
       regressor_q <= line_q[entry];
       shift1_q <= shift;
       cap1_q <= SHIFT_W'(32'(k1) + EC_TAIL_SHIFT_MARGIN);
+      train1_q <= train;
       valid1_q <= error_valid;
       gradient_q <= gradient;
       shift2_q <= step_shift;

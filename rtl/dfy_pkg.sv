@@ -42,6 +42,9 @@ package dfy_pkg;
   localparam int unsigned EC_TAIL_U_W = 30;
   localparam int unsigned EC_TAIL_U_FRAC = 12;
   localparam int unsigned EC_TAIL_SHIFT_MARGIN = 3;
+  // Offset of the tail gain's normalized step shift, larger in training where g's loop delay is short
+  localparam int unsigned EC_TAIL_NORM_TRAIN = 3;
+  localparam int unsigned EC_TAIL_NORM_TRACK = 1;
   // Fraction bits of the tail gain's accumulator below the 24-bit gain
   localparam int unsigned EC_TAIL_GAIN_EXTRA = 12;
 

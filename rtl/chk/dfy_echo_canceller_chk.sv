@@ -582,9 +582,10 @@ module dfy_echo_canceller_chk
   assert property (@(posedge clk) disable iff (!rst_n) sample_ok_q && tail_tracking |->
       longint'(tail_regressor) == ur_line_q[int'(cycle_q - sample_q)+1]);
 
-  // Step of g: shift from the loop shift and K1 of the error's cycle, bit length of the regressor
-  // in the next
+  // Step of g: shift from the loop shift, K1 and mode of the error's cycle, bit length of the
+  // regressor in the next
   logic [SHIFT_W-1:0] gain_shift_q;
+  logic gain_train_q;
   logic [EC_TAIL_K1_W-1:0] gain_k1_q;
   longint gain_step_expected;
   longint gain_step_line_q[2];
@@ -598,7 +599,8 @@ module dfy_echo_canceller_chk
     magnitude = (tail_regressor < 0) ? -longint'(tail_regressor) : longint'(tail_regressor);
     length = 0;
     for (int i = 0; i < UR_W; i++) if ((magnitude >> 4) >= (64'sd1 <<< i)) length = i + 1;
-    step_shift = int'(gain_shift_q) + 2 * length - 1;
+    step_shift = int'(gain_shift_q) + 2 * length -
+        (gain_train_q ? int'(EC_TAIL_NORM_TRAIN) : int'(EC_TAIL_NORM_TRACK));
     if (step_shift < int'(gain_k1_q) + int'(EC_TAIL_SHIFT_MARGIN)) begin
       step_shift = int'(gain_k1_q) + int'(EC_TAIL_SHIFT_MARGIN);
     end
@@ -617,12 +619,14 @@ module dfy_echo_canceller_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gain_shift_q <= '0;
+      gain_train_q <= 1'b0;
       gain_k1_q <= '0;
       gain_step_line_q[0] <= 0;
       gain_step_line_q[1] <= 0;
       gain_step_ready_q <= '0;
     end else begin
       gain_shift_q <= loop_shift;
+      gain_train_q <= mode == MODE_TRAIN;
       gain_k1_q <= tail_k1;
       gain_step_line_q[0] <= gain_step_expected;
       gain_step_line_q[1] <= gain_step_line_q[0];
