@@ -13,6 +13,8 @@ STEP_PRESCALE = {"ec": 10, "ffe": 13, "dfe": 6, "agc": 11, "bw": 10}
 EC_TAIL_K1_BITS = 4
 EC_TAIL_K2_BITS = 5
 EC_TAIL_SHIFT_MARGIN = 3
+EC_TAIL_OFFSET_TRAIN = 3
+EC_TAIL_OFFSET_TRACK = 1
 EC_COEF_LIMIT = 8192.0
 
 # Tail gain accumulator has 12 fraction bits below g, so e u_r (4 fraction bits) adds exactly up to
@@ -89,18 +91,22 @@ class TailPole:
             value += 2.0**-self.k2 if self.add else -(2.0**-self.k2)
         return value
 
-    def shift(self, loop_shift, u):
-        """shift_g = max(shift + 2 E - 1, K1 + margin), E the bit length of whole symbols in |u_r|."""
-        return np.maximum(loop_shift + 2 * magnitude_bits(u) - 1, self.k1 + EC_TAIL_SHIFT_MARGIN)
+    def shift(self, loop_shift, u, training):
+        """shift_g = max(shift + 2 E - O, K1 + margin), E the bit length of whole symbols in |u_r|.
 
-    def step(self, loop_shift, u):
+        O is 3 for a training step and 1 for a tracking step.
+        """
+        offset = EC_TAIL_OFFSET_TRAIN if training else EC_TAIL_OFFSET_TRACK
+        return np.maximum(loop_shift + 2 * magnitude_bits(u) - offset, self.k1 + EC_TAIL_SHIFT_MARGIN)
+
+    def step(self, loop_shift, u, training):
         """Step factor of g and the mean its rounding adds per update, in SAMPLE per symbol.
 
         Below shift_g = 19 the product e u_r lands on the accumulator's 12 extra fraction bits exactly.
         Above it is rounded half up, half an LSB of e u_r (1/32) on average, and unlike the taps' rounding
         that does not average out against a zero-mean regressor.
         """
-        shift = self.shift(loop_shift, u)
+        shift = self.shift(loop_shift, u, training)
         factor = 2.0 ** -shift.astype(float)
         return factor, np.where(shift > EC_TAIL_EXACT_SHIFT, factor / 32, 0.0)
 
@@ -142,7 +148,7 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
     # Tail step of the residual of sample j, with the shift of the cycle it is taken in and its own u
     taken = np.minimum(np.arange(count) + TRAIN_DELAY, count - 1)
     error_shift = np.array([ec_rows[gear][0] for gear in range(4)])[gear_of[taken]]
-    tail_factor, tail_drift = tail.step(error_shift, u[pad : pad + count])
+    tail_factor, tail_drift = tail.step(error_shift, u[pad : pad + count], training=True)
 
     taps = np.zeros(EC_TAPS)
     partial = np.zeros(count + EC_TAPS + 1)

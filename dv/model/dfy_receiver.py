@@ -205,7 +205,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
     u = np.concatenate([np.zeros(pad), tail.regressor(np.asarray(tx_symbols, float), bulk)])
 
     # Tail step of the error of index j, on the u of its cursor sample j - p
-    tail_factor, tail_drift = tail.step(error_shift, u[pad - p : pad - p + count])
+    tail_factor, tail_drift = tail.step(error_shift, u[pad - p : pad - p + count], training=False)
     tail_factor = np.where(error_shift > 0, tail_factor, 0.0).tolist()
     tail_drift = np.where(error_shift > 0, tail_drift, 0.0).tolist()
     x_line = np.zeros(count + pad)
