@@ -65,6 +65,8 @@ module dfy_ec_model
   localparam int BubbleLine = 14;
   localparam int TailLine = 28;
   localparam int ErrorPath = LAT_FE + LAT_FFE_PIPE + LAT_DFE;
+  localparam int GainOffsetTrain = 3;
+  localparam int GainOffsetTrack = 1;
 
   longint cycle;
   int sym[Ring];  // s[t]
@@ -97,6 +99,7 @@ module dfy_ec_model
   longint gain_e;
   longint gain_u;
   int gain_shift1;
+  int gain_offset1;
   int gain_cap1;
   int gain_shift2;
   logic gain_valid1;
@@ -197,6 +200,7 @@ module dfy_ec_model
     gain_e = 0;
     gain_u = 0;
     gain_shift1 = 0;
+    gain_offset1 = 0;
     gain_cap1 = 0;
     gain_shift2 = 0;
     gain_valid1 = 1'b0;
@@ -441,14 +445,15 @@ module dfy_ec_model
             clamp(gain_product * (64'sd1 <<< (StepPoint - gain_shift2)), -StepMax - 1, StepMax);
       end
       gain_valid2 = gain_valid1;
-      // Step normalized by the bit length of the regressor's whole symbols, capped by the pole
+      // Step normalized by the bit length of the regressor's whole symbols, capped by the pole.
+      // The offset is that of the cycle that selected the error, not of the present mode.
       whole = ((gain_u < 0) ? -gain_u : gain_u) >>> RoundedFrac;
       length = 0;
       while (whole != 0) begin
         length++;
         whole = whole >>> 1;
       end
-      gain_shift2 = max_int(gain_shift1 + 2 * length - 1, gain_cap1);
+      gain_shift2 = max_int(gain_shift1 + 2 * length - gain_offset1, gain_cap1);
       gain_product = gain_e * gain_u;
 
       // Error, its sample and the bubble count of this cycle
@@ -464,6 +469,7 @@ module dfy_ec_model
       gain_e = error_value;
       gain_u = train ? tail_r_line[LAT_FE_RESIDUAL+1] : tail_r_line[ErrorPath+1+p+int'(bubble)];
       gain_shift1 = int'(shift);
+      gain_offset1 = train ? GainOffsetTrain : GainOffsetTrack;
       gain_cap1 = k1 + EC_TAIL_SHIFT_MARGIN;
       gain_valid1 = train || (track && err_valid);
       err_sample <= (track && err_valid) ? error_sample : -1;
