@@ -65,8 +65,6 @@ module dfy_ec_model
   localparam int BubbleLine = 14;
   localparam int TailLine = 28;
   localparam int ErrorPath = LAT_FE + LAT_FFE_PIPE + LAT_DFE;
-  localparam int GainOffsetTrain = 3;
-  localparam int GainOffsetTrack = 1;
 
   longint cycle;
   int sym[Ring];  // s[t]
@@ -469,7 +467,7 @@ module dfy_ec_model
       gain_e = error_value;
       gain_u = train ? tail_r_line[LAT_FE_RESIDUAL+1] : tail_r_line[ErrorPath+1+p+int'(bubble)];
       gain_shift1 = int'(shift);
-      gain_offset1 = train ? GainOffsetTrain : GainOffsetTrack;
+      gain_offset1 = train ? int'(EC_TAIL_NORM_TRAIN) : int'(EC_TAIL_NORM_TRACK);
       gain_cap1 = k1 + EC_TAIL_SHIFT_MARGIN;
       gain_valid1 = train || (track && err_valid);
       err_sample <= (track && err_valid) ? error_sample : -1;
