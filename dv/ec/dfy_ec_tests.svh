@@ -41,17 +41,22 @@ endtask
 // DR-6: tracking gears at the largest gain and the longest loop delay (main tap 15)
 task automatic track_run(input int shift, input string label);
   real erle;
+  longint paired_before;
   restart_pulse();
   tick(TAPS + 4);
   sat_count = 0;
+  paired_before = paired_count;
+  pair_check = 1'b1;
   set_mode(MODE_TRACK_FD, shift);
   tick(10000);
   start_measure();
   tick(4000);
   measure = 1'b0;
+  pair_check = 1'b0;
   erle = erle_db();
-  $display("ec_track: %s shift %0d at gain %0.2f, main tap %0d: ERLE %0.1f dB, %0d saturations",
-           label, shift, err_gain, cfg_bus.ffe.main_pos, erle, sat_count);
+  $display(
+      "ec_track: %s shift %0d at gain %0.2f, main tap %0d: ERLE %0.1f dB, %0d saturations, %0d errors paired with their samples",
+      label, shift, err_gain, cfg_bus.ffe.main_pos, erle, sat_count, paired_count - paired_before);
   if (erle < 40.0) fail($sformatf("%s: ERLE %0.1f dB below 40 dB", label, erle));
   if (sat_count != 0) fail($sformatf("%s: saturation", label));
   set_mode(MODE_HOLD, 0);
@@ -66,7 +71,7 @@ task automatic test_track();
   residual_source = RES_ECHO;
   err_gain = MaxGain;
   err_noise_rms = 8.0;
-  err_drop_per_mille = 30;
+  bubble_per_mille = 30;
   cfg_bus.ffe.main_pos = '1;
   tick(2 * TAPS);
   track_run(int'(gears[0].shift), "top tracking gear");
@@ -89,6 +94,7 @@ endtask
 // DR-4: estimate against the direct form with shifted taps across forward and backward slips
 task automatic slip_static(input int bulk);
   int gaps[8] = '{1, 2, 3, 5, 17, 60, 90, 150};
+  longint last_slip[2];
   longint checked_before;
   int slips;
 
@@ -109,8 +115,15 @@ task automatic slip_static(input int bulk);
   direct_check = 1'b1;
 
   slips = 0;
+  // Random directions; a slip waits until the last one in its direction is 128 cycles old
+  last_slip[0] = now - 128;
+  last_slip[1] = now - 128;
   for (int i = 0; i < 60; i++) begin
-    slip($urandom_range(1) == 1);
+    int dir;
+    dir = int'($urandom_range(1));
+    if (now - last_slip[dir] < 128) tick(int'(128 - (now - last_slip[dir])));
+    last_slip[dir] = now;
+    slip(dir == 1);
     slips++;
     tick(gaps[$urandom_range(7)]);
   end
@@ -123,8 +136,10 @@ task automatic slip_static(input int bulk);
   end
   timing_bus.role_master = 1'b1;
   // Back-to-back pairs
+  tick(128);
   slip(1'b1);
   slip(1'b0);
+  tick(128);
   slip(1'b0);
   slip(1'b1);
   slips += 4;
@@ -179,6 +194,9 @@ endtask
 task automatic test_leak();
   longint values[TAPS];
   longint previous[TAPS];
+  longint gain;
+  longint gain_previous;
+  longint gain_start;
   longint peak;
   longint block_peak[6];
   longint bound;
@@ -186,12 +204,16 @@ task automatic test_leak();
 
   tx_on = 1'b1;
   residual_source = RES_ZERO;
+  set_tail(dfy_tb_pkg::ec_tail_word(150.0e3));
   set_mode(MODE_TRAIN, 7);
   for (int k = 0; k < TAPS; k++) begin
     force_tap(k, longint'($urandom_range(1 << 23)) - (1 << 22));
   end
+  force_tap(EC_TAIL_INDEX, -longint'($urandom_range(1 << 22)) - 1);
   set_leak(3, 1);
   read_taps(previous);
+  read_tail(gain_previous);
+  gain_start = gain_previous;
   peak = 0;
   for (int k = 0; k < TAPS; k++) begin
     longint magnitude;
@@ -210,12 +232,20 @@ task automatic test_leak();
       if ((values[k] < 0) != (previous[k] < 0) && values[k] != 0) fail("leakage changed a sign");
       previous[k] = values[k];
     end
+    read_tail(gain);
+    if (gain < gain_previous || gain > 0) begin
+      fail($sformatf("g %0d then %0d under leakage alone", gain_previous, gain));
+    end
+    gain_previous = gain;
   end
   for (int k = 0; k < TAPS; k++) begin
     if (values[k] < 0 || values[k] > 7) fail($sformatf("tap %0d left at %0d", k, values[k]));
   end
-  $display("ec_leak: zero error, leak shift 3 every cycle: largest tap %0d decayed to %0d..%0d",
-           peak, 0, 7);
+  if (gain != 0) fail($sformatf("g left at %0d", gain));
+  $display(
+      "ec_leak: zero error, leak shift 3 every cycle: largest tap %0d decayed to 0..7, g %0d decayed to 0",
+      peak, gain_start);
+  set_tail(32'h0);
 
   // Random error: random walk of every tap against leakage
   restart_pulse();
@@ -250,27 +280,36 @@ endtask
 task automatic test_freeze();
   longint taps_before[TAPS];
   longint taps_after[TAPS];
+  longint gain_before;
+  longint gain_after;
   real erle;
 
   tx_on = 1'b1;
   residual_source = RES_ECHO;
   noise_rms = 0.5;
+  set_tail(dfy_tb_pkg::ec_tail_word(150.0e3));
   set_leak(10, 1);
   set_mode(MODE_TRAIN, 8);
   tick(3000);
   loop_bus.freeze = 1'b1;
   tick(1);
   read_taps(taps_before);
+  read_tail(gain_before);
   tick(4000);
   read_taps(taps_after);
+  read_tail(gain_after);
   expect_taps_equal(taps_before, taps_after, "freeze");
+  if (gain_after != gain_before) fail($sformatf("freeze: g %0d then %0d", gain_before, gain_after));
   loop_bus.freeze = 1'b0;
   set_mode(MODE_HOLD, 8);
   tick(1);
   read_taps(taps_before);
+  read_tail(gain_before);
   tick(3000);
   read_taps(taps_after);
+  read_tail(gain_after);
   expect_taps_equal(taps_before, taps_after, "HOLD");
+  if (gain_after != gain_before) fail($sformatf("HOLD: g %0d then %0d", gain_before, gain_after));
   set_mode(MODE_TRAIN, 8);
   tick(3000);
   start_measure();
@@ -279,7 +318,7 @@ task automatic test_freeze();
   erle = erle_db();
   read_taps(taps_after);
   $display(
-      "ec_freeze: taps held over 4000 frozen and 3000 HOLD cycles, ERLE %0.1f dB after release",
+      "ec_freeze: taps and g held over 4000 frozen and 3000 HOLD cycles, ERLE %0.1f dB after release",
       erle);
   if (erle < 40.0) fail("no convergence after release");
   set_leak(0, 256);
@@ -289,10 +328,13 @@ endtask
 task automatic test_tx_off();
   longint taps_before[TAPS];
   longint taps_after[TAPS];
+  longint gain_before;
+  longint gain_after;
   int changed;
 
   tx_on = 1'b1;
   residual_source = RES_ECHO;
+  set_tail(dfy_tb_pkg::ec_tail_word(150.0e3));
   set_leak(6, 1);
   set_mode(MODE_TRAIN, 8);
   tick(4000);
@@ -302,17 +344,23 @@ task automatic test_tx_off();
   tick(TX_ACTIVE_WINDOW + 8);
   if (cfg_bus.tx_active) fail("transmit activity did not drop");
   read_taps(taps_before);
+  read_tail(gain_before);
   tick(30000);
   read_taps(taps_after);
+  read_tail(gain_after);
   expect_taps_equal(taps_before, taps_after, "transmitter off");
+  if (gain_after != gain_before) begin
+    fail($sformatf("transmitter off: g %0d then %0d", gain_before, gain_after));
+  end
   tx_on = 1'b1;
   tick(200);
   read_taps(taps_after);
+  read_tail(gain_after);
   changed = 0;
   for (int k = 0; k < TAPS; k++) if (taps_after[k] != taps_before[k]) changed++;
   $display(
-      "ec_tx_off: taps unchanged over 30000 cycles with the transmitter off, %0d taps moved after it resumed",
-      changed);
+      "ec_tx_off: taps and g unchanged over 30000 cycles with the transmitter off, %0d taps moved after it resumed, g %0d then %0d",
+      changed, gain_before, gain_after);
   if (changed == 0) fail("adaptation did not resume");
   set_leak(0, 256);
 endtask
@@ -368,10 +416,37 @@ task automatic test_force();
   force_tap(TAPS - 1, 999);
   expect_tap(TAPS - 1, 999, "force against backward slip shift");
 
+  // Restart in the realignment cycle of each direction
+  tick(130);
+  slip(1'b1);
+  tick(LAT_AFE_NOMINAL + LAT_FE_ECHO - 3);
+  restart_pulse();
+  tick(130);
+  slip(1'b0);
+  tick(LAT_AFE_NOMINAL + LAT_FE_ECHO - 3);
+  restart_pulse();
+  tick(130);
+
+  // Force of g in the shift cycle of a backward slip: tap 79 takes g from before the force
+  force_tap(EC_TAIL_INDEX, 5555);
+  slip(1'b0);
+  tick(LAT_AFE_NOMINAL + LAT_FE_ECHO - 3);
+  force_tap(EC_TAIL_INDEX, -4321);
+  expect_tap(TAPS - 1, 5555, "force of g against backward slip shift");
+  read_tail(value);
+  if (value != -4321) fail($sformatf("g reads %0d after its force, expected -4321", value));
+  force_tap(EC_TAIL_INDEX, CoefMax + 5);
+  read_tail(value);
+  if (value != CoefMax) fail($sformatf("g reads %0d after a force above the range", value));
+  force_tap(EC_TAIL_INDEX, longint'(32'sh8000_0000));
+  read_tail(value);
+  if (value != CoefMin) fail($sformatf("g reads %0d after a force below the range", value));
+
   // An index beyond the last tap is ignored
   force_tap(TAPS + 3, 1234);
   tick(5);
-  $display("ec_force: 44 forces against update, leak, restart and slip shift");
+  $display(
+      "ec_force: 48 forces against update, leak, restart and slip shift, 4 of them to g; restart in both realignment cycles");
   set_leak(0, 256);
 
   // Saturation: full-scale random error at shift 0 drives every tap into both limits
@@ -423,21 +498,44 @@ task automatic test_snapshot();
     tick(37);
   end
 
-  // Reads beyond the last tap return zero
+  // g: the snapshot in the cycle of its force holds the value before it
+  force_tap(EC_TAIL_INDEX, 2222);
+  tick(3);
+  loop_bus.snap_req = 1'b1;
+  loop_bus.force_valid = 1'b1;
+  loop_bus.force_index = COEF_IDX_W'(EC_TAIL_INDEX);
+  loop_bus.force_data = WORD_W'(3333);
+  tick(1);
+  loop_bus.snap_req = 1'b0;
+  loop_bus.force_valid = 1'b0;
+  loop_bus.read_index = COEF_IDX_W'(EC_TAIL_INDEX);
+  tick(1);
+  if (longint'($signed(loop_bus.read_data)) != 2222) fail("snapshot of g holds the forced value");
+  read_tail(held);
+  if (held != 3333) fail("force of g in the snapshot cycle was lost");
+
+  // Reads beyond the last tap return zero, up to the word below g
   loop_bus.read_index = COEF_IDX_W'(TAPS + 10);
   tick(2);
   if (loop_bus.read_data != '0) fail("read beyond the last tap");
-  $display("ec_snapshot: 10 snapshots in the cycle of a force, 5 during adaptation");
+  loop_bus.read_index = COEF_IDX_W'(EC_TAIL_INDEX - 1);
+  tick(2);
+  if (loop_bus.read_data != '0) fail("read of the word below g");
+  $display(
+      "ec_snapshot: 11 snapshots in the cycle of a force (one of g), 5 during adaptation, reads beyond the taps");
 endtask
 
 // Reset in mid-traffic with an access in the first cycle after it, and a cold-start restart
 task automatic test_reset();
   longint values[TAPS];
+  longint gain;
 
   tx_on = 1'b1;
   illegal_per_mille = 10;
   residual_source = RES_ECHO;
+  set_tail(dfy_tb_pkg::ec_tail_word(150.0e3));
   set_mode(MODE_TRAIN, 8);
+  force_tap(EC_TAIL_INDEX, 7000);
   tick(2000);
   read_taps(values);
   tick(100);
@@ -461,9 +559,12 @@ task automatic test_reset();
   for (int k = 0; k < TAPS; k++) begin
     if (values[k] != ((k == 7) ? 12345 : 0)) fail($sformatf("tap %0d after reset", k));
   end
+  read_tail(gain);
+  if (gain != 0) fail($sformatf("g reads %0d after reset", gain));
 
   // Restart clears the taps; the estimate drains within the filter length
   set_mode(MODE_TRAIN, 8);
+  force_tap(EC_TAIL_INDEX, 7000);
   tick(2000);
   restart_pulse();
   set_mode(MODE_HOLD, 8);
@@ -474,5 +575,329 @@ task automatic test_reset();
   end
   read_taps(values);
   for (int k = 0; k < TAPS; k++) if (values[k] != 0) fail("tap after restart");
-  $display("ec_reset: reset in traffic, first-cycle force and snapshot, restart");
+  read_tail(gain);
+  if (gain != 0) fail($sformatf("g reads %0d after restart", gain));
+  $display(
+      "ec_reset: reset in traffic, first-cycle force and snapshot, restart; taps and g cleared");
+endtask
+
+// Opposite slips a few clocks apart on static taps, against the direct form
+task automatic overlap_run(input logic [31:0] tail_word, input string label);
+  int gaps[3] = '{2, 5, 40};
+  longint checked_before;
+  int slips;
+
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_DEF;
+  set_tail(tail_word);
+  set_mode(MODE_HOLD, 0);
+  timing_bus.role_master = 1'b1;
+  tx_on = 1'b1;
+  illegal_per_mille = 20;
+  tick(2);
+  for (int k = 0; k < TAPS; k++) begin
+    direct_w[k] = longint'($urandom_range(1 << 18)) - (1 << 17);
+    force_tap(k, direct_w[k]);
+  end
+  direct_g = longint'($urandom_range(1 << 14)) - (1 << 13);
+  force_tap(EC_TAIL_INDEX, direct_g);
+  tick(TAPS + 4);
+  checked_before = direct_checked;
+  direct_from = now;
+  direct_check = 1'b1;
+
+  slips = 0;
+  for (int i = 0; i < 3; i++) begin
+    slip(1'b1);
+    tick(gaps[i] - 1);
+    slip(1'b0);
+    tick(150);
+    slip(1'b0);
+    tick(gaps[i] - 1);
+    slip(1'b1);
+    tick(150);
+    slips += 4;
+  end
+  tick(TAPS + 8);
+  direct_check = 1'b0;
+  $display("ec_slip_overlap: %s: %0d master slips, %0d estimates equal to the direct form", label,
+           slips, direct_checked - checked_before);
+  if (direct_checked - checked_before < now - direct_from - LAT_FE_ECHO - 2) begin
+    fail("direct-form check skipped samples");
+  end
+endtask
+
+task automatic test_slip_overlap();
+  overlap_run(32'h0, "tail off");
+  overlap_run(dfy_tb_pkg::ec_tail_word(150.0e3), "tail at 150 kHz");
+  overlap_run(dfy_tb_pkg::ec_tail_word(4.0e3), "tail at 4 kHz");
+endtask
+
+// Tail gain on a high-pass coupling tail past the taps, at both corners
+task automatic tail_run(input real corner_hz, output string problem);
+  localparam real tail_db = -30.0;
+  localparam int Window = 65536;
+  gear_table_t gears;
+  logic [31:0] word;
+  real erle_off;
+  real erle_on;
+  real expected_gain;
+  real pole;
+  real relative;
+  real gain_sum;
+  real gain_square;
+  real gain_mean;
+  real gain_rms;
+  longint gain;
+  longint peak;
+  longint state_peak;
+
+  gears = gear_defaults(SCHED_EC_TRAIN);
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_DEF;
+  load_hp_echo(corner_hz, tail_db);
+  word = dfy_tb_pkg::ec_tail_word(corner_hz);
+  tx_on = 1'b1;
+  illegal_per_mille = 0;
+  noise_rms = 0.5;
+  residual_source = RES_ECHO;
+  sat_count = 0;
+
+  // Taps alone, tail section off
+  set_tail(32'h0);
+  tick(6 * int'(1.0 / (1.0 - tail_pole)));
+  for (int g = 0; g < GEAR_COUNT; g++) begin
+    set_mode(MODE_TRAIN, int'(gears[g].shift));
+    tick((gears[g].dwell != 0) ? int'(gears[g].dwell) << DWELL_UNIT_LOG2 : 8192);
+  end
+  start_measure();
+  tick(8192);
+  measure  = 1'b0;
+  erle_off = erle_db();
+
+  // Same gears from zero with the tail section on
+  set_mode(MODE_HOLD, 0);
+  restart_pulse();
+  set_tail(word);
+  tick(6 * int'(1.0 / (1.0 - tail_pole)));
+  peak = 0;
+  for (int g = 0; g < GEAR_COUNT; g++) begin
+    int dwell;
+    dwell = (gears[g].dwell != 0) ? int'(gears[g].dwell) << DWELL_UNIT_LOG2 : 8192;
+    set_mode(MODE_TRAIN, int'(gears[g].shift));
+    for (int c = 0; c < dwell; c++) begin
+      tick(1);
+      if (model_tail_gain > peak) peak = model_tail_gain;
+      if (-model_tail_gain > peak) peak = -model_tail_gain;
+    end
+  end
+  // g wanders with the short-term fit while u is small, so it is judged by its mean. The window
+  // spans about 25 time constants of u at 4 kHz, so u takes its large values as well.
+  start_measure();
+  gain_sum = 0.0;
+  gain_square = 0.0;
+  state_peak = 0;
+  for (int c = 0; c < Window; c++) begin
+    tick(1);
+    gain_sum += real'(model_tail_gain);
+    gain_square += real'(model_tail_gain) ** 2;
+    if (model_tail_gain > peak) peak = model_tail_gain;
+    if (-model_tail_gain > peak) peak = -model_tail_gain;
+    if (model_tail_state > state_peak) state_peak = model_tail_state;
+    if (-model_tail_state > state_peak) state_peak = -model_tail_state;
+  end
+  measure   = 1'b0;
+  erle_on   = erle_db();
+  gain_mean = gain_sum / real'(Window);
+  gain_rms  = $sqrt(gain_square / real'(Window) - gain_mean * gain_mean);
+  read_tail(gain);
+
+  // Best gain for the register's pole against the applied one
+  pole = tail_pole_of(word);
+  expected_gain = tail_amp * 1024.0 * (1.0 - pole * pole) / (1.0 - pole * tail_pole);
+  relative = (gain_mean - expected_gain) / expected_gain;
+  $display(
+      "ec_tail: corner %0.0f kHz, EC_TAIL 0x%05h, tail %0.1f dB past the taps: ERLE %0.1f dB with the taps alone, %0.1f dB with the tail section (target 40 dB)",
+      corner_hz / 1.0e3, word, tail_db, erle_off, erle_on);
+  $display(
+      "ec_tail: corner %0.0f kHz: g mean %0.0f, rms %0.0f, best %0.0f (%0.1f %%), last read %0d, peak |g| %0d of %0d, %0d saturation events, largest |u| %0.1f symbols",
+      corner_hz / 1.0e3, gain_mean, gain_rms, expected_gain, 100.0 * relative, gain, peak, CoefMax,
+      sat_count, real'(state_peak) / real'(1 << EC_TAIL_U_FRAC));
+  problem = "";
+  if (sat_count != 0 || peak >= CoefMax) begin
+    problem = $sformatf("%0d saturation events at %0.0f kHz, peak |g| %0d", sat_count,
+                        corner_hz / 1.0e3, peak);
+  end
+  if (relative > 0.1 || relative < -0.1) begin
+    problem = $sformatf(
+        "mean g %0.0f at %0.0f kHz, expected %0.0f within 10 %%",
+        gain_mean,
+        corner_hz / 1.0e3,
+        expected_gain
+    );
+  end
+  if (erle_on < 40.0) begin
+    problem = $sformatf("ERLE %0.1f dB below 40 dB at %0.0f kHz", erle_on, corner_hz / 1.0e3);
+  end
+  set_mode(MODE_HOLD, 0);
+  clear_hp_echo();
+endtask
+
+// Both corners run before the verdict
+task automatic test_tail();
+  string low;
+  string high;
+  tail_run(4.0e3, low);
+  tail_run(400.0e3, high);
+  if (low != "") fail(low);
+  if (high != "") fail(high);
+endtask
+
+// A silent window empties a large tail state exactly, and the taps' direct form comes back
+task automatic decay_run(input logic [31:0] word, input int level, input string label);
+  longint peak;
+  longint zero_at;
+  longint off_at;
+  longint bare_checked;
+  int window;
+  int build;
+
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_DEF;
+  set_tail(word);
+  set_mode(MODE_HOLD, 0);
+  tx_on = 1'b0;
+  tick(2);
+  for (int k = 0; k < TAPS; k++) begin
+    direct_w[k] = longint'($urandom_range(1 << 15)) - (1 << 14);
+    force_tap(k, direct_w[k]);
+  end
+  direct_g = 1500;
+  force_tap(EC_TAIL_INDEX, direct_g);
+  tick(TAPS + 4);
+  direct_from = now;
+  direct_check = 1'b1;
+
+  // Constant symbols drive u toward its largest value
+  build = 3 * int'(1.0 / (1.0 - tail_pole_of(word))) + 200;
+  tx_constant = level;
+  tx_on = 1'b1;
+  peak = 0;
+  for (int c = 0; c < build; c++) begin
+    tick(1);
+    if (model_tail_state > peak) peak = model_tail_state;
+    if (-model_tail_state > peak) peak = -model_tail_state;
+  end
+  tx_on = 1'b0;
+  tx_constant = 0;
+  off_at = now;
+
+  // Silent window; near the end a large g makes any leftover in u visible in the estimate
+  window = 0;
+  zero_at = -1;
+  while (window < 200000 && (direct_u > (longint'(1) <<< (EC_TAIL_U_FRAC + 1)) ||
+                              -direct_u > (longint'(1) <<< (EC_TAIL_U_FRAC + 1)))) begin
+    tick(1);
+    window++;
+  end
+  direct_check = 1'b0;
+  direct_g = longint'(1) <<< 21;
+  force_tap(EC_TAIL_INDEX, direct_g);
+  tick(8);
+  direct_from  = now;
+  direct_check = 1'b1;
+  while (window < 200000 && zero_at < 0) begin
+    tick(1);
+    window++;
+    if (direct_u == 0 && model_tail_state == 0) zero_at = now;
+  end
+  tick(4 * TAPS);
+  window += 4 * TAPS;
+  if (zero_at < 0)
+    fail($sformatf("%s: u still %0d after %0d silent cycles", label, direct_u, window));
+  if (model_tail_state != 0 || direct_u != 0) fail($sformatf("%s: u left zero", label));
+
+  // Transmitter back on: until its symbols reach the tail input u stays 0
+  bare_checked = 0;
+  tx_on = 1'b1;
+  while (direct_u == 0 && bare_checked < 2 * TAPS) begin
+    tick(1);
+    bare_checked++;
+  end
+  if (bare_checked < int'(cfg_bus.ec.bulk_delay) + TAPS - 4) begin
+    fail($sformatf("%s: u left zero %0d cycles after the transmitter resumed", label, bare_checked
+         ));
+  end
+  direct_check = 1'b0;
+  $display(
+      "ec_tail_decay: %s, EC_TAIL 0x%05h: peak |u| %0.1f symbols, exactly 0 %0d cycles after the transmitter stopped, %0d estimates equal to the taps' direct form after it",
+      label, word, real'(peak) / real'(1 << EC_TAIL_U_FRAC), zero_at - off_at, bare_checked);
+endtask
+
+task automatic test_tail_decay();
+  decay_run(dfy_tb_pkg::ec_tail_word(4.0e3), 1, "4 kHz, positive run");
+  decay_run(dfy_tb_pkg::ec_tail_word(400.0e3), -1, "400 kHz, negative run");
+endtask
+
+// Tracking across slips: one coefficient read back per cycle, and every error paired with its
+// own sample
+task automatic track_slip_run(input int main_pos);
+  real erle;
+  longint paired_before;
+
+  set_mode(MODE_HOLD, 0);
+  cfg_bus.ffe.main_pos = FFE_POS_W'(main_pos);
+  tick(2 * TAPS);
+  set_mode(MODE_TRACK_FD, 12);
+  tick(2000);
+  paired_before = paired_count;
+  sweep_reads   = 1'b1;
+  for (int i = 0; i < 6; i++) begin
+    int gap;
+    gap = (i % 3 == 0) ? 2 : (i % 3 == 1) ? 5 : 40;
+    slip(1'b1);
+    tick(gap - 1);
+    slip(1'b0);
+    tick(300);
+    slip(1'b0);
+    tick(gap - 1);
+    slip(1'b1);
+    tick(300);
+  end
+  start_measure();
+  tick(2000);
+  measure = 1'b0;
+  sweep_reads = 1'b0;
+  tick(2);
+  loop_bus.snap_req = 1'b0;
+  erle = erle_db();
+  $display(
+      "ec_track_slip: main tap %0d, 24 slips while tracking: %0d errors paired with their samples, ERLE %0.1f dB, %0d saturations",
+      main_pos, paired_count - paired_before, erle, sat_count);
+  if (paired_count == paired_before) fail("no tracking update was paired");
+endtask
+
+task automatic test_track_slip();
+  tx_on = 1'b1;
+  residual_source = RES_ECHO;
+  noise_rms = 0.25;
+  err_gain = 4.0;
+  err_noise_rms = 2.0;
+  timing_bus.role_master = 1'b1;
+  load_hp_echo(150.0e3, -30.0);
+  set_tail(dfy_tb_pkg::ec_tail_word(150.0e3));
+  set_leak(12, 4);
+  set_mode(MODE_TRAIN, 7);
+  tick(3000);
+  set_mode(MODE_TRAIN, 10);
+  tick(6000);
+  sat_count = 0;
+  echo_follows_slips = 1'b1;
+  pair_check = 1'b1;
+  track_slip_run(int'(FFE_MAIN_POS_DEF));
+  track_slip_run(15);
+  pair_check = 1'b0;
+  echo_follows_slips = 1'b0;
+  set_leak(0, 256);
+  clear_hp_echo();
 endtask
