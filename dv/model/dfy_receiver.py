@@ -1,14 +1,15 @@
 """Adaptive receive chain in full-duplex tracking, with a least-squares start."""
 
 import math
+import pathlib
 from dataclasses import dataclass
 
 import numpy as np
 from scipy import linalg
 
-from dfy_chain import gear_rows, round_half_up, step_offset
+from dfy_chain import OffsetLoop, gear_rows, step_offset
 from dfy_design import DFE_TAPS, EC_TAPS, FFE_TAPS
-from dfy_loops import STEP_PRESCALE, TailPole, gear_shift_per_cycle
+from dfy_loops import STEP_PRESCALE, TAIL_PIPELINE, TAIL_PRODUCT_LAG, TailPole, gear_shift_per_cycle
 
 LAT_FE = 5
 LAT_FFE_PIPE = 4
@@ -19,16 +20,18 @@ X_LIMIT = 512.0
 AGC_GAIN_LIMIT = 16.0
 FFE_COEF_LIMIT = 2.0
 DFE_TAP_LIMIT = 8192.0
-ACC_SAMPLE_LIMIT = 8192.0
+WANDER_LIMIT = 8192.0
+EC_COEF_LIMIT = 8192.0
 FAR_LAGS = range(-8, 41)
 
 # Index of the error that a loop has seen last, behind the index it serves
-OFS_DELAY = 2
 BW_DELAY = 3
 DFE_DELAY = 4
 FFE_DELAY = 7
 AGC_DELAY = 10
+AGC_BLIND_DELAY = 4
 EC_DELAY = LAT_FE + LAT_FFE_PIPE + LAT_DFE + 1
+TAIL_DELAY = EC_DELAY + TAIL_PIPELINE + TAIL_PRODUCT_LAG
 
 
 @dataclass
@@ -37,6 +40,8 @@ class ReceiverConfig:
     slicer_level: int = 512
     bulk_delay: int = 2
     tail_word: int = 0
+    agc_target: int = 100
+    agc_gain_init: float = 1.0
 
 
 @dataclass
@@ -48,6 +53,33 @@ class StartPoint:
     ffe: np.ndarray
     dfe: np.ndarray
     wander: float
+    training_wander: float = 0.0
+
+
+def snapshot_start(path):
+    """Start from the RTL's own state: start.txt with the window words and the front-end loop words."""
+    words = {}
+    for line in pathlib.Path(path).read_text().splitlines():
+        key, *values = line.split()
+        words[key] = [int(value) for value in values]
+    missing = {"line", "ec", "ffe", "dfe", "agc_gain", "offset", "bw", "bw_train"} - set(words)
+    if missing:
+        raise ValueError(f"{path}: no {', '.join(sorted(missing))}")
+    if len(words["ec"]) not in (EC_TAPS, EC_TAPS + 1) or len(words["ffe"]) != FFE_TAPS \
+            or len(words["dfe"]) != DFE_TAPS:
+        raise ValueError(f"{path}: expected {EC_TAPS} or {EC_TAPS + 1} ec, {FFE_TAPS} ffe and {DFE_TAPS} dfe words")
+    ec = np.array(words["ec"], float) / 1024
+    start = StartPoint(
+        echo_taps=ec[:EC_TAPS],
+        tail_gain=ec[EC_TAPS] if len(ec) > EC_TAPS else 0.0,
+        offset=words["offset"][0] / 1024,
+        gain=words["agc_gain"][0] / 1024,
+        ffe=np.floor(np.array(words["ffe"], float) / 256) / 16384,
+        dfe=np.array(words["dfe"], float) / 64,
+        wander=words["bw"][0] / 1024,
+        training_wander=np.floor(words["bw_train"][0] / 1024),
+    )
+    return start, words["line"][0]
 
 
 def lagged(values, lags, pad=0.0):
@@ -62,81 +94,112 @@ def lagged(values, lags, pad=0.0):
     return columns
 
 
-def least_squares_start(samples, tx_symbols, cursor_decisions, config, train):
+def least_squares_start(samples, tx_symbols, cursor_decisions, config, train, first=0):
     """Echo, tail gain and offset from the ADC samples, then AGC, FFE and DFE from the echo-free residual.
 
     samples are 4 adc_data (SAMPLE units), cursor_decisions[m] the decision whose cursor is sample m.
+    Without decisions the far end stays in the echo fit's noise and the equalizer starts from the
+    defaults of a restart: unit AGC gain, the main tap alone and no DFE taps. The fit uses the lines from
+    first to train.
     """
     tail = TailPole(config.tail_word)
     bulk = config.bulk_delay
     x = samples[:train]
     s = tx_symbols[:train]
-    d = cursor_decisions[:train]
+
+    # The record starts in mid-stream, so leave out the lines whose taps or tail state miss their history
+    settle = bulk + EC_TAPS
+    if tail.enabled:
+        settle += min(int(5 / (1 - tail.pole)), train // 4)
+    rows = slice(max(first, settle), train)
 
     echo_columns = lagged(s, range(bulk, bulk + EC_TAPS))
     u = tail.regressor(s, bulk)
-    far_columns = lagged(d, FAR_LAGS)
-    columns = [echo_columns, np.ones((train, 1)), far_columns]
+    columns = [echo_columns, np.ones((train, 1))]
+    if cursor_decisions is not None:
+        columns.append(lagged(cursor_decisions[:train], FAR_LAGS))
     if tail.enabled:
         columns.insert(1, u[:, None])
     design = np.hstack(columns)
-    solution = linalg.lstsq(design, x)[0]
+    solution = linalg.lstsq(design[rows], x[rows])[0]
     echo_taps = solution[:EC_TAPS]
     tail_gain = solution[EC_TAPS] if tail.enabled else 0.0
     offset = solution[EC_TAPS + (1 if tail.enabled else 0)]
 
+    if cursor_decisions is None:
+        ffe = np.zeros(FFE_TAPS)
+        ffe[config.main_pos] = 1.0
+        return StartPoint(echo_taps, tail_gain, offset, config.agc_gain_init, ffe, np.zeros(DFE_TAPS), 0.0)
+
+    d = cursor_decisions[:train]
     residual = x - echo_columns @ echo_taps - tail_gain * u - offset
     p = config.main_pos
     target = config.slicer_level * np.concatenate([np.zeros(p), d[: train - p]])
     ffe_columns = lagged(residual, range(FFE_TAPS))
     dfe_columns = -lagged(d, range(p + 1, p + 1 + DFE_TAPS))
     design = np.hstack([ffe_columns, dfe_columns, -np.ones((train, 1))])
-    first = FFE_TAPS + DFE_TAPS + p
+    first = max(first, FFE_TAPS + DFE_TAPS + p)
     weights = linalg.lstsq(design[first:], target[first:])[0]
     gain = weights[p]
     return StartPoint(echo_taps, tail_gain, offset, gain, weights[:FFE_TAPS] / gain,
                       weights[FFE_TAPS : FFE_TAPS + DFE_TAPS], weights[-1])
 
 
-def run_tracking(samples, tx_symbols, start, config):
-    """Whole receive chain with every loop as in LINK_UP, in double precision.
+def phase_shifts(schedule, count, blind_lines, holds_in_blind, hold_lines=0, start_gear=0):
+    """Shift per line (0 holds): held, then gears from 0 in the blind phase and from start_gear in tracking."""
+    tracking = gear_shift_per_cycle(schedule, count - blind_lines, start_gear)
+    blind = gear_shift_per_cycle(schedule, blind_lines)
+    if holds_in_blind:
+        blind[:] = 0
+    shifts = np.concatenate([blind, tracking])
+    shifts[:hold_lines] = 0
+    return shifts
+
+
+def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0, start_gear=0):
+    """Whole receive chain in double precision, blind for the first blind_lines lines, then as in LINK_UP.
+
+    With hold_lines every loop holds its start value for that many lines, which fills the delay lines
+    before a start from the RTL's own state, and start_gear is then the gear the loops run on.
+
+    The blind phase has the loop modes of ACQ_BLIND (FFE and AGC blind, DFE adapting, echo canceller and
+    slicer wander held). At its end every loop restarts its gears from 0 in its LINK_UP mode, as it does
+    on the way through ACQ_DD.
 
     Index m is the ADC line. Entry m of the outputs belongs to the FFE output whose newest sample is
     line m, so its decision is for the cursor on line m - p. Every loop sees the error of index j first at
     the index the unit documents give: offset j + 2 (of its own corrected sample), slicer wander j + 3,
-    DFE j + 4 (tap k of the symbol j + 3 + k), FFE j + 7, AGC j + 10 and echo tap k j + 12 + k. Counted
-    to the error of the cursor that the change reaches, these are the documents' loop delays (AGC 10 + p,
-    echo tap k 12 + p + k).
+    DFE j + 4 (tap k of the symbol j + 3 + k), FFE j + 7, AGC j + 10 (blind: X of line j + 4), echo tap k
+    j + 12 + k and the tail gain j + 16. Counted to the error of the cursor that the change reaches, these
+    are the documents' loop delays (AGC 10 + p, echo tap k 12 + p + k).
     """
     count = len(samples)
+    blind_lines = min(blind_lines, count)
     p = config.main_pos
     level = float(config.slicer_level)
     threshold = float(config.slicer_level // 2)
+    target = float(config.agc_target)
     bulk = config.bulk_delay
     tail = TailPole(config.tail_word)
 
     shifts = {
-        "ec": gear_shift_per_cycle("SCHED_EC_TRACK", count),
-        "ffe": gear_shift_per_cycle("SCHED_FFE", count),
-        "dfe": gear_shift_per_cycle("SCHED_DFE", count),
-        "agc": gear_shift_per_cycle("SCHED_AGC", count),
-        "bw": gear_shift_per_cycle("SCHED_BW", count),
+        "ec": phase_shifts("SCHED_EC_TRACK", count, blind_lines, True, hold_lines, start_gear),
+        "ffe": phase_shifts("SCHED_FFE", count, blind_lines, False, hold_lines, start_gear),
+        "dfe": phase_shifts("SCHED_DFE", count, blind_lines, False, hold_lines, start_gear),
+        "agc": phase_shifts("SCHED_AGC", count, blind_lines, False, hold_lines, start_gear),
+        "bw": phase_shifts("SCHED_BW", count, blind_lines, True, hold_lines, start_gear),
     }
-    ofs_shift = gear_rows("SCHED_OFS")[3][0]
     steps = {}
     for name, values in shifts.items():
         offsets = np.array([step_offset(value, STEP_PRESCALE[name]) for value in values])
-        steps[name] = ((2.0 ** -values.astype(float)).tolist(), offsets.tolist())
+        factors = np.where(values > 0, 2.0 ** -values.astype(float), 0.0)
+        steps[name] = (factors.tolist(), offsets.tolist())
     ec_step, ec_offset = steps["ec"]
-    tail_step = [2.0 ** -tail.shift(value) for value in shifts["ec"]]
-    tail_offset = [step_offset(tail.shift(value), STEP_PRESCALE["ec"]) for value in shifts["ec"]]
+    tail_steps = [tail.step(value) if value else (0.0, 0.0) for value in shifts["ec"]]
     ffe_step, ffe_offset = steps["ffe"]
     dfe_step, dfe_offset = steps["dfe"]
     agc_step, agc_offset = steps["agc"]
     bw_step, bw_offset = steps["bw"]
-    ofs_step = 2.0**-ofs_shift
-    ofs_offset = step_offset(ofs_shift, STEP_PRESCALE["ofs"])
-
     pad = bulk + EC_TAPS + 32
     symbols = np.concatenate([np.zeros(pad), np.asarray(tx_symbols, float)])
     u = np.concatenate([np.zeros(pad), tail.regressor(np.asarray(tx_symbols, float), bulk)])
@@ -148,14 +211,14 @@ def run_tracking(samples, tx_symbols, start, config):
 
     taps = np.array(start.echo_taps, float)
     tail_gain = float(start.tail_gain)
-    offset = float(start.offset)
+    offset_loop = OffsetLoop(gear_rows("SCHED_OFS")[3][0], start.offset)
     gain = float(start.gain)
     ffe = np.array(start.ffe, float)
     ffe[p] = 1.0
     dfe = np.array(start.dfe, float)
     wander = float(start.wander)
+    training_wander = float(start.training_wander)
 
-    corrected = np.zeros(count)
     z_out = np.zeros(count)
     e_out = np.zeros(count)
     gain_out = np.zeros(count)
@@ -163,24 +226,25 @@ def run_tracking(samples, tx_symbols, start, config):
     u_list = u[pad:].tolist()
     symbol_list = symbols.tolist()
     errors = [0.0] * count
+    x_list = [0.0] * count
     decision_list = [0.0] * (count + 1)
 
     for m in range(count):
-        # Offset: corrected sample m sees the updates up to sample m - 2
-        if m >= OFS_DELAY:
-            offset += ofs_step * (corrected[m - OFS_DELAY] + ofs_offset)
-            offset = min(max(offset, -ACC_SAMPLE_LIMIT), ACC_SAMPLE_LIMIT)
-        value = sample_list[m] - offset
-        corrected[m] = value
+        value = offset_loop.correct(sample_list[m], m >= hold_lines)
 
         # Echo canceller update from the error of index m - 12, regressor of its cursor sample
         j = m - EC_DELAY
-        if j >= 0:
+        if j >= blind_lines:
             error = errors[j]
             cursor = pad + j - p - bulk
             taps += ec_step[m] * (error + ec_offset[m]) * symbols[cursor - EC_TAPS + 1 : cursor + 1][::-1]
-            if tail.enabled:
-                tail_gain += tail_step[m] * (error + tail_offset[m]) * u[pad + j - p]
+            np.minimum(taps, EC_COEF_LIMIT, out=taps)
+            np.maximum(taps, -EC_COEF_LIMIT, out=taps)
+        j = m - TAIL_DELAY
+        if tail.enabled and j >= max(p, blind_lines):
+            factor, drift = tail_steps[j + EC_DELAY - 1]
+            tail_gain += factor * errors[j] * u_list[j - p] + drift
+            tail_gain = min(max(tail_gain, -EC_COEF_LIMIT), EC_COEF_LIMIT)
 
         # Transposed chain and tail term
         newest = symbol_list[pad + m - bulk]
@@ -189,22 +253,32 @@ def run_tracking(samples, tx_symbols, start, config):
         elif newest < 0:
             partial[m : m + EC_TAPS] -= taps
         estimate = math.floor(float(partial[m]) + tail_gain * u_list[m] + 0.5)
-        residual = min(max(value - estimate, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
+        estimate = min(max(estimate, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
+        residual = min(max(value - estimate - training_wander, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
 
-        # AGC: decision-directed error of index m - 10
-        j = m - AGC_DELAY
-        if j >= 0:
-            gain -= agc_step[m] * (errors[j] * decision_list[max(j - p, 0)] + agc_offset[m]) / 512.0
-            gain = min(max(gain, 0.0), AGC_GAIN_LIMIT)
+        # AGC: blind on the level of X, decision-directed on the error of index m - 10
+        blind = m < blind_lines
+        if blind:
+            j = m - AGC_BLIND_DELAY
+            if j >= 0:
+                level_error = 4.0 * (abs(x_list[j]) - target)
+                gain -= agc_step[m] * (level_error + agc_offset[m]) / 512.0
+        else:
+            j = m - AGC_DELAY
+            if j >= blind_lines:
+                gain -= agc_step[m] * (errors[j] * decision_list[max(j - p, 0)] + agc_offset[m]) / 512.0
+        gain = min(max(gain, 0.0), AGC_GAIN_LIMIT)
         gain_out[m] = gain
         x = min(max(math.floor(residual * gain / 4.0 + 0.5), -X_LIMIT), X_LIMIT - 1)
         x_line[pad + m] = x
+        x_list[m] = x
         x_sign[pad + m] = 1.0 if x > 0 else (-1.0 if x < 0 else 0.0)
 
-        # FFE: sign-data LMS with the anchored main tap
+        # FFE: sign-data LMS with the anchored main tap, blind on the outer decisions only
         j = m - FFE_DELAY
-        if j >= 0:
-            ffe -= ffe_step[m] * (errors[j] + ffe_offset[m]) / 512.0 * x_sign[pad + j - FFE_TAPS + 1 : pad + j + 1][::-1]
+        if j >= 0 and (j >= blind_lines or decision_list[max(j - p, 0)]):
+            regressor = x_sign[pad + j - FFE_TAPS + 1 : pad + j + 1][::-1]
+            ffe -= ffe_step[m] * (errors[j] + ffe_offset[m]) / 512.0 * regressor
             np.minimum(ffe, FFE_COEF_LIMIT, out=ffe)
             np.maximum(ffe, -FFE_COEF_LIMIT, out=ffe)
             ffe[p] = 1.0
@@ -213,9 +287,9 @@ def run_tracking(samples, tx_symbols, start, config):
 
         # Slicer wander and DFE taps
         j = m - BW_DELAY
-        if j >= 0:
+        if j >= blind_lines:
             wander += bw_step[m] * (errors[j] + bw_offset[m])
-            wander = min(max(wander, -ACC_SAMPLE_LIMIT), ACC_SAMPLE_LIMIT)
+            wander = min(max(wander, -WANDER_LIMIT), WANDER_LIMIT)
         j = m - DFE_DELAY
         if j >= 0:
             increment = dfe_step[m] * (errors[j] + dfe_offset[m])
@@ -246,7 +320,7 @@ def run_tracking(samples, tx_symbols, start, config):
         "gain": gain_out,
         "taps": taps,
         "tail_gain": tail_gain,
-        "offset": offset,
+        "offset": offset_loop.accumulator / 1024,
         "ffe": ffe,
         "dfe": dfe,
         "wander": wander,
