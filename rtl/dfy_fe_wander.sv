@@ -4,7 +4,10 @@
 // which the DFE subtracts in its slicer-input sum, so neither the AGC nor
 // the FFE is inside that loop. Each correction holds while the other mode
 // or HOLD is active. For force and read, index bit 0 selects the slicer
-// correction (0) or the front-end correction (1).
+// correction (0) or the front-end correction (1). The slicer correction
+// stops moving outward at 3/8 of the slicer level, because a correction
+// near a whole level turns a silent line into a constant decision with a
+// small error, which the sequencer would qualify as a link.
 module dfy_fe_wander
   import dfy_pkg::*;
 (
@@ -12,6 +15,7 @@ module dfy_fe_wander
     input  logic                           rst_n,
     input  logic signed     [SAMPLE_W-1:0] residual,
     input  logic                           residual_valid,
+    input  logic            [ LEVEL_W-1:0] slicer_level,
            dfy_err_if.sink                 err,
            dfy_loop_if.unit                loop,
     output logic signed     [SAMPLE_W-1:0] train_correction,
@@ -22,6 +26,7 @@ module dfy_fe_wander
   localparam int unsigned STEP_W = SAMPLE_W + ACC_FRAC + 1;
   localparam int unsigned SEL_SLICER = 0;
   localparam int unsigned SEL_TRAIN = 1;
+  localparam int unsigned LIMIT_W = BW_ACC_W + 2;
 
   logic track_mode;
   logic train_update;
@@ -33,12 +38,25 @@ module dfy_fe_wander
   logic [BW_ACC_W-1:0] train_acc;
   logic [BW_ACC_W-1:0] slicer_acc;
   logic sat_any;
+  logic signed [LIMIT_W-1:0] slicer_limit;
+  logic signed [LIMIT_W-1:0] slicer_wide;
+  logic slicer_high;
+  logic slicer_low;
+  logic slicer_outward;
   logic [WORD_W-1:0] read_data_q;
 
   assign track_mode = (loop.mode == MODE_TRACK) || (loop.mode == MODE_TRACK_FD);
   assign train_update = (loop.mode == MODE_TRAIN) && !loop.freeze && residual_valid;
-  assign slicer_update = track_mode && !loop.freeze && err.valid;
+  assign slicer_update = track_mode && !loop.freeze && err.valid && !slicer_outward;
   assign loop_error = track_mode ? err.error : residual;
+
+  // slicer correction limit, 3/8 of the level in accumulator units
+  assign slicer_limit = (LIMIT_W'(slicer_level) <<< (ACC_FRAC - 2)) +
+      (LIMIT_W'(slicer_level) <<< (ACC_FRAC - 3));
+  assign slicer_wide = LIMIT_W'($signed(slicer_acc));
+  assign slicer_high = slicer_wide >= slicer_limit;
+  assign slicer_low = slicer_wide <= -slicer_limit;
+  assign slicer_outward = (slicer_high && (err.error > 0)) || (slicer_low && (err.error < 0));
 
   // one step scaler, the two modes never update together
   dfy_loop_step #(

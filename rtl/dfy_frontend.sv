@@ -116,6 +116,7 @@ module dfy_frontend
       .rst_n            (rst_n),
       .residual         (residual_q),
       .residual_valid   (residual_valid_q),
+      .slicer_level     (cfg.dfe.slicer_level),
       .err              (err),
       .loop             (bw_loop),
       .train_correction (train_correction),

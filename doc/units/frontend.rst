@@ -57,8 +57,8 @@ Ports
      - ``slip_fwd`` makes the bubble. ``slip_bwd`` and ``role_master`` are not used
    * - ``cfg``
      - ``dfy_cfg_if.fe_unit``
-     - ``fe.agc_target``, ``fe.agc_gain_init``, ``fe.agc_force_en``, ``fe.agc_force_gain`` in;
-       ``adc_clip`` out, registered
+     - ``fe.agc_target``, ``fe.agc_gain_init``, ``fe.agc_force_en``, ``fe.agc_force_gain`` and
+       ``dfe.slicer_level`` in; ``adc_clip`` out, registered
 
 Notation
 --------
@@ -222,7 +222,7 @@ The two corrections are separate accumulators. Each mode moves one and holds the
      - held
    * - TRACK, TRACK_FD
      - held
-     - sat_24(acc_s + Δ_10(``err.error``, s)) when ``err.valid`` and not freeze
+     - sat_24(acc_s + Δ_10(``err.error``, s)) when ``err.valid``, not freeze and not outward (below)
    * - HOLD
      - held
      - held
@@ -232,6 +232,16 @@ r is the residual register and ``err.error`` the error bus, both in the update c
 acc_s when ``force_index`` bit 0 is 0 and acc_t when it is 1, and the other accumulator updates as usual.
 ``read_data`` shows acc_s when ``read_index`` bit 0 was 0 and acc_t when it was 1. The register bank uses
 index 0, so ``BW`` shows the slicer correction.
+
+The slicer correction has a limit of 3/8 of the slicer level. With L = ``cfg.dfe.slicer_level`` the bound
+is A = 384 L in acc_s units (192 Z at the default L = 512), and an update is outward when acc_s >= A and
+``err.error`` > 0, or acc_s <= -A and ``err.error`` < 0. Outward updates are skipped, so acc_s passes the bound
+by at most one step and then only moves back. Forces are not limited. We need the bound because the loop has
+false operating points at a whole level. On a silent line a correction of +L gives a slicer input near -L,
+every decision -1 and an error near 0, so the MSE is small, the level is near L and the sequencer qualifies
+the link (a master on ``len12_con2`` did this in window 3, after an echo transient had read as a far end).
+Below the slicer threshold L/2 the silent line slices to 0 and the error pulls the correction back. The
+baseline wander that the loop removes in steady state stays below about 150 Z on every profile.
 
 In training the residual of cycle c depends on bt(c-1), so the loop delay is 2 clocks. In tracking
 ``bw_slicer`` changes at the edge after the error, the DFE subtracts it from the FFE output that arrives in
@@ -453,6 +463,7 @@ assert:
 * ``agc_force_en`` holds the gain at ``agc_force_gain``;
 * freeze and HOLD keep the offset, the gain and both wander corrections, TRAIN keeps ``bw_slicer`` and TRACK
   keeps the training correction.
+* ``bw_slicer`` at or beyond 3/8 of the slicer level (rounded up) does not move further out.
 
 Size
 ----

@@ -1,6 +1,6 @@
 // Front-end checks: pipeline latency against LAT_FE, LAT_FE_ECHO and
 // LAT_FE_RESIDUAL, valid and bubble propagation, clip flag, AGC force and
-// held loop states. Accumulator saturation is checked per accumulator.
+// held loop states and the slicer-wander limit. Accumulator saturation is checked per accumulator.
 module dfy_frontend_chk
   import dfy_pkg::*;
 (
@@ -13,6 +13,9 @@ module dfy_frontend_chk
     input logic                         sample_valid,
     input logic signed [       X_W-1:0] sample_data,
     input logic signed [       Z_W-1:0] bw_slicer,
+    input logic        [   LEVEL_W-1:0] slicer_level,
+    input logic                         err_valid,
+    input logic signed [     ERR_W-1:0] err_error,
     input logic                         adc_clip,
     input logic signed [  SAMPLE_W-1:0] offset,
     input logic signed [  SAMPLE_W-1:0] train_correction,
@@ -158,6 +161,20 @@ module dfy_frontend_chk
   a_bw_train_holds_slicer :
   assert property (@(posedge clk) disable iff (!rst_n)
     (bw_mode == MODE_TRAIN) && !bw_restart && !bw_force |=> $stable(
+      bw_slicer
+  ));
+
+  // A correction at 3/8 of the level or beyond never moves further out. The
+  // bound in Z units is rounded up, so the checker never needs the fraction.
+  longint bw_limit;
+  assign bw_limit = (3 * longint'(slicer_level) + 7) / 8;
+
+  a_bw_slicer_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !bw_restart && !bw_force && err_valid &&
+        ((longint'(bw_slicer) >= bw_limit && err_error > 0) ||
+         (longint'(bw_slicer) <= -bw_limit - 1 && err_error < 0))
+        |=> $stable(
       bw_slicer
   ));
 
