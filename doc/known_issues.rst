@@ -22,18 +22,21 @@ Failing tests
 - ``test:steady_short-master-len05_con2`` RTL 32.4 dB, model 33.4 dB, 1.0 dB apart. Zero symbol errors.
 - ``test:steady_short-master-len07_con4`` RTL 31.3 dB, model 32.6 dB, 1.3 dB apart. Zero symbol errors.
 - ``test:steady_short-master-len10_con3`` RTL 28.2 dB, model 31.5 dB, 3.3 dB apart. Zero symbol errors.
-- ``test:steady_short-master-len12_con2`` ``link_ok`` rose 91,919 symbols after window 1 started, in window 3
-  with the far end silent, and the PCS monitor found no alignment with the far-end symbols.
+- ``test:steady_short-master-len12_con2`` RTL 30.4 dB, model 32.3 dB, 1.9 dB apart. Zero symbol errors, and
+  ``link_ok`` rises in window 4, 101,101 symbols after window 1 started.
 - ``test:steady_short-master-len15_con3`` RTL 24.8 dB, model 29.4 dB, 4.6 dB apart. Zero symbol errors.
 - ``test:steady_short-master-len15_con4`` RTL 24.8 dB, model 29.5 dB, 4.7 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len01_con2`` ``link_ok`` fell again within 2,000 symbols of rising, so no steady
-  state was recorded.
+  state was recorded. The echo tail gain swings in full-duplex tracking (from -3.4 to -0.7 and -6.3 SAMPLE
+  within about 1,500 symbols of ``link_ok``) and the MSE rises from about 70 to 19,000. At the tail shift of K1 + 3
+  = 14, G_z = 0.52 and a loop delay of 19, the tail loop is stable only while \|u\| stays below about 52
+  symbols, against an rms of about 30 at this pole.
 - ``test:steady_short-slave-len03_con3`` RTL 29.9 dB, model 32.8 dB, 2.9 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len05_con2`` RTL 32.0 dB, model 32.7 dB, 0.62 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len07_con4`` RTL 31.0 dB, model 32.6 dB, 1.6 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len10_con3`` RTL 27.8 dB, model 31.3 dB, 3.5 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len12_con2`` ``link_ok`` fell again within 2,000 symbols of rising, so no steady
-  state was recorded.
+  state was recorded. Same run of events as ``steady_short-slave-len01_con2`` at the 8 kHz corner.
 - ``test:steady_short-slave-len15_con3`` RTL 25.4 dB, model 28.9 dB, 3.4 dB apart. Zero symbol errors.
 - ``test:steady_short-slave-len15_con4`` RTL 23.9 dB, model 28.5 dB, 4.5 dB apart. Zero symbol errors.
 - ``test:steady-slave-len07_con4`` At 1e6 symbols the RTL's 31.2 dB is 1.6 dB below the model's 32.7 dB. Zero
@@ -85,6 +88,18 @@ The ``steady_short`` misses of the model comparison are all in one direction: th
 is 0.6 to 4.7 dB worse than the model's on the same ADC samples, most on the long cables, while both decide
 every symbol the same way. The other ``make accept`` cases of use case 1 have not been run, and we expect them
 to miss in the same way. Every figure here was measured with the echo canceller's tail section.
+
+The gap lies in where the model starts, not in the loops. The test writes no ``start.txt``, so
+``check-steady`` starts from its least-squares fit, the optimum of the algorithm. The RTL leaves the training
+windows away from that optimum along the slow modes of the FFE and DFE, where the postcursor ISI is shared
+between FFE postcursor taps and DFE taps. On ``slave-len15_con4`` the first DFE tap is +36 Z against -101 Z
+in the fit and the first FFE postcursor is -0.04 against -0.28. Over the 1e5 recorded symbols at gear 3 they
+only move to +29 Z and -0.05. With a ``start.txt`` taken from the RTL's own state in the first recorded clock (a local change of
+the testbench, not in the repository), the model agreed with the RTL within 0.3 dB on ``slave-len15_con4``
+(+0.17 dB), ``master-len10_con3`` (-0.04 dB) and ``master-len12_con2`` (-0.29 dB). Run from the restart
+defaults with 1e4 blind lines on the ``slave-len15_con4`` samples, the model itself stays between 26.0 and
+26.6 dB over the last 5e4 symbols, against 28.5 dB from the fit. Started from a least-squares estimate of the
+RTL's taps, it reaches at most 27.3 dB in the record with constant FFE and DFE shifts between 6 and 10.
 
 Missed targets
 --------------
