@@ -214,6 +214,15 @@ to 16. The AGC sets the input level, so the FFE's step does not depend on the ch
 At s = 8 a tap's time constant is about 400 symbols. At the final s = 13 the step noise adds less than 0.1
 dB to the slicer error.
 
+Those time constants hold for the ISI itself, but not for the way the FFE postcursor taps and the DFE taps
+share it. Along that direction the only gradient is the noise and residual ISI left in the FFE samples, so on
+a long cable it is orders of magnitude slower. On the 15 m profiles the equalizer leaves the training windows
+3.4 to 4.7 dB below the least-squares optimum of the same structure. On the slave's ``len15_con4`` the first
+postcursor tap is near
+-0.04 and the first DFE tap near +36 Z, against -0.28 and -101 Z at the optimum, and at s = 13 they move by
+about 0.014 and 7 Z per 1e5 symbols. Variants of the reference model with true LMS, or with constant FFE and
+DFE shifts between 6 and 10, do not close this gap within 1e5 symbols either.
+
 Checkers
 --------
 
