@@ -218,10 +218,9 @@ Those time constants hold for the ISI itself, but not for the way the FFE postcu
 share it. Along that direction the only gradient is the noise and residual ISI left in the FFE samples, so on
 a long cable it is orders of magnitude slower. On the 15 m profiles the equalizer leaves the training windows
 3.4 to 4.7 dB below the least-squares optimum of the same structure. On the slave's ``len15_con4`` the first
-postcursor tap is near
--0.04 and the first DFE tap near +36 Z, against -0.28 and -101 Z at the optimum, and at s = 13 they move by
-about 0.014 and 7 Z per 1e5 symbols. Variants of the reference model with true LMS, or with constant FFE and
-DFE shifts between 6 and 10, do not close this gap within 1e5 symbols either.
+postcursor tap is near -0.04 and the first DFE tap near +36 Z, against -0.28 and -101 Z at the optimum, and at
+s = 13 they move by about 0.014 and 7 Z per 1e5 symbols. Variants of the reference model with true LMS, or
+with constant FFE and DFE shifts between 6 and 10, do not close this gap within 1e5 symbols either.
 
 Checkers
 --------
