@@ -9,11 +9,6 @@ check target.
 Failing tests
 -------------
 
-- ``test:echo-len05_con2`` ERLE 38.0 dB against 40 dB at the 20 kHz corner (41.5 dB with the previous step
-  rule of g). With ``EC_TAIL`` at its reset value the same run reaches 40.4 dB, so the tail section now costs
-  ERLE here. The normalized step keeps μ u^2 near 2^-shift, about 170 times smaller than the previous step at
-  this corner in the last training gear. The likely cause is that g no longer follows the short-term fit
-  that made up for the register's pole being off the line's corner.
 - ``test:steady_short-master-len01_con2`` RTL slicer SNR 33.9 dB is 0.60 dB below the model's 34.5 dB on the
   same samples (target within 0.5 dB). Zero symbol errors.
 - ``test:steady_short-master-len03_con3`` RTL 30.6 dB, model 33.0 dB, 2.4 dB apart. Zero symbol errors.
@@ -31,12 +26,13 @@ Failing tests
 - ``test:erle-master-len01_con2`` ERLE 23.5 dB and echo taps at -19.6 dB against the applied echo with
   ``EC_TAIL`` programmed for the 4 kHz corner. The tail section at this slow pole pulls the taps away during
   training. With ``EC_TAIL`` at its reset value the slave run reaches 38.1 dB and -41.3 dB.
-- ``test:erle-slave-len01_con2`` ERLE 38.4 dB against 40 dB with the normalized step of g (29.3 dB before),
-  80 taps -39.8 dB, taps and tail -31.4 dB against the applied echo in the model.
+- ``test:erle-slave-len01_con2`` ERLE 38.2 dB against 40 dB with the normalized step of g and its training
+  offset 3 (38.4 dB with offset 1, 29.3 dB before the normalized step), 80 taps -37.6 dB, taps and tail
+  -19.7 dB against the applied echo in the model (-31.4 dB with offset 1).
 - ``test:erle-master-len12_con2`` ERLE 6.5 dB, taps -28.5 dB with ``EC_TAIL`` for the 8 kHz corner. With
   ``EC_TAIL`` at its reset value the slave run reaches 47.0 dB and -60.6 dB.
-- ``test:erle-slave-len12_con2`` ERLE 45.2 dB (4.3 dB before the normalized step of g) and 80 taps at
-  -64.6 dB pass, but the model puts taps and tail at -28.6 dB against the applied echo (target -35 dB).
+- ``test:erle-slave-len12_con2`` ERLE 47.2 dB (4.3 dB before the normalized step of g) and 80 taps at
+  -58.7 dB pass, but the model puts taps and tail at -29.4 dB against the applied echo (target -35 dB).
 - ``test:erle-slave-len07_con4`` The model puts taps and tail together at -34.6 dB against the applied echo,
   0.4 dB short of -35 dB. The 80 taps alone are at -45.2 dB and the ERLE is 41.2 dB.
 - ``test:erle-master-len01_con2-corner_m20`` ERLE 25.2 dB, 80 taps -21.0 dB, taps and tail -0.8 dB in the
