@@ -887,7 +887,7 @@ written from this document next to the unit and compares ``estimate``, ``read_da
      - every tap decays monotonically to 0..7 and g to 0; peak 25k against the bound 650k, no growth
    * - ``ec_freeze``
      - freeze for 4000 cycles and HOLD for 3000 cycles during training, tail section at 150 kHz, leakage on
-     - taps and g unchanged, ERLE 46.1 dB after release
+     - taps and g unchanged, ERLE 45.9 dB after release
    * - ``ec_tx_off``
      - DR-8: 30000 cycles with the transmitter off, random error, leakage every cycle, tail section at
        150 kHz
@@ -916,9 +916,9 @@ written from this document next to the unit and compares ``estimate``, ``read_da
      - echo with a one-pole high-pass tail at 4 kHz and at 400 kHz, 30 dB below the main echo past the 80
        taps; the default training gears with the taps alone, then again with ``EC_TAIL`` from the corner,
        measured over 65536 samples of the final gear
-     - ERLE 28.9 dB with the taps alone and 58.4 dB with the tail section at 4 kHz, 32.6 and 60.6 dB at
-       400 kHz (target 40 dB); mean g within 1.4 % and 0.2 % of the best gain for the register's pole; g
-       never reaches its accumulator limit (peak 4464 and 42119)
+     - ERLE 28.9 dB with the taps alone and 61.8 dB with the tail section at 4 kHz, 32.6 and 60.6 dB at
+       400 kHz (target 40 dB); mean g within 1.0 % and 0.0 % of the best gain for the register's pole; g
+       never reaches its accumulator limit (peak 4464 and 101410)
    * - ``ec_tail_decay``
      - u driven to +2600 symbols (4 kHz) and -28 symbols (400 kHz) by constant symbols, then the transmitter
        off; g raised to 2^21 before u reaches 0, so any remainder shows in the estimate
@@ -929,10 +929,12 @@ written from this document next to the unit and compares ``estimate``, ``read_da
        per run in opposite pairs 2, 5 and 40 cycles apart, with their bubbles; a snapshot and one coefficient
        read (all 81 in turn) every cycle
      - every tracking error paired with its own sample (5790 per run), every tracking regressor the symbol of
-       that sample, every word read equal to the model; ERLE 49.4 and 49.1 dB
+       that sample, every word read equal to the model; ERLE 49.3 and 49.1 dB
 
 The top-level echo tests ran with the checkers bound and no assertion fired. The figures are for the step
-of g normalized to the present u and the 36-bit G, with the previous version's in parentheses:
+of g normalized to the present u and the 36-bit G, with the previous version's in parentheses. The
+len05_con2 echo run and the two erle-slave runs were repeated with the training offset 3 of g's step, the
+others are from the offset 1 in both modes:
 
 .. list-table::
    :header-rows: 1
@@ -943,7 +945,7 @@ of g normalized to the present u and the 36-bit G, with the previous version's i
    * - ``make test-top-echo``, len15_con3 (400 kHz corner)
      - ERLE 50.7 dB (50.2 dB)
    * - ``make test-top-echo``, len05_con2 (20 kHz corner)
-     - fails (a known issue): ERLE 38.0 dB (41.5 dB), target 40 dB
+     - ERLE 41.1 dB (41.5 dB, and 38.0 dB with the offset 1 in training), target 40 dB
    * - ``make test-top-corner``, echo_taps len10_con3 (150 kHz corner)
      - ERLE 45.1 dB (44.2 dB), 80-tap error -63.5 dB against the applied lags, taps and tail -52.2 dB
        against the whole applied echo in the model (-40.4 dB)
@@ -952,11 +954,11 @@ of g normalized to the present u and the 36-bit G, with the previous version's i
    * - ``make test-top-corner``, wander runs and ADC clipping
      - pass
    * - erle-slave-len01_con2 (4 kHz corner)
-     - ERLE 38.4 dB (29.3 dB), target 40 dB, 80 taps -39.8 dB, taps and tail -31.4 dB in the model (a known
-       issue)
+     - ERLE 38.2 dB (29.3 dB, and 38.4 dB with the offset 1), target 40 dB, 80 taps -37.6 dB, taps and tail
+       -19.7 dB in the model (a known issue)
    * - erle-slave-len12_con2 (8 kHz corner)
-     - ERLE 45.2 dB (4.3 dB), 80 taps -64.6 dB, taps and tail -28.6 dB in the model against -35 dB (a known
-       issue)
+     - ERLE 47.2 dB (4.3 dB, and 45.2 dB with the offset 1), 80 taps -58.7 dB, taps and tail -29.4 dB in the
+       model against -35 dB (a known issue)
    * - ``make test-top-regs``
      - pass, with ``EC_TAIL`` in the read and write table (reset 0, bits 0x00011F0F)
 
