@@ -18,9 +18,11 @@ tx_symbol -->| echo canceller  |           +-> timing recovery (MM) -+--> pi_cod
 
 ## Features
 
-- Echo canceller with 80 taps behind a programmable bulk delay, transposed ternary add/subtract, 24-bit
-  saturating delayed-LMS coefficients, gear-shifted steps, leakage, freeze, transmit-activity gating, and a
-  one-tap shift with chain realignment at every master slip.
+- Echo canceller with 80 taps behind a programmable bulk delay, transposed ternary add/subtract on
+  coefficients rounded from 24-bit saturating delayed-LMS accumulators, gear-shifted steps, leakage, freeze and
+  transmit-activity gating. A one-pole tail section with a register-set pole and an adapted gain continues the
+  filter past its last tap for the coupling high-pass. At a master slip the taps shift by one and a correction
+  unit at the output keeps every estimate exact; tracking updates follow the bubbles of forward slips.
 - Front end with ADC clip detection, offset loop, echo subtraction, baseline-wander loop in two modes (echo
   residual during training, slicer error while tracking) and a digital AGC with blind and decision-directed
   modes.
@@ -79,37 +81,35 @@ coverage`.
 
 ## Measured results
 
-Figures below were measured by the named make target on this repository. Open items are in
-`doc/known_issues.rst`. The echo and use case 1 figures were taken with the echo canceller's tail section in
-place. Of `make accept` we ran the ERLE runs and two use case 1 cases, and the 1e6-symbol `ppm` runs were not
-repeated.
+Figures below were measured by the named make target on this repository. Open items, with the figures of every
+failing test, are in `doc/known_issues.rst`. Of `make accept` only the ERLE runs with the corner 20 % off were
+run on this tree.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Fixed ideal coefficients, 1e5 symbols on two profiles per role: symbol errors | 0 | 0 | `test-top-fixed` |
 | Same runs: slicer SNR, RTL minus NumPy model | within 0.5 dB | -0.08 to +0.00 dB (SNR 29.0 to 34.9 dB) | `test-top-fixed` |
-| Slave at +200 and -200 ppm, shortened to 1e5 symbols each, timing loop tracking: symbol errors | 0 | 0 (about 25 net wraps each) | `test-top-ppm` |
-| Same runs: slicer SNR, lock point against the model's Mueller-Muller prediction | >= 21 dB, 1 code | 33.1 dB, -0.10 and +0.07 codes | `test-top-ppm` |
-| ERLE (canceller, tail section and wander correction, whole applied echo), 400 and 20 kHz corners | >= 40 dB | 50.2 and 41.5 dB | `test-top-echo` |
-| ERLE at the 150 and 300 kHz corners | >= 40 dB | 44.2 and 51.8 dB | `test-top-corner` |
-| Echo taps against the applied response | <= -35 dB | -47.6 and -56.1 dB | `test-top-corner` |
-| ERLE, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 40.6 to 52.5 dB on 12 of 16, 4.3 to 29.3 dB at the 4 and 8 kHz corners (missed) | `test-top-erle` |
-| Same runs: taps and tail against the applied echo (model), SciPy Wiener solution | <= -35 dB | -34.6 to -52.8 dB on the same 12 (one missed), Wiener -62.9 to -76.9 dB on all 16 | `test-top-erle` |
-| Real corner 20 % above and below the programmed one, eight profiles in both roles: ERLE, taps and tail | >= 40 dB, <= -35 dB | both met on 19 of 32, ERLE 11.9 to 52.5 dB, misses at the 4, 8 and 20 kHz corners and one at -34.99 dB | `make accept` (4 of them also in `test-top-erle`) |
-| Use case 1 shortened to 1e5 symbols, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors and 23.9 to 33.9 dB on 13 of 16, no full-duplex steady state at the 8 kHz corner and for the slave at 4 kHz (missed) | `test-top-steady` |
-| Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot | within 0.5 dB | -0.29 to +0.17 dB on the 13 | `test-top-steady` |
-| Use case 1 at 1e6 symbols, `steady-slave-len07_con4` and `steady-master-len15_con4`: symbol error rate, slicer SNR, RTL minus model | < 1e-5, >= 21 dB, within 0.5 dB | 0, 31.2 and 26.9 dB, -0.09 and -0.19 dB | `make accept` (two cases) |
+| Use case 1 shortened to 1e5 symbols after the automatic start-up, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors, 23.4 to 34.3 dB | `test-top-steady` |
+| Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot and fed the same ADC samples | within 0.5 dB | -0.16 to +0.30 dB | `test-top-steady` |
+| Slave at +200 and -200 ppm, shortened to 1e5 symbols each, timing loop tracking: symbol errors | 0 | 0 | `test-top-ppm` |
+| Same runs: slicer SNR, lock point against the model's Mueller-Muller prediction | >= 21 dB, 1 code | 33.1 dB, within 0.1 code | `test-top-ppm` |
+| ERLE (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 41.1 and 50.3 dB | `test-top-echo` |
+| ERLE at the 150 and 300 kHz corners, echo taps against the applied response | >= 40 dB, <= -35 dB | 44.7 and 51.9 dB, -50.0 and -57.4 dB | `test-top-corner` |
+| ERLE, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 40.1 to 52.5 dB on 15 of 16, 38.2 dB on the slave at 4 kHz (missed) | `test-top-erle` |
+| Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -37.6 to -65.0 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
+| Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -37.8 to -54.2 dB on 11 of 16, -19.7 to -34.1 dB at the 4, 8 and 20 kHz corners (missed) | `test-top-erle` |
+| Real corner 20 % above and below the programmed one: ERLE | >= 40 dB | see `doc/known_issues.rst` | `test-top-erle` (four cases), `make accept` |
 | Slave cold start from random state at -200, 0 and +200 ppm: symbols to `link_ok` | <= 150,000 | 101,904 | `test-top-cold` |
-| Steady state after the cold start, 1e5 symbols: errors and slicer SNR | 0, >= 21 dB | 0, 30.9 dB | `test-top-cold` |
-| Master cold start: slicer SNR in window 4, code moves per 1e5 symbols | >= 21 dB | 31.3 dB, 0 | `test-top-cold` |
-| Link loss after a 20 dB burst, a 1 ms open cable and an echo-path step | <= 2,000 symbols | 546, 681 and 609, retrain without reset | `test-top-disturb` |
+| Link loss after a 20 dB burst, a 1 ms open cable and an echo-path step, both roles | <= 2,000 symbols | 546 to 681, retrain without reset | `test-top-disturb` |
+| Same runs: `link_ok` after the schedule restarts | <= 150,000 symbols | 101,885 to 101,903 | `test-top-disturb` |
+| Role change after a loss at +/-200 ppm (DR-9): cold start, relink, slicer SNR | as specified, <= 150,000, >= 21 dB | met, 101,900, 31.4 dB (a search failure is reported, see known issues) | `test-top-role` |
+| Forces out of range into every loop: stored value, saturation count, interrupt | as specified | met | `test-top-force` |
 | Master slips: symbols lost on a forward slip, placeholders on a backward slip | 0, 1 | 0, 1 | `test-top-slip` |
-| Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.0 %, 96.7 %, all 9 | `make coverage` |
-| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 151,289 cells, 12,081 flops (missed) | `make synth` |
-| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +3.41 ns | `make synth` |
+| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 134,246 cells, 12,609 flops (missed) | `make synth` |
+| Echo canceller cells per tap, tail section included | <= 740 | 842 (missed) | `make synth` |
+| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.15 ns | `make synth` |
 | Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns (layout not run) | `make synth` |
 
-Cells per unit from `make synth`: echo canceller 85,273, FFE 31,507, DFE and slicer 11,474, register bank
-7,847, sequencer 7,412, front end 4,007, timing recovery 3,824. `make pnr` runs the stock OpenROAD flow on the
-reduced top (16 echo taps, 8 FFE taps) from the same sources and constraints. That top is still about 76k
-cells, so it has been taken through floorplan only and no layout has been routed.
+Cells per unit from `make synth`: echo canceller 67,377, FFE 31,844, DFE and slicer 11,666, register bank
+7,850, sequencer 7,430, front end 4,327, timing recovery 3,823. `make pnr` runs the stock OpenROAD flow on the
+reduced top (16 echo taps, 8 FFE taps) from the same sources and constraints. No layout has been routed.
