@@ -54,6 +54,11 @@ def shuf(items, count, seed):
     return result.stdout.split()
 
 
+def line_text(entry):
+    path, number = entry.rsplit(":", 1)
+    return (ROOT / path).read_text().splitlines()[int(number) - 1].strip()
+
+
 def mutate(text, offset):
     for step in range(len(OPERATORS)):
         name, pattern, replacement = OPERATORS[(offset + step) % len(OPERATORS)]
@@ -83,8 +88,12 @@ def main():
             pool[kind] += found
             owner.update({entry: unit for entry in found})
 
+    # Ids are never reused, and a line already in the table is not drawn again
     rows = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
-    next_id = len(rows) + 1
+    next_id = max((int(row.split("\t")[0][1:]) for row in rows), default=0) + 1
+    taken = {(row.split("\t")[2], row.split("\t")[6]) for row in rows}
+    for kind in pool:
+        pool[kind] = [entry for entry in pool[kind] if (entry.rsplit(":", 1)[0], line_text(entry)) not in taken]
     drawn = shuf(pool["control"], args.count // 2, args.seed + "-control")
     drawn += shuf(pool["datapath"], args.count - args.count // 2, args.seed + "-datapath")
     with TABLE.open("a") as table:
