@@ -305,7 +305,7 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      - ``test-top-disturb``
      - The same run without a disturbance in both roles, 1e5 symbols of window 4: no link loss, ``link_ok``
        never falls, zero symbol errors, slicer SNR at least 21 dB. ``test-top-disturb-long`` runs 1e6
-       symbols in each role and is not part of ``make test``.
+       symbols in each role as ``loss_none-long-<role>`` in ``make accept``, not in ``make test``.
      - Use case 4
      - DR-9
    * - ``holdover_master``
@@ -392,118 +392,6 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        to ``AGC_GAIN`` while ``FORCE_AGC`` holds the gain change nothing and count nothing.
      - Register bank, forces
      -
-
-Coefficient readback during adaptation
-     - DR-10
-   * - ``slip_fwd``
-     - ``test-top-slip``
-     - Master, code forced from 120 to 8 in single steps (300 symbols each) across 127 to 0, on ``len07_con4``
-       and ``len15_con4``. The error bus drops exactly the sample of cycle t0 + 13 (t0 = first cycle at code
-       0), ``rx_valid`` is low for that one cycle, the snapshot after the slip equals the loaded echo taps
-       moved one tap toward the tail with tap 0 cleared, ``CNT_SLIP_FWD`` = 1 and ``CNT_SLIP_BWD`` = 0, the
-       PCS monitor never realigns and there are zero symbol errors. The per-code slicer SNR is at least
-       21 dB.
-     - Use case 3, master slips
-     - DR-4, R2-2
-   * - ``slip_bwd``
-     - ``test-top-slip``
-     - Master, code forced from 8 down to 120 across 0 to 127, then back up across the wrap, same profiles.
-       A placeholder 0 with ``rx_valid`` high leaves in cycle t0 + 14 + p, exactly where the far-end symbol
-       that no sample saw belongs (the line model reports it). The snapshot shows the taps moved toward the
-       head with tap 79 cleared, ``CNT_SLIP_BWD`` = 1 and the monitor keeps its lag. The forward slip then
-       drains the buffer: no cycle with ``rx_valid`` low. Errors besides the placeholder are allowed only
-       from p symbols before it to 16 after it, at most 8 per slip (see below). None were seen.
-     - Use case 3, master slips
-     - DR-4, R2-1
-   * - ``slip_revolutions``
-     - ``test-top-slip``
-     - Two revolutions down (two placeholders), four up (two drains, then two bubbles) and two down again, 40
-       symbols per code, same profiles. Eight slips counted at the port and in ``CNT_SLIP_*``, every echo
-       snapshot after a slip as expected, no realignment, no error outside the backward-slip windows, per-code
-       slicer SNR at least 21 dB.
-     - Use case 3
-     - DR-4, R2-1
-   * - ``code_sweep``
-     - ``test-top-sweep``
-     - One revolution up and one down, 400 symbols per code, same profiles. Every code has at least 200
-       measured symbols, the per-code slicer SNR is at least 21 dB (written to ``snr_by_code.txt``), zero
-       symbol errors apart from the placeholder, and the slip checks above hold.
-     - AFE contract, every code
-     - R2-2
-   * - ``echo_taps``
-     - ``test-top-corner``
-     - The ``echo_train`` run (2e5 symbols at gear 3) on the largest coupling tail (``len10_con3``, 150 kHz,
-       echo beyond 80 taps at -29.4 dB) and on the strongest echo (``len15_con4``). A snapshot then reads the
-       80 echo taps, which must lie within -35 dB normalized error of the echo that the line model applied
-       (the response at lag 2 + k through the coupling high-pass). ``dfy_model.py echo-taps`` repeats the
-       figure and checks the SciPy Wiener solution of the same record against the applied echo, and
-       ``dfy_model.py erle --quiet`` repeats the ERLE. ERLE at least 40 dB, canceller and training wander
-       correction against the whole applied echo, tail included. Measured tap error -53.0 and -57.6 dB
-       (Wiener -64.0 and -65.9 dB), ERLE 35.4 and 38.9 dB, so the ERLE misses its target on both. The model's
-       ``echo-model`` on its own symbols predicts 36.4 and 39.7 dB with the default gears.
-     - Use case 2, far end silent during echo training
-     - DR-5, DR-6
-   * - ``wander_runs``
-     - ``test-top-corner``
-     - Slave on the fixed chain with the slicer wander correction in TRACK, on the lowest (``len01_con2``,
-       4 kHz) and highest (``len15_con3``, 400 kHz) coupling corner. Twelve far-end runs of 50 to 500 equal
-       nonzero symbols, 3,000 random symbols apart. Zero symbol errors, slicer SNR at least 21 dB over the
-       record and in every block of 256 error-bus samples (half overlapped), and the longest run really sent
-       at least 500. The peak ``BW`` value and ``CNT_SAT_FE`` are reported. The bound checkers assert that no
-       accumulator wraps. Measured zero errors, slicer SNR 34.9 and 29.5 dB, worst block 33.5 and 28.4 dB,
-       peak ``BW`` 10.7 and 8.3 Z LSB, no saturation.
-     - Long same-symbol runs
-     - DR-5
-   * - ``agc_clip``
-     - ``test-top-corner``
-     - Slave on the fixed chain on the shortest cable (``len01_con2``). The AFE gain is raised 2.5 times, so
-       the ADC clips, and the AGC runs blind from ``AGC_GAIN_INIT`` for 16,384 symbols. The AFE gain then
-       returns to nominal, the blind AGC runs 8,192 more, and the AGC and slicer wander go to TRACK on gears 0
-       to 3. ``CNT_ADC_CLIP`` must equal the full-scale codes (511 and -512) that the testbench saw on
-       ``adc_data`` and hold once clipping stops. Over the 20,000-symbol record that follows: no clipping,
-       zero symbol errors, slicer SNR at least 21 dB and the AGC gain within 3 % of the model's. Measured
-       9,898 full-scale codes counted exactly, AGC gain 0.284 while clipping, 0.546 blind and 0.518 in
-       tracking (model 0.518), zero errors and 34.7 dB.
-     - ADC clipping while the AGC settles
-     -
-   * - ``cold_start_slave``
-     - ``test-top-cold``
-     - Automatic mode from random initial state (``+verilator+rand+reset+2``), default registers, slave on
-       ``len07_con4`` at -200, 0 and +200 ppm. The PHY-control model runs windows of 30,000, 40,000 and
-       30,000 symbols. ``link_ok`` rises in window 4 and at most 150,000 symbols after window 1 starts.
-       Then 1e5 symbols of full duplex from 2,000 symbols into window 4: ``link_ok`` stays high, zero
-       symbol errors at the PCS monitor and slicer SNR from the error bus at least 21 dB.
-     - Use case 3, use case 1
-     - DR-7
-   * - ``cold_start_master``
-     - ``test-top-cold``
-     - The same start as master (coarse search in window 2, echo training in windows 1 and 3). In 1e5
-       symbols of window 4 it reports the slicer SNR (at least 21 dB), the code changes per 1e5 symbols and
-       the ERLE of the echo canceller. The ERLE takes a snapshot at the end and compares the estimate of its
-       80 taps and its tail section (gain from window index 127, pole from ``EC_TAIL``, programmed after
-       reset from the profile's coupling corner as software does) with the echo the line model applied over
-       the last 20,000 symbols. The baseline-wander correction is not in this estimate, so the figure is
-       reported and the 40 dB target is checked in ``holdover_master`` and the echo tests. On ``len07_con4``
-       the best 80-tap least-squares fit of the same record, without a tail, reaches 34.4 dB.
-     - Use case 3, use case 2
-     - DR-7, DR-9
-   * - ``loss_burst``, ``loss_open``, ``loss_echo_step``
-     - ``test-top-disturb``
-     - Slave at 0 ppm on ``len07_con4``, 5,000 symbols into the link in window 4. The disturbances are a
-       white Gaussian burst of 4,000 symbols whose power is 20 dB above the far-end signal power at the
-       ADC (PAM3 on the response's peak phase), an open cable of 66,667 symbols (1 ms), and an echo path
-       doubled in gain and moved by 16 ticks. ``link_ok`` falls within 2,000 symbols, ``CNT_LINK_LOSS``
-       moves by one, and the block retrains on the window schedule without a reset to ``link_ok``, which
-       then holds for 5,000 symbols. A PHY-control window 4 without ``link_ok`` after 30,000 symbols
-       restarts the schedule.
-     - Use case 4
-     - DR-9
-   * - ``loss_none``
-     - ``test-top-disturb``
-     - The same run without a disturbance, 1e5 symbols of window 4: no link loss, zero symbol errors.
-       ``test-top-disturb-long`` runs 1e6 symbols as ``loss_none-long`` in ``make accept``.
-     - Use case 4
-     - DR-9
    * - ``steady``
      - ``make accept``, ``test-top-steady``
      - Full duplex after the automatic start-up, on all eight profiles in both roles (cases
@@ -518,10 +406,10 @@ Coefficient readback during adaptation
        receive algorithm on the same ADC samples and transmit symbols, and the RTL's slicer SNR after its
        first 40,000 lines must lie within 0.5 dB of the model's. ``make test`` runs the same 16 cases with a record of 1e5 symbols as
        ``steady_short-<role>-<profile>``, and its output says so. Every missed figure goes on the list that
-       ``make accept`` and ``make test`` print at the end. In the shortened runs 13 of 16 cases linked in
-       full duplex with zero errors, 23.9 to 33.9 dB and within 0.3 dB of the model. The master at the 8 kHz
-       corner raised ``link_ok`` in window 3, and the slaves at 4 and 8 kHz lost the link right after it rose. At 1e6 symbols ``slave-len07_con4``
-       and ``master-len15_con4`` gave zero errors, 31.2 and 26.9 dB, and 0.09 and 0.19 dB below the model.
+       ``make accept`` and ``make test`` print at the end. In the shortened runs all 16 cases linked in full
+       duplex in window 4 with zero errors, 23.4 to 34.3 dB and -0.16 to +0.30 dB from the model. At 1e6 symbols
+       only ``slave-len07_con4`` and ``master-len15_con4`` have been run, on an earlier build (zero errors,
+       31.2 and 26.9 dB, 0.09 and 0.19 dB below the model).
      - Use case 1
      -
    * - ``erle``
@@ -535,9 +423,10 @@ Coefficient readback during adaptation
        (``-corner_p20``, ``EC_TAIL`` from corner / 1.2) and 20 % below (``-corner_m20``, corner / 0.8) the
        programmed one. ``make test`` runs the 16 nominal cases and the mismatched corners of
        ``slave-len10_con3`` and ``master-len15_con4``, ``make accept`` all 48. These runs are not shortened,
-       because the canceller's slow modes need the 2e5 symbols. Measured ERLE 40.6 to 52.5 dB on 12 of the 16
-       nominal cases and 4.3 to 29.3 dB on the 4 and 8 kHz corners. At the mismatched corners both targets
-       were met in 19 of 32 cases, and the misses are on the 4, 8 and 20 kHz corners.
+       because the canceller's slow modes need the 2e5 symbols. In ``make test`` the ERLE was 40.1 to 52.5 dB on
+       15 of 16 nominal cases and 38.2 dB on the slave at 4 kHz, the 80 taps -37.6 to -65.0 dB from the applied
+       response, and taps and tail in the model -37.8 to -54.2 dB on 11 of 16, with the misses at the 4, 8 and
+       20 kHz corners. The four mismatched-corner cases of ``make test`` met both targets.
      - Use case 2
      - DR-5, DR-6
 
