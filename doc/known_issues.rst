@@ -45,7 +45,19 @@ The ERLE runs of ``make accept`` with the real coupling corner 20 % above (``cor
 (``corner_m20``) the programmed one, listed below, miss at the slow corners for the same reason and more so,
 because a pole that is 20 % off leaves part of the tail to the wander loop.
 
-CORNER_LINES
+- ``test:erle-master-len01_con2-corner_m20`` ERLE 40.5 dB (met), 80 taps -40.2 dB, taps and tail -23.9 dB in the model.
+- ``test:erle-master-len01_con2-corner_p20`` ERLE 40.2 dB (met), 80 taps -39.6 dB, taps and tail -20.0 dB in the model.
+- ``test:erle-master-len05_con2-corner_p20`` ERLE 44.2 dB (met), 80 taps -52.9 dB, taps and tail -31.8 dB in the model.
+- ``test:erle-master-len12_con2-corner_m20`` ERLE 48.1 dB (met), 80 taps -65.7 dB, taps and tail -32.3 dB in the model.
+- ``test:erle-master-len12_con2-corner_p20`` ERLE 49.6 dB (met), 80 taps -62.1 dB, taps and tail -30.8 dB in the model.
+- ``test:erle-slave-len01_con2-corner_m20`` ERLE 38.4 dB, 80 taps -38.2 dB, taps and tail -22.7 dB in the model.
+- ``test:erle-slave-len01_con2-corner_p20`` ERLE 38.2 dB, 80 taps -37.5 dB, taps and tail -19.2 dB in the model.
+- ``test:erle-slave-len05_con2-corner_p20`` ERLE 41.3 dB (met), 80 taps -49.0 dB, taps and tail -27.8 dB in the model.
+- ``test:erle-slave-len12_con2-corner_p20`` ERLE 47.6 dB (met), 80 taps -57.0 dB, taps and tail -28.5 dB in the model.
+
+The other 20 of the 32 mismatched-corner cases met both targets. ``slave-len12_con2-corner_m20``,
+``slave-len15_con3-corner_m20`` and ``slave-len15_con4-corner_m20`` did not finish in the run we made and have no
+figure.
 
 Missed targets
 --------------

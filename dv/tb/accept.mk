@@ -72,7 +72,7 @@ TOP_TESTS += test-top-steady test-top-erle
 ACC_FULL := $(addprefix $(TB_BUILD)/steady-,$(addsuffix /done,$(ACC_CASES))) \
 	$(addprefix $(TB_BUILD)/ppm-,$(addsuffix /done,$(TB_PPM_CASES))) \
 	$(addprefix $(TB_BUILD)/erle-,$(addsuffix /done,$(ACC_ERLE_CASES))) \
-	test-top-disturb-long
+	test-top-disturb-long test-top-drift-long
 
 accept-cases: $(ACC_FULL)
 

@@ -70,7 +70,8 @@ make lint elab formal test coverage mutants
 
 `make accept` is not part of CI. It runs use case 1 on all eight profiles in both roles with 1e6 symbols each,
 the slave at +200 and -200 ppm with 1e6 symbols, the 1e6-symbol steady state after a cold start
-(`test-top-disturb-long`) and the ERLE runs with the coupling corner 20 % off the programmed one. It takes
+(`test-top-disturb-long`), the master's slow drift over 1e6 symbols and its two net code revolutions each
+way (`test-top-drift-long`) and the ERLE runs with the coupling corner 20 % off the programmed one. It takes
 about 80 core-minutes, most of it in the 16 use case 1 runs (about 3 min each), so give it all the cores you
 have (`make accept JOBS=8`). `make test` keeps a shortened run of each of them: the same cases with 1e5
 symbols (`steady_short-*`, `ppm_short-*`, `loss_none`) and the ERLE runs at the programmed corner on every
@@ -83,7 +84,7 @@ coverage`.
 
 Figures below were measured by the named make target on this repository. Open items, with the figures of every
 failing test, are in `doc/known_issues.rst`. Of `make accept` only the ERLE runs with the corner 20 % off were
-run on this tree.
+run on this tree (29 of 32 finished).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -98,13 +99,16 @@ run on this tree.
 | ERLE, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 40.1 to 52.5 dB on 15 of 16, 38.2 dB on the slave at 4 kHz (missed) | `test-top-erle` |
 | Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -37.6 to -65.0 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
 | Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -37.8 to -54.2 dB on 11 of 16, -19.7 to -34.1 dB at the 4, 8 and 20 kHz corners (missed) | `test-top-erle` |
-| Real corner 20 % above and below the programmed one: ERLE | >= 40 dB | see `doc/known_issues.rst` | `test-top-erle` (four cases), `make accept` |
+| Real corner 20 % above and below the programmed one: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | both met on 20 of the 29 cases run, ERLE 38.2 to 52.5 dB, misses at the 4, 8 and 20 kHz corners | `test-top-erle` (four cases), `make accept` (ERLE runs only) |
 | Slave cold start from random state at -200, 0 and +200 ppm: symbols to `link_ok` | <= 150,000 | 101,904 | `test-top-cold` |
 | Link loss after a 20 dB burst, a 1 ms open cable and an echo-path step, both roles | <= 2,000 symbols | 546 to 681, retrain without reset | `test-top-disturb` |
 | Same runs: `link_ok` after the schedule restarts | <= 150,000 symbols | 101,885 to 101,903 | `test-top-disturb` |
 | Role change after a loss at +/-200 ppm (DR-9): cold start, relink, slicer SNR | as specified, <= 150,000, >= 21 dB | met, 101,900, 31.4 dB (a search failure is reported, see known issues) | `test-top-role` |
 | Forces out of range into every loop: stored value, saturation count, interrupt | as specified | met | `test-top-force` |
 | Master slips: symbols lost on a forward slip, placeholders on a backward slip | 0, 1 | 0, 1 | `test-top-slip` |
+| Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.1 %, 96.1 %, all 9 | `make coverage` |
+| Mutants of the units in CI (deliberate test bugs) | killed, proved equivalent or waived | 19 of 19 (17 killed, M06 equivalent, M10 waived); front-end and FFE rows not yet in CI | `make mutants` |
+| `.ci/run` wall time on eight cores, clean clone | < 30 min | 20.8 min (102 core-minutes) | `.ci/run` |
 | Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 134,246 cells, 12,609 flops (missed) | `make synth` |
 | Echo canceller cells per tap, tail section included | <= 740 | 842 (missed) | `make synth` |
 | Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.15 ns | `make synth` |
