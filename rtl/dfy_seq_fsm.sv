@@ -83,6 +83,10 @@ module dfy_seq_fsm
   // The transmitter of window 2 stays active for 32 cycles after it stops, so RESUME
   // waits for it to go quiet before it takes activity as the start of window 4
   logic                       resume_armed;
+  // After a loss or a failure the transmitter of the window before still reads as active, so the master
+  // takes activity in WAIT as window 1 only once it has seen it low there
+  logic                       wait_armed;
+  logic       [          1:0] settled_delay;
   logic                       loss_condition;
   logic                       far_present;
   logic                       echo_done;
@@ -120,8 +124,20 @@ module dfy_seq_fsm
     end
   end
 
+  // The accumulator clears as tx_settled rises, but the average output and energy_high still show the old
+  // echo for two cycles, so the rise of tx_settled is delayed by as much before it can qualify a far end.
+  // Its fall is not delayed, because the average still holds the window-1 far end when the slave enters
+  // HOLDOVER.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled_delay <= '0;
+    end else begin
+      settled_delay <= {settled_delay[0], tx_settled};
+    end
+  end
+
   // Far end and per-window completion
-  assign far_present = energy_high && (tx_settled || echo_quiet);
+  assign far_present = energy_high && ((tx_settled && settled_delay[1]) || echo_quiet);
   assign echo_done = echo_quiet && (gear_ec == LAST_GEAR);
   assign acq_done = (state == SEQ_ACQ_DD) && mse_below_dd && (gear_tr == LAST_GEAR) &&
       (gear_ffe == LAST_GEAR);
@@ -196,7 +212,7 @@ module dfy_seq_fsm
         SEQ_IDLE, SEQ_MANUAL: training_start = 1'b1;
 
         SEQ_WAIT: begin
-          if (role_q && tx_active) begin
+          if (role_q && tx_active && wait_armed) begin
             state_next = SEQ_ECHO_TRAIN;
           end else if (!tx_active && far_present) begin
             state_next = role_q ? SEQ_SEARCH : SEQ_ACQ_BLIND;
@@ -377,11 +393,13 @@ module dfy_seq_fsm
       state_timer <= '0;
       manual_link <= 1'b0;
       resume_armed <= 1'b0;
+      wait_armed <= 1'b0;
     end else begin
       state <= state_next;
       phase_found <= phase_found_next;
       manual_link <= manual_link_next;
       resume_armed <= (state == SEQ_RESUME) && (resume_armed || !tx_active);
+      wait_armed <= (state == SEQ_WAIT) && (wait_armed || !tx_active);
 
       if (training_start || manual_enter) begin
         role_q <= role_master;
