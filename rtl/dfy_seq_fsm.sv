@@ -83,8 +83,9 @@ module dfy_seq_fsm
   // The transmitter of window 2 stays active for 32 cycles after it stops, so RESUME
   // waits for it to go quiet before it takes activity as the start of window 4
   logic                       resume_armed;
-  // After a loss or a failure the transmitter of the window before still reads as active, so the master
-  // takes activity in WAIT as window 1 only once it has seen it low there
+  // After a retrain the transmitter of the window in which it started still reads as active, so the
+  // master takes activity in WAIT as window 1 only once it has seen it low there. A start from IDLE or
+  // MANUAL is armed at once.
   logic                       wait_armed;
   logic       [          1:0] settled_delay;
   logic                       loss_condition;
@@ -399,7 +400,11 @@ module dfy_seq_fsm
       phase_found <= phase_found_next;
       manual_link <= manual_link_next;
       resume_armed <= (state == SEQ_RESUME) && (resume_armed || !tx_active);
-      wait_armed <= (state == SEQ_WAIT) && (wait_armed || !tx_active);
+      if (training_start) begin
+        wait_armed <= !retrain;
+      end else begin
+        wait_armed <= (state == SEQ_WAIT) && (wait_armed || !tx_active);
+      end
 
       if (training_start || manual_enter) begin
         role_q <= role_master;

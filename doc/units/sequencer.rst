@@ -112,7 +112,10 @@ The residual in cycle t reaches the energy in cycle t+4. The far end counts as p
 
 ``tx_settled`` is high once ``tx_active`` has been low for 128 cycles, longer than the echo canceller span
 plus bulk delay and pipeline. In the cycle in which ``tx_settled`` rises the energy accumulator is cleared,
-so echo energy from before the transmitter stopped never reads as a far end. ``echo_quiet`` belongs to an
+so echo energy from before the transmitter stopped never reads as a far end. The average output and the
+threshold flag still hold the old energy for two more cycles, so the ``tx_settled`` term of ``far_present``
+rises two cycles after ``tx_settled`` and falls with it. Without the delay, the untrained echo that follows
+a cold start reads as a far end for two cycles once the transmitter stops. ``echo_quiet`` belongs to an
 echo-training state (ECHO_TRAIN or HOLDOVER). It is cleared on entry and set when the local transmitter is
 active, the energy is below ``FAR_END_THRESH`` / 2 and the state has lasted at least 8 x 2^s cycles, so that
 the average has seen the echo. ``FAR_END_THRESH`` defaults to 400 (20 LSB rms). A far end at amplitude A
@@ -263,8 +266,8 @@ PHY control outside the block.
    * - WAIT
      - both
      - none
-     - master: ``tx_active`` to ECHO_TRAIN; ``far_present`` with the transmitter off to SEARCH
-       (master) or ACQ_BLIND (slave)
+     - master: ``tx_active`` to ECHO_TRAIN, after a retrain counted only once ``tx_active`` has been low in
+       WAIT; ``far_present`` with the transmitter off to SEARCH (master) or ACQ_BLIND (slave)
    * - ECHO_TRAIN
      - master 1
      - echo_done
@@ -322,7 +325,14 @@ The conditions are:
   (default 512), counted only in LINK_UP.
 
 A failure (the outcomes in capitals above) pulses its bit of ``status.fail_event`` and starts a retrain in
-the same edge. The master leaves window 1 unconditionally because only the window-3 training counts.
+the same edge.
+
+The master's rule in WAIT is there because a retrain starts inside a transmit window. After a loss in
+window 4 the transmitter still reads as active for 32 cycles, and after a failure in window 1 or 3 until the
+window ends. Taking that activity as window 1 would start echo training in the PHY control's restart gap.
+The state timer would then pass the ``echo_quiet`` hold-off before the transmitter starts again, and
+``echo_quiet`` would be set on an average that has not yet seen the echo. A start from IDLE or MANUAL takes
+``tx_active`` at once. The master leaves window 1 unconditionally because only the window-3 training counts.
 A slave whose transmitter starts before acquisition is done, or a master still in SEARCH when its
 transmitter starts, fails, because holdover or echo training on a receiver that has not locked cannot work.
 
