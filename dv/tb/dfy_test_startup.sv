@@ -630,6 +630,7 @@ task automatic test_role_change();
   int slips_after[2];
   int losses;
   bit role_seen;
+  seq_state_e gap_state;
   logic [31:0] fails;
   longint code_moves;
   logic [PI_W-1:0] code_last;
@@ -669,6 +670,7 @@ task automatic test_role_change();
   drop_db = (energy_after > 0.0) ? 10.0 * $log10(energy_after / energy_before) : -300.0;
   apb_read(REG_STATUS, word);
   role_seen = word[STATUS_ROLE_MASTER];
+  gap_state = seq_state_e'(word[STATUS_STATE_LSB+:STATUS_STATE_W]);
 
   // Window 1 as master: timing held with a cleared integrator, so the code stands still
   wait (int'(u_phy.state) == 1);
@@ -693,6 +695,7 @@ task automatic test_role_change();
   startup_figure(target, "role_master", $sformatf("%0b", role_seen), "1", role_seen);
   startup_figure(target, "train_fail", $sformatf("0x%02h", fails[FAIL_W-1:0]), "0x00",
                  fails[FAIL_W-1:0] == '0);
+  startup_figure(target, "state_restart_gap", gap_state.name(), "SEQ_WAIT", gap_state == SEQ_WAIT);
   startup_figure(target, "freq_window1_ppm", $sformatf("%.3f", freq_after), "0", freq_after == 0.0);
   startup_figure(target, "code_moves_window1", $sformatf("%0d", code_moves), "0", code_moves == 0);
   startup_figure(target, "slips_window1", $sformatf(
@@ -703,6 +706,8 @@ task automatic test_role_change();
   startup_figure(target, "relink_symbols", $sformatf("%0d", relink), "<= 150000",
                  relink >= 0 && relink <= StartupTarget);
   startup_check(role_seen, "STATUS.ROLE_MASTER is 0 after the retrain");
+  startup_check(gap_state == SEQ_WAIT, $sformatf(
+                "%s in the restart gap, where the master waits for window 1", gap_state.name()));
   startup_check(fails[FAIL_W-1:0] == '0, $sformatf(
                 "TRAIN_FAIL 0x%02h after the retrain as master", fails[FAIL_W-1:0]));
   startup_check(freq_after == 0.0, $sformatf("FREQ %.3f ppm in window 1 as master", freq_after));
