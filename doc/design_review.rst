@@ -83,8 +83,7 @@ the case, and says so plainly where that test is not written yet.
      - medium
      - A role change at retrain is a cold start of the timing integrator, phase, slip state and echo taps.
      - ``test-top-role`` (a slave at +200 and -200 ppm loses the link and restarts as master: cold start
-       of timing, phase, slips and echo taps, link back within the cold-start budget; the search failure it
-       reports is in the known issues).
+       of timing, phase, slips and echo taps, no training failure, link back within the cold-start budget).
    * - DR-10
      - During soft reset a force, snapshot or retrain request is accepted and silently lost, and holding
        ``pready`` low instead would deadlock software.

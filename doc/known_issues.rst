@@ -26,11 +26,6 @@ least-squares fit within 7,000 symbols.
   code changes (0 per 1e5 symbols) are on target. The figure was 35.5 dB with the earlier, unnormalized step
   of the tail gain, so the tail gain's tracking step is the first suspect. Not investigated further.
 - ``test:holdover-m1`` Same as ``holdover-p1``, 27.0 dB.
-- ``test:role_change-p200`` After the slave at +200 ppm loses the link and restarts as master, the cold start is
-  as specified and the link returns 101,900 symbols after the schedule restart, but ``TRAIN_FAIL.SEARCH`` is
-  set and one extra retrain starts about 30 symbols into window 2. The sequencer's search check during a role
-  change has not been investigated.
-- ``test:role_change-m200`` Same as ``role_change-p200``.
 - ``test:drift-wander`` A 4-code sinusoidal wander of the round trip with a period of 1e5 symbols: the sampling
   phase lags by up to 4.07 codes against the test's own bound of 3 codes (the dead band plus half a code, not
   a requirement figure), and the ERLE is 37.0 dB. No link loss or symbol error.
@@ -92,6 +87,18 @@ Features and tests not run
   ``test-top-drift-long`` runs were not run.
 - The tail gain's normalized step came from simulation after the design review of the tail section, and has
   had no review of its own.
-- After a 20 dB burst that still covers the start of window 1, the slave locks about 29 codes from its usual
-  phase and does not qualify in that schedule, so ``link_ok`` returns only after the next schedule restart
-  (about 233k symbols after the burst, 102k after the restart, inside the 150,000 of the specification).
+- After a 20 dB burst that still covers the start of window 1 (``loss_burst``), the slave does not qualify in
+  that schedule, so ``link_ok`` returns only after the next schedule restart (about 233k symbols after the
+  burst, 102k after the restart, inside the 150,000 of the specification). The slave does not lock at a wrong
+  phase but at a wrong frequency. The burst (rms 3.5 times the ADC full scale) clips about three quarters of the
+  samples. The AGC scales the clipped samples to about the outer slicer levels (level 440 to 475), so the MSE
+  falls to 5,000 to 7,500 during the burst and acquisition moves to ACQ_DD 600 symbols after ACQ_BLIND. The
+  timing loop spends its whole gear 0 (2,048 symbols) on detector errors from the burst, and its integrator
+  walks to -5.76e6 LSB (about -2,680 ppm) within 1,400 symbols. Gears 1 to 3 cannot pull back from there, so
+  ``pi_code`` turns by about 0.34 code per symbol to the end of window 1. The MSE of 7,000 to 18,000 still meets
+  ``DD_THRESH`` and acquisition counts as done, holdover runs on that frequency, and the link fails
+  ``QUALIFY_TIMEOUT`` in window 4. The warm retrain keeps the integrator, and the next schedule, without a
+  burst, pulls in from it on gear 0. The figures come from a trace of the sequencer and the timing loop filter
+  in ``loss_burst``, which is not part of the suite. We see no small fix inside the sequencer. Its MSE
+  cannot tell the clipped burst from a far end, and neither the ADC clip flag nor the loop frequency reaches it
+  now.

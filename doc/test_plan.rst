@@ -327,9 +327,10 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        ``STATUS.ROLE_MASTER`` reads 1, ``FREQ`` reads 0 and ``pi_code`` never moves in window 1 (timing held
        with a cleared integrator and a phase without a pending move), no slip is counted there, and the echo
        tap energy in a snapshot taken in the restart gap (transmitter off for 2,000 symbols, so the taps
-       cannot adapt) is at least 10 dB below the slave's. ``link_ok`` returns within 150,000 symbols of the
-       schedule restart with ``TRAIN_FAIL`` still 0, and 20,000 symbols of full duplex follow with zero
-       errors and a slicer SNR of at least 21 dB.
+       cannot adapt) is at least 10 dB below the slave's. Read in the gap as well, ``STATUS.STATE`` is WAIT,
+       because after a retrain the master waits for its transmitter to go quiet before it takes activity as
+       window 1. ``link_ok`` returns within 150,000 symbols of the schedule restart with ``TRAIN_FAIL`` still
+       0, and 20,000 symbols of full duplex follow with zero errors and a slicer SNR of at least 21 dB.
      - Use case 3
      - DR-9
    * - ``far_silent``
