@@ -61,8 +61,11 @@ the case, and says so plainly where that test is not written yet.
        delay is about 83 (training) or 95 (tracking) and large steps diverge.
      - medium
      - Each transposed loop's delay is stated as alignment delay plus last tap, and its gear table is capped
-       for that delay at the largest gain in its path.
-     - ``test-ec`` (top gear at the largest gain converges without saturation).
+       for that delay at the largest gain in its path. The echo tracking gears sit at that cap (shift 11),
+       because a master code step moves the echo by about -30 dB and the gain in use is far below the
+       largest.
+     - ``test-ec`` (top gear at the largest gain converges without saturation). ``test-top-drift`` (taps
+       follow a 2 ppm drift; the remaining misses are in the known issues).
    * - DR-7
      - The slave drifts in holdover while the master searches its phase, so the master's echo is trained at a
        phase it later leaves. Dither between two codes makes the canceller chase two responses.

@@ -22,24 +22,42 @@ least-squares fit within 7,000 symbols.
 - ``test:erle-slave-len12_con2`` Taps and tail -29.4 dB, 8 kHz.
 - ``test:erle-slave-len05_con2`` Taps and tail -34.1 dB, 20 kHz.
 - ``test:holdover-p1`` With the partner's holdover error at its limit of one code (DR-7), the ERLE of the echo
-  taps and the tail section against the applied echo in window 4 is 26.8 dB against 40 dB. SNR (31 dB) and
-  code changes (0 per 1e5 symbols) are on target. The figure was 35.5 dB with the earlier, unnormalized step
-  of the tail gain, so the tail gain's tracking step is the first suspect. Not investigated further.
-- ``test:holdover-m1`` Same as ``holdover-p1``, 27.0 dB.
+  taps and the tail section against the applied echo in window 4 is below 40 dB. SNR (31 dB) and code
+  changes (0 per 1e5 symbols) are on target. The taps are not the cause: against a least-squares fit of the
+  80 taps and the tail to the recorded echo (67.6 dB) the snapshot taps are within -45 dB, and with the
+  best tail gain for them (-0.149) the ERLE would be 45.1 dB. The snapshot's tail gain was +0.185, of the
+  wrong sign, after 1e5 symbols of tracking, which left 26.8 dB with the earlier tracking gears. The tail
+  gain drifts while it tracks on the slicer error next to the wander loop, so its tracking step
+  (``EC_TAIL_NORM_TRACK``) is the first suspect.
+- ``test:holdover-m1`` Same as ``holdover-p1``, 27.0 dB with the earlier tracking gears.
 - ``test:role_change-p200`` After the slave at +200 ppm loses the link and restarts as master, the cold start is
   as specified and the link returns 101,900 symbols after the schedule restart, but ``TRAIN_FAIL.SEARCH`` is
   set and one extra retrain starts about 30 symbols into window 2. The sequencer's search check during a role
   change has not been investigated.
 - ``test:role_change-m200`` Same as ``role_change-p200``.
 - ``test:drift-wander`` A 4-code sinusoidal wander of the round trip with a period of 1e5 symbols: the sampling
-  phase lags by up to 4.07 codes against the test's own bound of 3 codes (the dead band plus half a code, not
-  a requirement figure), and the ERLE is 37.0 dB. No link loss or symbol error.
-- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap: ERLE 10.4 and 14.1 dB after the two
-  slips. At this rate the round trip moves one code every 3,900 symbols and every code step moves the echo by
-  about -37 dB of the echo, which the tracking gears cannot follow. No link loss.
-- ``test:drift-revolutions`` (``make accept``) At one code per 1,000 symbols the tracking gears cannot follow
-  either: on an earlier build 3 link losses, slicer SNR 12.8 dB and ERLE 28.9 and 25.6 dB after the first
-  slips. Not rerun on this tree.
+  phase lags by up to 4.07 codes against the test's own bound of 3 codes, and the ERLE misses 40 dB. No link
+  loss or symbol error. The bound assumes the dead band's 2.5 codes at a detector slope of 1.2 X per code,
+  but on ``len07_con4`` the code moved only once the phase was about 3.9 codes off, which is a slope of
+  about 0.77. The ERLE has the same cause as ``holdover-p1``: with the tracking gears at shift 11 the
+  snapshot taps with the best tail gain (-0.149) reach 44.2 dB, and the snapshot's own tail gain (-0.271)
+  leaves 35.8 dB. With the earlier gears (shift 16) the taps could not follow the 10 code moves, 37.0 dB.
+- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE below
+  40 dB after both slips, no link loss, SNR 29.8 dB. With the earlier tracking gears (shift 16, a time
+  constant of about 160,000 symbols at G = 0.61) the taps barely moved over the 17 codes and the ERLE was
+  10.4 and 14.1 dB. At shift 11 every error cycle still updates the taps and they follow the code (tap 1
+  from 44.6 to 49.6 between codes 121 and 127), and the ERLE is 31.8 and 26.1 dB. Three causes remain.
+  The wrap hysteresis holds the code at 127 until the phase is 8 codes beyond and then walks 8 codes at
+  once, a step of about -12 dB of the echo, 2,000 symbols before the ERLE window. The timing loop still
+  moves the code by one or two inside the window after the drift stops. And the tail gain wanders as in
+  ``holdover-p1``. Run with the full-duplex hysteresis set to 0 (so the dead band alone guards the wrap),
+  the ERLE was 30.2 and 34.7 dB, and at 0.5 ppm 27.7 and 28.0 dB (tail gain -0.340 and +0.051 against
+  the best -0.148). No stable fixed step can follow 2 ppm on its own: shift 11 is the smallest the
+  delay allows at the largest gain, and at G = 0.61 it lags the drift by about 1.3 codes.
+- ``test:drift-revolutions`` (``make accept``) At one code per 1,000 symbols no stable step can follow: at
+  shift 11 and G = 0.61 the taps lag by about 5 codes, about -16 dB of the echo. On an earlier build (shift
+  16) there were 3 link losses, slicer SNR 12.8 dB and ERLE 28.9 and 25.6 dB after the first slips. Not
+  rerun on this tree.
 
 The ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
 (``corner_m20``) the programmed one, listed below, miss at the slow corners for the same reason and more so,

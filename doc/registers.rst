@@ -417,10 +417,10 @@ sequencer document says how the gears are stepped. The reset values are:
      - 0x0000000D
    * - Echo tracking
      - 1
-     - 0x0080000C
-     - 0x0100000D
-     - 0x0100000E
-     - 0x00000010
+     - 0x0080000B
+     - 0x0100000B
+     - 0x0100000B
+     - 0x0000000B
    * - FFE
      - 2
      - 0x00800008

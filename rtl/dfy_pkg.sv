@@ -452,10 +452,10 @@ package dfy_pkg;
       };
       SCHED_EC_TRACK:
       t = {
-        gear(5'd16, 5'd0, 16'd0),
-        gear(5'd14, 5'd0, 16'd256),
-        gear(5'd13, 5'd0, 16'd256),
-        gear(5'd12, 5'd0, 16'd128)
+        gear(5'd11, 5'd0, 16'd0),
+        gear(5'd11, 5'd0, 16'd256),
+        gear(5'd11, 5'd0, 16'd256),
+        gear(5'd11, 5'd0, 16'd128)
       };
       SCHED_FFE:
       t = {

@@ -593,11 +593,27 @@ The default gear tables stay inside these ranges with margin at their top gear:
      - 7, 9, 11, 13 (3.7x below the bound at gear 0)
      - 64, 128, 256, final
    * - ``SCHED_EC_TRACK``
-     - 12, 13, 14, 16 (2.9x below the bound at G = 32, p = 15)
+     - 11, 11, 11, 11 (1.43x below the bound at G = 32, p = 15, and 1.61x at p = 3)
      - 128, 256, 256, final
 
-The time constant of a gear is about 1.5 x 2^shift / G symbols, so the tracking top gear takes about 1500
-symbols at a typical G of 4.
+The time constant of a gear is about 1.5 x 2^shift / G symbols. G is far below its limit in practice. The
+master on ``len07_con4`` runs at an AGC gain of about 622 with the main tap at 16384, so G is 0.61 and
+shift 11 gives a time constant of about 5,000 symbols.
+
+Tracking step
+~~~~~~~~~~~~~
+
+In the master every code step moves the sampled echo by about -30 dB of the echo on ``len07_con4`` (tap 1
+moves by about 0.8 and tap 2 by about 1.2 ADC LSB per code, against an echo head of 45 to 50), so the
+canceller must follow each step to keep 40 dB. That asks for the largest step the delay allows, and we keep
+every tracking gear at shift 11, the smallest shift whose bound holds at the largest G. A fixed shift cannot
+do better, because the step is not normalized to G and shift 10 would diverge at G = 32.
+
+An earlier table ended at shift 16. At G = 0.61 that is a time constant of about 160,000 symbols, so in a
+master drifting at 2 ppm the taps barely moved over the 17 codes to the first slip (tap 1 went from 44.6 to
+45.4 where it should have reached 50), although every error cycle updated them. The misadjustment of
+shift 11 is small: with 80 taps, E[s^2] = 2/3 and G = 0.61 it adds about 0.8 % of the slicer noise to the
+residual echo, and it stays below 4 % up to G = 3.
 
 Tail gain
 ~~~~~~~~~
@@ -871,10 +887,10 @@ written from this document next to the unit and compares ``estimate``, ``read_da
        default training gears, tail section off
      - ERLE 65.8 dB, tap error -69.7 dB, all 32 illegal codes flagged
    * - ``ec_track``
-     - DR-6: tracking top gear (shift 12) at G_z = 32.0 and p = 15 from zero taps, with a bubble in the error
-       stream about every 160 samples (at least 128 apart); then the smallest allowed shift 11; then the
-       training top gear
-     - ERLE 65.1, 52.2 and 65.3 dB, no saturation, every tracking error paired with its own sample
+     - DR-6: tracking gear 0 (shift 11) at G_z = 32.0 and p = 15 from zero taps, with a bubble in the error
+       stream about every 160 samples (at least 128 apart); then on at the smallest allowed shift, also 11;
+       then the training top gear
+     - ERLE 55.5, 52.2 and 65.3 dB, no saturation, every tracking error paired with its own sample
    * - ``ec_slip``
      - DR-4: 64 master slips in random directions (one direction at least 128 cycles apart, opposite ones 1 to
        150 cycles apart, back-to-back pairs) and 6 slave slips on random static taps at bulk delays 2, 0 and
