@@ -22,42 +22,39 @@ least-squares fit within 7,000 symbols.
 - ``test:erle-slave-len12_con2`` Taps and tail -29.4 dB, 8 kHz.
 - ``test:erle-slave-len05_con2`` Taps and tail -34.1 dB, 20 kHz.
 - ``test:holdover-p1`` With the partner's holdover error at its limit of one code (DR-7), the ERLE of the echo
-  taps and the tail section against the applied echo in window 4 is below 40 dB. SNR (31 dB) and code
-  changes (0 per 1e5 symbols) are on target. The taps are not the cause: against a least-squares fit of the
-  80 taps and the tail to the recorded echo (67.6 dB) the snapshot taps are within -45 dB, and with the
-  best tail gain for them (-0.149) the ERLE would be 45.1 dB. The snapshot's tail gain was +0.185, of the
-  wrong sign, after 1e5 symbols of tracking, which left 26.8 dB with the earlier tracking gears. The tail
-  gain drifts while it tracks on the slicer error next to the wander loop, so its tracking step
-  (``EC_TAIL_NORM_TRACK``) is the first suspect.
-- ``test:holdover-m1`` Same as ``holdover-p1``, 27.0 dB with the earlier tracking gears.
+  taps and the tail section against the applied echo in window 4 is 34.4 dB against 40 dB (26.8 dB with the
+  earlier tracking gears). SNR (31 dB) and code changes (0 per 1e5 symbols) are on target. The taps are not
+  the cause: a least-squares fit of the 80 taps and the tail to the recorded echo reaches 67.6 dB, and the
+  snapshot taps with the best tail gain for them (-0.148) would give 42.3 dB. The snapshot's own tail gain
+  is -0.277 (+0.185 with the earlier gears). The tail gain wanders while it tracks on the slicer error next
+  to the wander loop, so its tracking step (``EC_TAIL_NORM_TRACK``) is the first suspect.
+- ``test:holdover-m1`` Same as ``holdover-p1``, 33.9 dB, tail gain -0.288, 42.5 dB with the best tail gain.
 - ``test:role_change-p200`` After the slave at +200 ppm loses the link and restarts as master, the cold start is
   as specified and the link returns 101,900 symbols after the schedule restart, but ``TRAIN_FAIL.SEARCH`` is
   set and one extra retrain starts about 30 symbols into window 2. The sequencer's search check during a role
   change has not been investigated.
 - ``test:role_change-m200`` Same as ``role_change-p200``.
 - ``test:drift-wander`` A 4-code sinusoidal wander of the round trip with a period of 1e5 symbols: the sampling
-  phase lags by up to 4.07 codes against the test's own bound of 3 codes, and the ERLE misses 40 dB. No link
-  loss or symbol error. The bound assumes the dead band's 2.5 codes at a detector slope of 1.2 X per code,
-  but on ``len07_con4`` the code moved only once the phase was about 3.9 codes off, which is a slope of
-  about 0.77. The ERLE has the same cause as ``holdover-p1``: with the tracking gears at shift 11 the
-  snapshot taps with the best tail gain (-0.149) reach 44.2 dB, and the snapshot's own tail gain (-0.271)
-  leaves 35.8 dB. With the earlier gears (shift 16) the taps could not follow the 10 code moves, 37.0 dB.
-- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE below
-  40 dB after both slips, no link loss, SNR 29.8 dB. With the earlier tracking gears (shift 16, a time
-  constant of about 160,000 symbols at G = 0.61) the taps barely moved over the 17 codes and the ERLE was
-  10.4 and 14.1 dB. At shift 11 every error cycle still updates the taps and they follow the code (tap 1
-  from 44.6 to 49.6 between codes 121 and 127), and the ERLE is 31.8 and 26.1 dB. Three causes remain.
-  The wrap hysteresis holds the code at 127 until the phase is 8 codes beyond and then walks 8 codes at
-  once, a step of about -12 dB of the echo, 2,000 symbols before the ERLE window. The timing loop still
-  moves the code by one or two inside the window after the drift stops. And the tail gain wanders as in
-  ``holdover-p1``. Run with the full-duplex hysteresis set to 0 (so the dead band alone guards the wrap),
-  the ERLE was 30.2 and 34.7 dB, and at 0.5 ppm 27.7 and 28.0 dB (tail gain -0.340 and +0.051 against
-  the best -0.148). No stable fixed step can follow 2 ppm on its own: shift 11 is the smallest the
-  delay allows at the largest gain, and at G = 0.61 it lags the drift by about 1.3 codes.
-- ``test:drift-revolutions`` (``make accept``) At one code per 1,000 symbols no stable step can follow: at
-  shift 11 and G = 0.61 the taps lag by about 5 codes, about -16 dB of the echo. On an earlier build (shift
-  16) there were 3 link losses, slicer SNR 12.8 dB and ERLE 28.9 and 25.6 dB after the first slips. Not
-  rerun on this tree.
+  phase lags by up to 4.07 codes against the test's own bound of 3 codes, and the ERLE is 37.6 dB. No link
+  loss or symbol error. The bound takes the dead band's 2.5 codes from a detector slope of 1.2 X per code,
+  but on ``len07_con4`` the code moved only once the phase was about 3.9 codes off, a slope of about 0.77.
+  The ERLE has the cause of ``holdover-p1``: the snapshot taps with the best tail gain reach 43.8 dB, and
+  the snapshot's own tail gain (-0.241 against -0.149) leaves 37.6 dB. With the earlier tracking gears the
+  taps could not follow the 10 code moves (37.0 dB, 37.0 dB with the best tail gain as well).
+- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 38.2 and
+  23.9 dB after the two slips, no link loss, one symbol error, SNR 30.1 dB. With the earlier tracking gears
+  (shift 16, a time constant of about 160,000 symbols at G = 0.61) the taps barely moved over the 17 codes
+  and the ERLE was 10.4 and 14.1 dB. The tail gain is the main cause now: after the second slip it is
+  -0.482 against a best -0.143, and the snapshot taps reach 35.2 dB with the best tail gain. The wrap
+  hysteresis adds to it. It holds the code at 127 until the phase is 8 codes beyond and then walks 8 codes
+  at once, a step of about -12 dB of the echo. With the full-duplex hysteresis set to 0 in a run with the
+  earlier settling time of 2,000 symbols, so that the dead band alone guarded the wrap, the taps with the
+  best tail gain gave 34.7 dB after the second slip instead of 28.2 dB.
+- ``test:drift-revolutions`` (``make accept``) Eight slips at one code per 1,000 symbols: ERLE 25.7 to 39.1 dB
+  after the slips against 40 dB, with the tail gain between -0.503 and +0.051 against a best of about
+  -0.148. No link loss, 3 symbol errors (at most 32 allowed), SNR 28.5 dB over the run. At this rate the
+  taps lag the drift by about 5 codes, about -16 dB of the echo, so the ERLE can only return once the
+  drift stops. The earlier tracking gears gave 3 link losses and an SNR of 12.8 dB.
 
 The ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
 (``corner_m20``) the programmed one, listed below, miss at the slow corners for the same reason and more so,
@@ -106,8 +103,8 @@ Features and tests not run
 
 - ``make accept`` has not been run in full on this tree. Its ERLE runs with the corner 20 % off were run (see
   above); its use case 1 cases at 1e6 symbols were run on an earlier build only for ``steady-slave-len07_con4``
-  and ``steady-master-len15_con4`` (both on target); the 1e6-symbol ``ppm``, ``test-top-disturb-long`` and
-  ``test-top-drift-long`` runs were not run.
+  and ``steady-master-len15_con4`` (both on target); the 1e6-symbol ``ppm`` and ``test-top-disturb-long``
+  runs and ``drift-slow`` were not run. ``drift-revolutions`` was run alone (see above).
 - The tail gain's normalized step came from simulation after the design review of the tail section, and has
   had no review of its own.
 - After a 20 dB burst that still covers the start of window 1, the slave locks about 29 codes from its usual

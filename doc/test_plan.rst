@@ -362,7 +362,10 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      - ``test-top-drift``
      - Master cold start on ``len07_con4`` with every loop adapting, then the round trip drifts until the
        next slip of a plan, stops, and the ERLE of a snapshot over the 8,000 symbols after a settling time
-       of 2,000 must be at least 40 dB. ``drift-crossing`` starts from a lock point a few codes below the
+       of 20,000 must be at least 40 dB. With a loop-timed partner a slip needs a full UI change of the
+       round trip after training, so in the field the round trip stands nearly still around a slip. The
+       settling time is four time constants of the tracking gear at this profile's G (0.61), because at the
+       wrap the hysteresis lets the code walk 8 codes at once, about -12 dB of the echo. ``drift-crossing`` starts from a lock point a few codes below the
        wrap (far-end phase 0.83 UI) and drifts at 2 ppm for one forward slip and one backward slip back.
        ``drift-revolutions`` (in ``test-top-drift-long``, not part of ``make test``) drifts at one code per
        1,000 symbols for two net revolutions down, four up and two down. The slips seen at ``pi_code`` from

@@ -139,11 +139,13 @@ task automatic test_master_slips();
   longint errors;
   longint checked;
   int backward;
+  int settle = SlipSettle;
   bit up;
   string target = "test-top-drift";
 
   void'($value$plusargs("slip_rate=%f", rate));
   void'($value$plusargs("slips=%s", plan));
+  void'($value$plusargs("slip_settle=%d", settle));
   role_master = 1'b1;
   startup_bring_up(link_time);
   startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
@@ -153,7 +155,8 @@ task automatic test_master_slips();
     return;
   end
   startup_full_duplex();
-  $display("slips: plan %s at %.2e codes per symbol from code %0d", plan, rate, pi_code);
+  $display("slips: plan %s at %.2e codes per symbol from code %0d, settling %0d symbols", plan,
+           rate, pi_code, settle);
 
   u_recorder.start(out_folder, int'(SLICER_LEVEL_DEF));
   u_monitor.start();
@@ -173,7 +176,7 @@ task automatic test_master_slips();
            edge_count - leg_start < longint'(200.0 / rate))
     @(posedge clk);
     u_line.drift(0.0);
-    startup_watch(SlipSettle, -1, spent);
+    startup_watch(settle, -1, spent);
     if (drift_slips[0] != expected[0] || drift_slips[1] != expected[1]) begin
       startup_check(1'b0, $sformatf(
                     "slip %0d of %s: %0d forward and %0d backward slips at pi_code",

@@ -20,13 +20,16 @@ $(TB_BUILD)/drift-slow/done: $(TB_BIN)
 		+out=$(@D)/
 	@touch $@
 
+# Settling time after each slip: four time constants of the tracking gear at this profile's gain
+TB_SLIP_SETTLE ?= 20000
+
 # One slip up and one back across the wrap at 2 ppm of round-trip drift, from a lock point a few
 # codes below it
 $(TB_BUILD)/drift-crossing/done: $(TB_BIN)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(RUN_TEST) drift-crossing -- $(TB_BIN) +test=master_slips +name=drift-crossing \
 		+profile=$(TB_DRIFT_PROFILE) +fe_offset=0.83 +slips=ud +slip_rate=0.00025 +symbols=100000 \
-		+watchdog=2000000 +seed=17 +out=$(@D)/
+		+slip_settle=$(TB_SLIP_SETTLE) +watchdog=2000000 +seed=17 +out=$(@D)/
 	@touch $@
 
 # Two net revolutions down, four up and two down again, one code per 1,000 symbols, outside the
@@ -35,7 +38,7 @@ $(TB_BUILD)/drift-revolutions/done: $(TB_BIN)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(RUN_TEST) drift-revolutions -- $(TB_BIN) +test=master_slips +name=drift-revolutions \
 		+profile=$(TB_DRIFT_PROFILE) +slips=dduuuudd +slip_rate=0.001 +symbols=100000 \
-		+watchdog=3000000 +seed=17 +out=$(@D)/
+		+slip_settle=$(TB_SLIP_SETTLE) +watchdog=3000000 +seed=17 +out=$(@D)/
 	@touch $@
 
 .PHONY: test-top-drift test-top-drift-long
