@@ -220,6 +220,13 @@ hysteresis of 8 lets the master cross the wrap when the best phase lies about 7 
 drift then moves the code in single steps, and dither around a phase on the wrap causes no slips. Values of
 ``hysteresis`` above 63 are not supported.
 
+Both rules count in X LSBs of mean detector error, so their width in codes depends on the slope at lock. On
+the channel profiles the slope is lower than the testbench pulse's. The master on ``len07_con4`` moves its
+code in full duplex only once the phase is about 3.9 codes off, which is a slope of about 0.77 X per code.
+Note that a crossing held by the hysteresis ends with a walk of about ``hysteresis`` codes in as many
+clocks. In the master that moves the sampled echo by about -12 dB of the echo for the default of 8, and
+the echo canceller needs about 16,000 symbols at G = 0.61 to return to 40 dB.
+
 Slips
 ~~~~~
 
