@@ -26,8 +26,12 @@ least-squares fit within 7,000 symbols.
   earlier tracking gears). SNR (31 dB) and code changes (0 per 1e5 symbols) are on target. The taps are not
   the cause: a least-squares fit of the 80 taps and the tail to the recorded echo reaches 67.6 dB, and the
   snapshot taps with the best tail gain for them (-0.148) would give 42.3 dB. The snapshot's own tail gain
-  is -0.277 (+0.185 with the earlier gears). The tail gain wanders while it tracks on the slicer error next
-  to the wander loop, so its tracking step (``EC_TAIL_NORM_TRACK``) is the first suspect.
+  is -0.277 (+0.185 with the earlier gears). Most of that error comes from the start of window 4. The far
+  end starts about 30 symbols before the master leaves echo training, and in those symbols the residual
+  carries the far-end signal (errors up to about 900 SAMPLE). The taps hardly move, but the tail gain's
+  normalized training step is large while \|u\| is only 1 to 5 symbols, and g went from -0.008 to +0.199
+  in 6 symbols. Tracking then has to undo that. A run with g's tracking step made 256 times smaller kept
+  g at +0.20 to the end (26.5 dB), so the tracking step only decides how g recovers.
 - ``test:holdover-m1`` Same as ``holdover-p1``, 33.9 dB, tail gain -0.288, 42.5 dB with the best tail gain.
 - ``test:role_change-p200`` After the slave at +200 ppm loses the link and restarts as master, the cold start is
   as specified and the link returns 101,900 symbols after the schedule restart, but ``TRAIN_FAIL.SEARCH`` is
