@@ -30,8 +30,9 @@ least-squares fit within 7,000 symbols.
   end starts about 30 symbols before the master leaves echo training, and in those symbols the residual
   carries the far-end signal (errors up to about 900 SAMPLE). The taps hardly move, but the tail gain's
   normalized training step is large while \|u\| is only 1 to 5 symbols, and g went from -0.008 to +0.199
-  in 6 symbols. Tracking then has to undo that. A run with g's tracking step made 256 times smaller kept
-  g at +0.20 to the end (26.5 dB), so the tracking step only decides how g recovers.
+  in 6 symbols. Tracking then has to undo that. A build whose tracking step of g was 256 times smaller
+  (for this run only) kept g at +0.20 to the end (26.5 dB), so the tracking step only decides how g
+  recovers.
 - ``test:holdover-m1`` Same as ``holdover-p1``, 33.9 dB, tail gain -0.288, 42.5 dB with the best tail gain.
 - ``test:role_change-p200`` After the slave at +200 ppm loses the link and restarts as master, the cold start is
   as specified and the link returns 101,900 symbols after the schedule restart, but ``TRAIN_FAIL.SEARCH`` is
