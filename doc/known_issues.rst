@@ -22,19 +22,39 @@ least-squares fit within 7,000 symbols.
 - ``test:erle-slave-len12_con2`` Taps and tail -29.4 dB, 8 kHz.
 - ``test:erle-slave-len05_con2`` Taps and tail -34.1 dB, 20 kHz.
 - ``test:holdover-p1`` With the partner's holdover error at its limit of one code (DR-7), the ERLE of the echo
-  taps and the tail section against the applied echo in window 4 is 26.8 dB against 40 dB. SNR (31 dB) and
-  code changes (0 per 1e5 symbols) are on target. The figure was 35.5 dB with the earlier, unnormalized step
-  of the tail gain, so the tail gain's tracking step is the first suspect. Not investigated further.
-- ``test:holdover-m1`` Same as ``holdover-p1``, 27.0 dB.
+  taps and the tail section against the applied echo in window 4 is 34.4 dB against 40 dB (26.8 dB with the
+  earlier tracking gears). SNR (31 dB) and code changes (0 per 1e5 symbols) are on target. The taps are not
+  the cause: a least-squares fit of the 80 taps and the tail to the recorded echo reaches 67.6 dB, and the
+  snapshot taps with the best tail gain for them (-0.148) would give 42.3 dB. The snapshot's own tail gain
+  is -0.277 (+0.185 with the earlier gears). Most of that error comes from the start of window 4. The far
+  end starts about 30 symbols before the master leaves echo training, and in those symbols the residual
+  carries the far-end signal (errors up to about 900 SAMPLE). The taps hardly move, but the tail gain's
+  normalized training step is large while \|u\| is only 1 to 5 symbols, and g went from -0.008 to +0.199
+  in 6 symbols. Tracking then has to undo that. A build whose tracking step of g was 256 times smaller
+  (for this run only) kept g at +0.20 to the end (26.5 dB), so the tracking step only decides how g
+  recovers.
+- ``test:holdover-m1`` Same as ``holdover-p1``, 33.9 dB, tail gain -0.288, 42.5 dB with the best tail gain.
 - ``test:drift-wander`` A 4-code sinusoidal wander of the round trip with a period of 1e5 symbols: the sampling
-  phase lags by up to 4.07 codes against the test's own bound of 3 codes (the dead band plus half a code, not
-  a requirement figure), and the ERLE is 37.0 dB. No link loss or symbol error.
-- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap: ERLE 10.4 and 14.1 dB after the two
-  slips. At this rate the round trip moves one code every 3,900 symbols and every code step moves the echo by
-  about -37 dB of the echo, which the tracking gears cannot follow. No link loss.
-- ``test:drift-revolutions`` (``make accept``) At one code per 1,000 symbols the tracking gears cannot follow
-  either: on an earlier build 3 link losses, slicer SNR 12.8 dB and ERLE 28.9 and 25.6 dB after the first
-  slips. Not rerun on this tree.
+  phase lags by up to 4.07 codes against the test's own bound of 3 codes, and the ERLE is 37.6 dB. No link
+  loss or symbol error. The bound takes the dead band's 2.5 codes from a detector slope of 1.2 X per code,
+  but on ``len07_con4`` the code moved only once the phase was about 3.9 codes off, a slope of about 0.77.
+  The ERLE has the cause of ``holdover-p1``: the snapshot taps with the best tail gain reach 43.8 dB, and
+  the snapshot's own tail gain (-0.241 against -0.149) leaves 37.6 dB. With the earlier tracking gears the
+  taps could not follow the 10 code moves (37.0 dB, 37.0 dB with the best tail gain as well).
+- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 38.2 and
+  23.9 dB after the two slips, no link loss, one symbol error, SNR 30.1 dB. With the earlier tracking gears
+  (shift 16, a time constant of about 160,000 symbols at G = 0.61) the taps barely moved over the 17 codes
+  and the ERLE was 10.4 and 14.1 dB. The tail gain is the main cause now: after the second slip it is
+  -0.482 against a best -0.143, and the snapshot taps reach 35.2 dB with the best tail gain. The wrap
+  hysteresis adds to it. It holds the code at 127 until the phase is 8 codes beyond and then walks 8 codes
+  at once, a step of about -12 dB of the echo. With the full-duplex hysteresis set to 0 in a run with the
+  earlier settling time of 2,000 symbols, so that the dead band alone guarded the wrap, the taps with the
+  best tail gain gave 34.7 dB after the second slip instead of 28.2 dB.
+- ``test:drift-revolutions`` (``make accept``) Eight slips at one code per 1,000 symbols: ERLE 25.7 to 39.1 dB
+  after the slips against 40 dB, with the tail gain between -0.503 and +0.051 against a best of about
+  -0.148. No link loss, 3 symbol errors (at most 32 allowed), SNR 28.5 dB over the run. At this rate the
+  taps lag the drift by about 5 codes, about -16 dB of the echo, so the ERLE can only return once the
+  drift stops. The earlier tracking gears gave 3 link losses and an SNR of 12.8 dB.
 
 The ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
 (``corner_m20``) the programmed one, listed below, miss at the slow corners for the same reason and more so,
@@ -83,8 +103,8 @@ Features and tests not run
 
 - ``make accept`` has not been run in full on this tree. Its ERLE runs with the corner 20 % off were run (see
   above); its use case 1 cases at 1e6 symbols were run on an earlier build only for ``steady-slave-len07_con4``
-  and ``steady-master-len15_con4`` (both on target); the 1e6-symbol ``ppm``, ``test-top-disturb-long`` and
-  ``test-top-drift-long`` runs were not run.
+  and ``steady-master-len15_con4`` (both on target); the 1e6-symbol ``ppm`` and ``test-top-disturb-long``
+  runs and ``drift-slow`` were not run. ``drift-revolutions`` was run alone (see above).
 - The tail gain's normalized step came from simulation after the design review of the tail section, and has
   had no review of its own.
 - After a 20 dB burst that still covers the start of window 1 (``loss_burst``), the slave does not qualify in
