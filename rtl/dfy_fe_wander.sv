@@ -7,19 +7,23 @@
 // correction (0) or the front-end correction (1). The slicer correction
 // stops moving outward at 3/8 of the slicer level, because a correction
 // near a whole level turns a silent line into a constant decision with a
-// small error, which the sequencer would qualify as a link.
+// small error, which the sequencer would qualify as a link. With the echo
+// tail section on, the training shift is at least K1 - 2, because a wander
+// loop far above the coupling corner takes the slow error that the tail
+// gain adapts on.
 module dfy_fe_wander
   import dfy_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic signed     [SAMPLE_W-1:0] residual,
-    input  logic                           residual_valid,
-    input  logic            [ LEVEL_W-1:0] slicer_level,
-           dfy_err_if.sink                 err,
-           dfy_loop_if.unit                loop,
-    output logic signed     [SAMPLE_W-1:0] train_correction,
-    output logic signed     [     Z_W-1:0] slicer_correction
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic signed     [    SAMPLE_W-1:0] residual,
+    input  logic                               residual_valid,
+    input  logic            [     LEVEL_W-1:0] slicer_level,
+    input  logic            [EC_TAIL_K1_W-1:0] tail_k1,
+           dfy_err_if.sink                     err,
+           dfy_loop_if.unit                    loop,
+    output logic signed     [    SAMPLE_W-1:0] train_correction,
+    output logic signed     [         Z_W-1:0] slicer_correction
 );
 
   localparam int unsigned ACC_FRAC = BW_ACC_W - SAMPLE_W;
@@ -29,6 +33,9 @@ module dfy_fe_wander
   localparam int unsigned LIMIT_W = BW_ACC_W + 2;
 
   logic track_mode;
+  logic train_mode;
+  logic [SHIFT_W-1:0] train_floor;
+  logic [SHIFT_W-1:0] step_shift;
   logic train_update;
   logic slicer_update;
   logic signed [SAMPLE_W-1:0] loop_error;
@@ -46,7 +53,8 @@ module dfy_fe_wander
   logic [WORD_W-1:0] read_data_q;
 
   assign track_mode = (loop.mode == MODE_TRACK) || (loop.mode == MODE_TRACK_FD);
-  assign train_update = (loop.mode == MODE_TRAIN) && !loop.freeze && residual_valid;
+  assign train_mode = loop.mode == MODE_TRAIN;
+  assign train_update = train_mode && !loop.freeze && residual_valid;
   assign slicer_update = track_mode && !loop.freeze && err.valid && !slicer_outward;
   assign loop_error = track_mode ? err.error : residual;
 
@@ -58,6 +66,11 @@ module dfy_fe_wander
   assign slicer_low = slicer_wide <= -slicer_limit;
   assign slicer_outward = (slicer_high && (err.error > 0)) || (slicer_low && (err.error < 0));
 
+  // training shift floor from the tail pole, none with the tail section off
+  assign train_floor = (32'(tail_k1) > EC_TAIL_WANDER_OCTAVES) ?
+      SHIFT_W'(32'(tail_k1) - EC_TAIL_WANDER_OCTAVES) : '0;
+  assign step_shift = (train_mode && (loop.shift < train_floor)) ? train_floor : loop.shift;
+
   // one step scaler, the two modes never update together
   dfy_loop_step #(
       .IN_W     (SAMPLE_W),
@@ -65,7 +78,7 @@ module dfy_fe_wander
       .OUT_W    (STEP_W)
   ) u_step (
       .value(loop_error),
-      .shift(loop.shift),
+      .shift(step_shift),
       .step (step)
   );
 

@@ -117,6 +117,7 @@ module dfy_frontend
       .residual         (residual_q),
       .residual_valid   (residual_valid_q),
       .slicer_level     (cfg.dfe.slicer_level),
+      .tail_k1          (cfg.ec.tail_k1),
       .err              (err),
       .loop             (bw_loop),
       .train_correction (train_correction),

@@ -47,6 +47,9 @@ package dfy_pkg;
   localparam int unsigned EC_TAIL_NORM_TRACK = 1;
   // Fraction bits of the tail gain's accumulator below the 24-bit gain
   localparam int unsigned EC_TAIL_GAIN_EXTRA = 12;
+  // The training wander step's shift is at least K1 minus this, so its corner stays within about two
+  // octaves of the tail pole and g keeps the error of the tail's band
+  localparam int unsigned EC_TAIL_WANDER_OCTAVES = 2;
 
   localparam int unsigned FFE_COEF_W = 16;
   localparam int unsigned FFE_COEF_FRAC = 14;

@@ -1,5 +1,6 @@
 # Bound checkers, compiled after rtl/dfy.f
 rtl/chk/dfy_fe_accum_chk.sv
+rtl/chk/dfy_fe_wander_chk.sv
 rtl/chk/dfy_frontend_chk.sv
 rtl/chk/dfy_frontend_bind.sv
 rtl/chk/dfy_ffe_chk.sv

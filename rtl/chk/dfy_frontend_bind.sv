@@ -50,3 +50,16 @@ bind dfy_fe_accum dfy_fe_accum_chk #(
     .acc          (acc_q),
     .sat_event    (sat_event)
 );
+
+bind dfy_fe_wander dfy_fe_wander_chk #(
+    .STEP_W(STEP_W)
+) u_wander_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .mode        (loop.mode),
+    .shift       (loop.shift),
+    .tail_k1     (tail_k1),
+    .residual    (residual),
+    .train_update(train_update),
+    .step        (step)
+);

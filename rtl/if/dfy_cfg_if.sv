@@ -39,7 +39,7 @@ interface dfy_cfg_if;
       output status,
       output tx_active
   );
-  modport fe_unit(input fe, input dfe, output adc_clip);
+  modport fe_unit(input fe, input dfe, input ec, output adc_clip);
   modport ec_unit(input ec, input ffe, input tx_active, output tx_illegal);
   modport ffe_unit(input ffe);
   modport dfe_unit(input dfe, output large_err);

@@ -1,0 +1,43 @@
+// Wander-loop step checks: the training step uses the shift floor from the tail pole
+module dfy_fe_wander_chk
+  import dfy_pkg::*;
+#(
+    parameter int unsigned STEP_W = 25
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input loop_mode_e                     mode,
+    input logic        [     SHIFT_W-1:0] shift,
+    input logic        [EC_TAIL_K1_W-1:0] tail_k1,
+    input logic signed [    SAMPLE_W-1:0] residual,
+    input logic                           train_update,
+    input logic signed [      STEP_W-1:0] step
+);
+
+  localparam int unsigned PRE_SHIFT = BW_ACC_W - SAMPLE_W;
+
+  int unsigned expected_shift;
+  longint expected_step;
+
+  always_comb begin
+    expected_shift = int'(shift);
+    if (int'(tail_k1) - int'(EC_TAIL_WANDER_OCTAVES) > int'(expected_shift)) begin
+      expected_shift = int'(tail_k1) - int'(EC_TAIL_WANDER_OCTAVES);
+    end
+    if (expected_shift == 0) begin
+      expected_step = longint'(residual) * (64'sd1 <<< PRE_SHIFT);
+    end else begin
+      // floor division by a power of two, halves rounded up
+      expected_step = ((longint'(residual) * (64'sd1 <<< PRE_SHIFT)) +
+                       (64'sd1 <<< (expected_shift - 1))) >>> expected_shift;
+    end
+  end
+
+  a_bw_train_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    train_update |-> longint'(step) == expected_step);
+
+  a_bw_train_only_in_train :
+  assert property (@(posedge clk) disable iff (!rst_n) train_update |-> mode == MODE_TRAIN);
+
+endmodule
