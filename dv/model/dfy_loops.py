@@ -16,6 +16,8 @@ EC_TAIL_SHIFT_MARGIN = 3
 EC_TAIL_OFFSET_TRAIN = 3
 EC_TAIL_OFFSET_TRACK = 1
 EC_COEF_LIMIT = 8192.0
+# Training wander shift is at least K1 minus this while the tail section is on
+EC_TAIL_WANDER_OCTAVES = 2
 
 # Tail gain accumulator has 12 fraction bits below g, so e u_r (4 fraction bits) adds exactly up to
 # shift_g = 18
@@ -41,6 +43,11 @@ def gear_shift_per_cycle(schedule, count, start_gear=0):
         shifts[edge : edge + length] = rows[gear][0]
         edge += length
     return shifts[:count]
+
+
+def wander_train_shift(shift, k1):
+    """Shift of the training wander step: the gear's, but at least K1 - 2 with the tail section on."""
+    return max(shift, k1 - EC_TAIL_WANDER_OCTAVES) if k1 else shift
 
 
 def magnitude_bits(u):
@@ -128,7 +135,7 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
 
     The loops run in SAMPLE units with the unit documents' timing: tap k of est[m] has seen the residuals
     up to m - k - 4, the tail gain those up to m - 8, and the wander correction those up to m - 2. The
-    gears step as the echo_train test steps them.
+    gears step as the echo_train test steps them, and the wander shift has the floor of the tail pole.
     """
     ec_rows = gear_rows("SCHED_EC_TRAIN")
     bw_rows = gear_rows("SCHED_BW")
@@ -177,7 +184,7 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
 
         # Training wander correction has seen the residuals up to m - 2
         if wander and m >= 2:
-            shift = bw_rows[gear_of[m]][0]
+            shift = wander_train_shift(bw_rows[gear_of[m]][0], tail.k1)
             correction += 2.0**-shift * (residual[m - 2] + step_offset(shift, STEP_PRESCALE["bw"]))
             correction = min(max(correction, -SAMPLE_LIMIT), SAMPLE_LIMIT)
         residual[m] = min(max(target[m] - estimate - correction, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)

@@ -12,7 +12,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 from dfy_chain import gear_rows, run_fixed, slicer_snr_db  # noqa: E402
 from dfy_channel import TICKS_PER_UI, Profile, simulate_line  # noqa: E402
-from dfy_loops import TailPole, ec_tail_word, synthetic_echo, train_echo  # noqa: E402
+from dfy_loops import TailPole, ec_tail_word, synthetic_echo, train_echo, wander_train_shift  # noqa: E402
 from dfy_timing import circular_mean, run_slave_timing, sampling_phase  # noqa: E402
 from dfy_receiver import ReceiverConfig, least_squares_start, run_receiver, snapshot_start  # noqa: E402
 from dfy_design import (  # noqa: E402
@@ -233,7 +233,8 @@ def command_echo_taps(args):
     echo = adc[first:last, 2]
     removed = echo_regressors(symbols, bulk, tail) @ np.concatenate([taps, [tail_gain] if tail.enabled else []])
     settle = bulk + EC_TAPS
-    leftover = wander_leftover(echo - removed, gear_rows("SCHED_BW")[3][0])[settle:]
+    wander_shift = wander_train_shift(gear_rows("SCHED_BW")[3][0], tail.k1)
+    leftover = wander_leftover(echo - removed, wander_shift)[settle:]
     erle = 10 * np.log10(np.mean(echo[settle:] ** 2) / np.mean(leftover**2))
     report.figure("ERLE of taps, tail and wander", erle, f">= {ERLE_TARGET_DB:.0f} dB", erle >= ERLE_TARGET_DB)
     return report.finish()
