@@ -131,7 +131,9 @@ class TailPole:
 
 
 def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
-    """Residual in ADC LSBs after the canceller, the tail section and the training wander correction.
+    """Residual after the canceller, the tail section and the training wander correction, the taps and g.
+
+    All three are returned in ADC LSBs.
 
     The loops run in SAMPLE units with the unit documents' timing: tap k of est[m] has seen the residuals
     up to m - k - 4, the tail gain those up to m - 8, and the wander correction those up to m - 2. The
@@ -188,7 +190,7 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
             correction += 2.0**-shift * (residual[m - 2] + step_offset(shift, STEP_PRESCALE["bw"]))
             correction = min(max(correction, -SAMPLE_LIMIT), SAMPLE_LIMIT)
         residual[m] = min(max(target[m] - estimate - correction, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
-    return residual / 4.0
+    return residual / 4.0, taps / 4.0, gain / 4.0
 
 
 def synthetic_echo(profile, symbols, seed):

@@ -290,8 +290,9 @@ def command_echo_model(args):
     else:
         tx_symbols, echo = synthetic_echo(profile, args.symbols, args.seed)
     gear_cycles = [int(value) for value in args.gears.split(",")]
-    tail_word = tail_word_of(args.ec_tail, profile)
-    residual = train_echo(tx_symbols, echo, gear_cycles, wander=not args.no_wander, tail_word=tail_word)
+    tail_word = tail_word_of(args.ec_tail, profile, args.tail_corner_div)
+    residual, taps, tail_gain = train_echo(tx_symbols, echo, gear_cycles, wander=not args.no_wander,
+                                           tail_word=tail_word)
     window = slice(len(echo) - args.window, len(echo))
     erle = 10 * np.log10(np.var(echo[window]) / np.var(residual[window]))
     tail = profile.echo_lags(0)[EC_TAPS + 2 :]
@@ -299,13 +300,19 @@ def command_echo_model(args):
           f"EC_TAIL {tail_word:#x}")
     report.info("echo beyond the taps", f"{np.sqrt(2 / 3 * np.sum(tail**2)):.3f} LSB rms")
     report.info("residual", f"{np.std(residual[window]):.3f} LSB rms")
+    if not args.rec:
+        # The synthetic echo is the slave's (phase 0) behind the default bulk delay
+        applied = profile.echo_lags(0)[EC_BULK:]
+        block = block_response(taps, tail_gain, TailPole(tail_word), len(applied))
+        report.info("taps and tail against applied echo", f"{normalized_error_db(block, applied):.2f} dB")
+        report.info("tail gain", f"{tail_gain:.4f} LSB")
     report.figure("model ERLE", erle, f">= {ERLE_TARGET_DB:.0f} dB", erle >= ERLE_TARGET_DB)
     return report.finish()
 
 
-def tail_word_of(setting, profile):
+def tail_word_of(setting, profile, corner_div=1.0):
     if setting == "auto":
-        return ec_tail_word(profile.hp_corner_hz)
+        return ec_tail_word(profile.hp_corner_hz / corner_div)
     if setting == "off":
         return 0
     return int(setting, 0)
@@ -548,6 +555,8 @@ def main():
     echo_model.add_argument("--window", type=int, default=20000)
     echo_model.add_argument("--no-wander", action="store_true", help="canceller alone")
     echo_model.add_argument("--ec-tail", default="auto", help="EC_TAIL word, auto (from the corner) or off")
+    echo_model.add_argument("--tail-corner-div", type=float, default=1.0,
+                            help="with auto, program the corner divided by this (1.2 for corner_p20)")
     echo_model.set_defaults(run=command_echo_model)
 
     steady = commands.add_parser("check-steady", help="full-duplex tracking: RTL slicer SNR against the model")
