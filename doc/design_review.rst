@@ -6,8 +6,9 @@ concrete cases through it and reported the faults they could show. A second read
 cases R2-1 and R2-2. When the first build missed ERLE at two coupling corners, the echo tail section, the
 narrower chain and the output slip correction were reviewed the same way by one reviewer who had the
 requirements and the landed echo canceller (DR-13 to DR-16). The later normalization of the tail gain's step
-came from simulation and has had no separate review. Each fix is part of the specification. The last column names the test or run that covers
-the case, and says so plainly where that test is not written yet.
+and the training wander floor of DR-17 came from simulation and have had no separate review. Each fix is
+part of the specification. The last column names the test or run that covers the case, and says so plainly
+where that test is not written yet.
 
 .. list-table::
    :header-rows: 1
@@ -137,6 +138,18 @@ the case, and says so plainly where that test is not written yet.
      - One correction unit at the output keeps a term for each direction and stays exact when they overlap.
      - ``test-ec`` (``ec_slip_overlap``: every estimate equals the direct form across a forward slip followed by
        a backward slip 2, 5 and 40 clocks later, and the reverse).
+   * - DR-17
+     - In echo training the wander loop's corner is about 165 times the 4 kHz coupling corner, and the loop
+       removes the slow error that drives the tail gain. g settles off the applied tail (taps and tail -20.2
+       dB from the applied echo against -35 dB, and -29 to -34 dB at 8 and 20 kHz).
+     - high
+     - While the tail section is on, the training wander shift has a floor of K1 - 2, so its corner stays
+       within 1.7 to 5.5 times the coupling corner at the profiles' corners. A floor below the corner was rejected, because above
+       shift 10 the step's rounding leaves a mean residual that g follows (front end document, training
+       wander and the echo tail section).
+     - ``test-top-erle`` (taps and tail against the applied echo on every profile in both roles, four cases
+       20 % off the corner) and ``make accept`` (every profile 20 % off). ``dfy_fe_wander_chk``
+       (``a_bw_train_step``).
    * - R2-1
      - The master trains at code 3 and the round trip then shrinks by 12 codes. The code wraps from 0 to 127,
        one far-end symbol is never sampled and the PCS loses its alignment with nothing marked at the ports.

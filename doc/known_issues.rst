@@ -9,18 +9,10 @@ check target. Figures were taken from ``make test`` on this tree unless a line s
 Failing tests
 -------------
 
-The first five are the echo-tap check of ``test-top-erle`` at the three slowest coupling corners (4, 8 and
-20 kHz). There the tail gain and the training wander loop share the low-frequency residual, and the wander
-loop removes most of the slow error that should drive g, so g settles away from the applied tail while the 80
-taps stay within -37 to -59 dB of the applied response. The ERLE, which counts the wander correction, meets
-40 dB in four of the five. The reference model shows the same: with its wander loop off, g reaches the
-least-squares fit within 7,000 symbols.
-
-- ``test:erle-master-len01_con2`` Taps and tail against the applied echo -20.2 dB (target -35 dB), 4 kHz.
-- ``test:erle-slave-len01_con2`` ERLE 38.2 dB against 40 dB and taps and tail -19.7 dB, 4 kHz.
-- ``test:erle-master-len12_con2`` Taps and tail -31.3 dB, 8 kHz.
-- ``test:erle-slave-len12_con2`` Taps and tail -29.4 dB, 8 kHz.
-- ``test:erle-slave-len05_con2`` Taps and tail -34.1 dB, 20 kHz.
+- ``test:erle-slave-len01_con2`` ERLE 39.2 dB against 40 dB (echo 28.7 LSB rms, residual 0.313 LSB rms). The
+  testbench keeps the rounding of the AGC output (1/12 LSB\ :sup:`2`, 0.289 LSB rms) in the residual, and at
+  this echo level that alone limits its figure to 39.9 dB. Without it the residual is 0.121 LSB rms (47.5 dB).
+  Taps and tail are -50.3 dB from the applied echo and the 80 taps -52.3 dB, and the model's checks pass.
 - ``test:holdover-p1`` With the partner's holdover error at its limit of one code (DR-7), the ERLE of the echo
   taps and the tail section against the applied echo in window 4 is 26.8 dB against 40 dB. SNR (31 dB) and
   code changes (0 per 1e5 symbols) are on target. The figure was 35.5 dB with the earlier, unnormalized step

@@ -668,6 +668,13 @@ The second term caps the step from the pole. The regressor power is E[u^2] = (2/
 symbols^2 at the 4 kHz corner, and shift_g >= K1 + 3 keeps μ (2/3) <= 0.1 (1 - a^2) for the worst pole of a
 given K1. It binds only while \|u\| is small, where the normalized step would be large.
 
+In training, g adapts on the same residual as the front end's training wander correction, and a wander
+loop far above the coupling corner takes the slow error that g needs. The front end therefore keeps the
+training wander shift at K1 - 2 or above while the tail section is on, which puts its corner within a few
+times the coupling corner (Front end, Training wander and the echo tail section). With the default
+wander gears g then reaches the applied tail at every profile corner, and K1 = 0 leaves the wander loop
+as it was.
+
 Master slips
 ------------
 

@@ -57,8 +57,8 @@ Ports
      - ``slip_fwd`` makes the bubble. ``slip_bwd`` and ``role_master`` are not used
    * - ``cfg``
      - ``dfy_cfg_if.fe_unit``
-     - ``fe.agc_target``, ``fe.agc_gain_init``, ``fe.agc_force_en``, ``fe.agc_force_gain`` and
-       ``dfe.slicer_level`` in; ``adc_clip`` out, registered
+     - ``fe.agc_target``, ``fe.agc_gain_init``, ``fe.agc_force_en``, ``fe.agc_force_gain``,
+       ``dfe.slicer_level`` and ``ec.tail_k1`` in; ``adc_clip`` out, registered
 
 Notation
 --------
@@ -218,7 +218,7 @@ The two corrections are separate accumulators. Each mode moves one and holds the
      - acc_t (subtracted in the front end)
      - acc_s (``sample.bw_slicer``)
    * - TRAIN
-     - sat_24(acc_t + Δ_10(r, s)) when v3 and not freeze
+     - sat_24(acc_t + Δ_10(r, s_t)) when v3 and not freeze
      - held
    * - TRACK, TRACK_FD
      - held
@@ -227,8 +227,17 @@ The two corrections are separate accumulators. Each mode moves one and holds the
      - held
      - held
 
-r is the residual register and ``err.error`` the error bus, both in the update cycle. The corrections move by
-2^-s of their error, in SAMPLE units for bt and Z units for ``bw_slicer``. Restart clears both. A force loads
+r is the residual register and ``err.error`` the error bus, both in the update cycle. The training shift
+s_t is the loop shift with a floor taken from the echo tail section's pole (see `Training wander and the
+echo tail section`_). With K1 = ``cfg.ec.tail_k1`` in the update cycle,
+
+.. math::
+
+   s_t = \max(s,\ K_1 - 2) \quad (K_1 > 2), \qquad s_t = s \quad (K_1 \le 2)
+
+where 2 is ``EC_TAIL_WANDER_OCTAVES``. K1 = 0 is the tail section switched off, so the floor only acts
+while the tail gain adapts. The tracking mode always uses s. The corrections move by 2^-s_t and 2^-s
+of their error, in SAMPLE units for bt and Z units for ``bw_slicer``. Restart clears both. A force loads
 acc_s when ``force_index`` bit 0 is 0 and acc_t when it is 1, and the other accumulator updates as usual.
 ``read_data`` shows acc_s when ``read_index`` bit 0 was 0 and acc_t when it was 1. The register bank uses
 index 0, so ``BW`` shows the slicer correction.
@@ -417,6 +426,118 @@ s = 12, forty times below the wander loop at the fastest gear. A level error fro
 the wander amplitude, because the blind error uses abs(X) and the decision-directed error uses the error times
 the decision.
 
+Training wander and the echo tail section
+-----------------------------------------
+
+With the echo tail section on, the tail gain g of the echo canceller fits the coupling tail past the 80
+taps, and it adapts on the same echo residual r that drives the training wander loop. Its regressor u is a
+one-pole low-pass of the symbol at lag 80 with the pole of ``EC_TAIL``, so both loops work on the slow part
+of r. If the wander loop is much faster than the tail pole, it removes the slow error of a wrong g before
+g's gradient r u can see it. g then moves very slowly and settles away from the applied tail, where
+small errors of other shapes (the taps' misadjustment, for example) happen to balance its gradient. At the 4 kHz corner the default shift of 4 puts the wander corner 165 times above the
+coupling corner, and the RTL's taps and tail came out -20.2 dB from the applied echo against -35 dB.
+
+We therefore give the training shift a floor of K1 - 2. Software picks K1 so that 1 - a is within a
+factor of two of 2^-K1, so the tail section's corner is about 2^-K1 f_s / (2 pi), and the training wander corner is then a few
+times the coupling corner. At the profiles' corners the floor gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 28 28
+
+   * - Coupling corner
+     - K1
+     - s_t
+     - Wander corner (gears 2 and 3)
+     - Ratio to the coupling corner
+   * - 4 kHz
+     - 11
+     - 9
+     - 20.7 kHz
+     - 5.2
+   * - 8 kHz
+     - 10
+     - 8
+     - 41 kHz
+     - 5.2
+   * - 20 kHz
+     - 9
+     - 7
+     - 83 kHz
+     - 4.1
+   * - 60 kHz
+     - 7
+     - 5
+     - 332 kHz
+     - 5.5
+   * - 100 kHz
+     - 7
+     - 5
+     - 332 kHz
+     - 3.3
+   * - 150 to 400 kHz
+     - 6 or 5
+     - 4 (the gear's own)
+     - 663 kHz
+     - 1.7 to 4.4
+
+The floor must not go much further. The step scaler rounds halves up, and above s = 10 that adds half an
+error LSB to every step on average (the mean c of the reference model), so the loop settles with a mean
+residual of -0.5 SAMPLE. g tries to cancel that constant through the slow excursions of u and wanders
+by about 0.01 LSB. The floor K1 - 2 stays at or below 10 up to K1 = 12, which is a corner of about 3 kHz.
+
+We picked the floor from model runs of echo training (``dfy_model.py echo-model``, 2.07e5 symbols of the
+model's own transmit symbols, the ``echo_train`` gears, default ``EC_TAIL``). The figures are the model's
+ERLE with the wander correction and the error of taps and tail against the applied echo, as ``echo-taps``
+computes it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Training shift
+     - 4 kHz (K1 = 11)
+     - 8 kHz (K1 = 10)
+     - 20 kHz (K1 = 9)
+   * - gear's own (3, 3, 4, 4)
+     - 49.9 dB, -31.8 dB
+     - 52.3 dB, -34.2 dB
+     - 47.5 dB, -35.3 dB
+   * - floor K1 - 4
+     - 52.0 dB, -66.0 dB
+     - 61.9 dB, -55.4 dB
+     - 55.0 dB, -59.9 dB
+   * - floor K1 - 2
+     - 51.8 dB, -58.1 dB
+     - 62.6 dB, -67.6 dB
+     - 55.1 dB, -69.3 dB
+   * - floor K1
+     - 43.5 dB, -36.6 dB
+     - 62.2 dB, -68.3 dB
+     - 55.1 dB, -70.7 dB
+   * - floor K1 + 2
+     - 40.0 dB, -31.3 dB
+     - 56.0 dB, -52.7 dB
+     - 51.5 dB, -51.1 dB
+   * - floor K1 + 2, rounding mean removed
+     - 52.0 dB, -71.9 dB
+     - not run
+     - not run
+   * - wander loop off
+     - 52.0 dB, -69.8 dB
+     - not run
+     - not run
+
+A floor below K1 (a wander corner below the coupling corner) works only where it stays at or below 10, as
+the rows K1 and K1 + 2 show. A fixed floor of 9 or 10 for every profile fits g as well, but leaves a pole
+that is 20 % off entirely to g: the model's ERLE with the real corner 20 % off is then 47.7 to 59.4 dB,
+against 51.6 to 61.4 dB with the floor K1 - 2, because the faster wander loop still follows the mismatch
+at the high corners. The reference model document lists every profile.
+
+The tracking mode keeps the gear's shift, so long same-symbol runs and the coupling tail of the far-end
+signal are handled as before. With the tail section off the training loop keeps the gear's shift too, and
+then it has to remove the coupling tail alone (see above).
+
 Default gears
 -------------
 
@@ -464,6 +585,10 @@ assert:
 * freeze and HOLD keep the offset, the gain and both wander corrections, TRAIN keeps ``bw_slicer`` and TRACK
   keeps the training correction.
 * ``bw_slicer`` at or beyond 3/8 of the slicer level (rounded up) does not move further out.
+
+``dfy_fe_wander_chk``, bound to ``dfy_fe_wander`` in the same file, asserts that every training step equals
+Δ_10(r, s_t) with s_t computed from ``loop.shift`` and ``tail_k1`` (``a_bw_train_step``) and that the
+training correction moves only in TRAIN.
 
 Size
 ----
