@@ -423,10 +423,11 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        (``-corner_p20``, ``EC_TAIL`` from corner / 1.2) and 20 % below (``-corner_m20``, corner / 0.8) the
        programmed one. ``make test`` runs the 16 nominal cases and the mismatched corners of
        ``slave-len10_con3`` and ``master-len15_con4``, ``make accept`` all 48. These runs are not shortened,
-       because the canceller's slow modes need the 2e5 symbols. In ``make test`` the ERLE was 40.1 to 52.5 dB on
-       15 of 16 nominal cases and 38.2 dB on the slave at 4 kHz, the 80 taps -37.6 to -65.0 dB from the applied
-       response, and taps and tail in the model -37.8 to -54.2 dB on 11 of 16, with the misses at the 4, 8 and
-       20 kHz corners. The four mismatched-corner cases of ``make test`` met both targets.
+       because the canceller's slow modes need the 2e5 symbols. With the training wander floor of the front
+       end, ``make test-top-erle`` gave an ERLE of 41.4 to 52.5 dB on 15 of 16 nominal cases and 39.2 dB on
+       the slave at 4 kHz (the AGC output rounding alone limits that case to 39.9 dB), the 80 taps -48.4 to
+       -57.4 dB from the applied response and taps and tail in the model -43.9 to -54.2 dB on all 16. The four
+       mismatched-corner cases met both targets (ERLE 44.5 to 51.6 dB, taps and tail -45.6 to -52.4 dB).
      - Use case 2
      - DR-5, DR-6
 

@@ -671,9 +671,9 @@ given K1. It binds only while \|u\| is small, where the normalized step would be
 In training, g adapts on the same residual as the front end's training wander correction, and a wander
 loop far above the coupling corner takes the slow error that g needs. The front end therefore keeps the
 training wander shift at K1 - 2 or above while the tail section is on, which puts its corner within a few
-times the coupling corner (Front end, Training wander and the echo tail section). With the default
-wander gears g then reaches the applied tail at every profile corner, and K1 = 0 leaves the wander loop
-as it was.
+times the coupling corner (Front end, Training wander and the echo tail section). With the floor,
+the taps and tail of ``make test-top-erle`` came within -43.9 to -54.2 dB of the applied echo on all 16
+nominal cases, against -19.7 dB at worst without it. K1 = 0 leaves the wander loop as it was.
 
 Master slips
 ------------
@@ -962,10 +962,12 @@ others are from the offset 1 in both modes:
      - pass
    * - erle-slave-len01_con2 (4 kHz corner)
      - ERLE 38.2 dB (29.3 dB, and 38.4 dB with the offset 1), target 40 dB, 80 taps -37.6 dB, taps and tail
-       -19.7 dB in the model (a known issue)
+       -19.7 dB in the model. With the training wander floor: ERLE 39.2 dB (a known issue, the AGC output
+       rounding limits the testbench's figure to 39.9 dB), 80 taps -52.3 dB, taps and tail -50.3 dB
    * - erle-slave-len12_con2 (8 kHz corner)
      - ERLE 47.2 dB (4.3 dB, and 45.2 dB with the offset 1), 80 taps -58.7 dB, taps and tail -29.4 dB in the
-       model against -35 dB (a known issue)
+       model against -35 dB. With the training wander floor: ERLE 49.7 dB, 80 taps -55.2 dB, taps and tail
+       -50.8 dB
    * - ``make test-top-regs``
      - pass, with ``EC_TAIL`` in the read and write table (reset 0, bits 0x00011F0F)
 
