@@ -77,7 +77,7 @@ in which the step is formed, 0 to 31) and a pre-scale K fixed per loop,
    \Delta_K(v, s) = \Big\lfloor \frac{v \cdot 2^{K} + 2^{s-1}}{2^{s}} \Big\rfloor \quad (s \ge 1)
 
 which is v 2^(K-s) rounded half up. The formula holds for every shift. Once 2^s exceeds twice the largest
-|v 2^K| the result is 0.
+\|v 2^K\| the result is 0.
 
 Pipeline
 --------
@@ -620,7 +620,9 @@ The figures come from Yosys with the slow-corner library, before placement. Each
 five-level barrel shifter with the rounding add) is 240 to 280 cells and each accumulator about 340. The
 loops hold the unit's longest paths, from the sequencer's shift through the scaler, the add and the
 saturation into an accumulator. The slicer wander accumulator is the worst at 3.4 ns of setup slack at the
-slow corner before placement, and the AGC, whose step is registered, has more.
+slow corner before placement, and the AGC, whose step is registered, has more. The training shift floor puts a
+5-bit comparison and a multiplexer between the shift and the wander loop's scaler. It came after these
+figures, and ``make synth`` has not been run with it.
 
 Verification
 ------------

@@ -94,8 +94,8 @@ run on this tree (29 of 32 finished).
 | Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot and fed the same ADC samples | within 0.5 dB | -0.16 to +0.30 dB | `test-top-steady` |
 | Slave at +200 and -200 ppm, shortened to 1e5 symbols each, timing loop tracking: symbol errors | 0 | 0 | `test-top-ppm` |
 | Same runs: slicer SNR, lock point against the model's Mueller-Muller prediction | >= 21 dB, 1 code | 33.1 dB, within 0.1 code | `test-top-ppm` |
-| ERLE (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 41.1 and 50.3 dB | `test-top-echo` |
-| ERLE at the 150 and 300 kHz corners, echo taps against the applied response | >= 40 dB, <= -35 dB | 44.7 and 51.9 dB, -50.0 and -57.4 dB | `test-top-corner` |
+| ERLE (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 42.2 and 50.3 dB | `test-top-echo` |
+| ERLE at the 150 and 300 kHz corners, echo taps against the applied response | >= 40 dB, <= -35 dB | 44.6 and 51.9 dB, -48.4 and -57.4 dB | `test-top-corner` |
 | ERLE, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 41.4 to 52.5 dB on 15 of 16, 39.2 dB on the slave at 4 kHz (missed, 39.9 dB is the limit from the AGC output rounding) | `test-top-erle` |
 | Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -48.4 to -57.4 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
 | Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -43.9 to -54.2 dB | `test-top-erle` |
