@@ -33,23 +33,15 @@ Failing tests
   either: on an earlier build 3 link losses, slicer SNR 12.8 dB and ERLE 28.9 and 25.6 dB after the first
   slips. Not rerun on this tree.
 
-The ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
-(``corner_m20``) the programmed one, listed below, miss at the slow corners for the same reason and more so,
-because a pole that is 20 % off leaves part of the tail to the wander loop.
+All 32 ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
+(``corner_m20``) the programmed one were run on this tree, as single make targets. Taps and tail came within
+-44.6 to -55.8 dB of the applied echo in all of them, and the ERLE was 41.1 to 52.5 dB in 30. The slave on
+``len01_con2`` misses the ERLE for the reason given for ``erle-slave-len01_con2`` above.
 
-- ``test:erle-master-len01_con2-corner_m20`` ERLE 40.5 dB (met), 80 taps -40.2 dB, taps and tail -23.9 dB in the model.
-- ``test:erle-master-len01_con2-corner_p20`` ERLE 40.2 dB (met), 80 taps -39.6 dB, taps and tail -20.0 dB in the model.
-- ``test:erle-master-len05_con2-corner_p20`` ERLE 44.2 dB (met), 80 taps -52.9 dB, taps and tail -31.8 dB in the model.
-- ``test:erle-master-len12_con2-corner_m20`` ERLE 48.1 dB (met), 80 taps -65.7 dB, taps and tail -32.3 dB in the model.
-- ``test:erle-master-len12_con2-corner_p20`` ERLE 49.6 dB (met), 80 taps -62.1 dB, taps and tail -30.8 dB in the model.
-- ``test:erle-slave-len01_con2-corner_m20`` ERLE 38.4 dB, 80 taps -38.2 dB, taps and tail -22.7 dB in the model.
-- ``test:erle-slave-len01_con2-corner_p20`` ERLE 38.2 dB, 80 taps -37.5 dB, taps and tail -19.2 dB in the model.
-- ``test:erle-slave-len05_con2-corner_p20`` ERLE 41.3 dB (met), 80 taps -49.0 dB, taps and tail -27.8 dB in the model.
-- ``test:erle-slave-len12_con2-corner_p20`` ERLE 47.6 dB (met), 80 taps -57.0 dB, taps and tail -28.5 dB in the model.
-
-The other 20 of the 32 mismatched-corner cases met both targets. ``slave-len12_con2-corner_m20``,
-``slave-len15_con3-corner_m20`` and ``slave-len15_con4-corner_m20`` did not finish in the run we made and have no
-figure.
+- ``test:erle-slave-len01_con2-corner_m20`` ERLE 39.3 dB against 40 dB, 80 taps -54.2 dB, taps and tail -53.2 dB
+  in the model.
+- ``test:erle-slave-len01_con2-corner_p20`` ERLE 39.2 dB against 40 dB, 80 taps -55.9 dB, taps and tail -47.9 dB
+  in the model.
 
 Missed targets
 --------------
@@ -78,8 +70,8 @@ Missed targets
 Features and tests not run
 --------------------------
 
-- ``make accept`` has not been run in full on this tree. Its ERLE runs with the corner 20 % off were run (see
-  above); its use case 1 cases at 1e6 symbols were run on an earlier build only for ``steady-slave-len07_con4``
+- ``make accept`` has not been run in full on this tree. Its 32 ERLE runs with the corner 20 % off were run
+  one by one (see above); its use case 1 cases at 1e6 symbols were run on an earlier build only for ``steady-slave-len07_con4``
   and ``steady-master-len15_con4`` (both on target); the 1e6-symbol ``ppm``, ``test-top-disturb-long`` and
   ``test-top-drift-long`` runs were not run.
 - The tail gain's normalized step came from simulation after the design review of the tail section, and has

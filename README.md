@@ -84,7 +84,7 @@ coverage`.
 
 Figures below were measured by the named make target on this repository. Open items, with the figures of every
 failing test, are in `doc/known_issues.rst`. Of `make accept` only the ERLE runs with the corner 20 % off were
-run on this tree (29 of 32 finished).
+run on this tree (all 32, as single targets).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -99,7 +99,7 @@ run on this tree (29 of 32 finished).
 | ERLE, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 41.4 to 52.5 dB on 15 of 16, 39.2 dB on the slave at 4 kHz (missed, 39.9 dB is the limit from the AGC output rounding) | `test-top-erle` |
 | Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -48.4 to -57.4 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
 | Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -43.9 to -54.2 dB | `test-top-erle` |
-| Real corner 20 % above and below the programmed one: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | both met on 20 of the 29 cases run, ERLE 38.2 to 52.5 dB, misses at the 4, 8 and 20 kHz corners | `test-top-erle` (four cases), `make accept` (ERLE runs only) |
+| Real corner 20 % above and below the programmed one: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | taps and tail -44.6 to -55.8 dB on all 32, ERLE 41.1 to 52.5 dB on 30, 39.2 and 39.3 dB on the slave at 4 kHz (missed) | `test-top-erle` (four cases), `make accept` (ERLE runs only) |
 | Slave cold start from random state at -200, 0 and +200 ppm: symbols to `link_ok` | <= 150,000 | 101,904 | `test-top-cold` |
 | Link loss after a 20 dB burst, a 1 ms open cable and an echo-path step, both roles | <= 2,000 symbols | 546 to 681, retrain without reset | `test-top-disturb` |
 | Same runs: `link_ok` after the schedule restarts | <= 150,000 symbols | 101,885 to 101,903 | `test-top-disturb` |
