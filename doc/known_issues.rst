@@ -10,9 +10,10 @@ Failing tests
 -------------
 
 - ``test:erle-slave-len01_con2`` ERLE 39.2 dB against 40 dB (echo 28.7 LSB rms, residual 0.313 LSB rms). The
-  testbench keeps the rounding of the AGC output (1/12 LSB\ :sup:`2`, 0.289 LSB rms) in the residual, and at
-  this echo level that alone limits its figure to 39.9 dB. Without it the residual is 0.121 LSB rms (47.5 dB).
-  Taps and tail are -50.3 dB from the applied echo and the 80 taps -52.3 dB, and the model's checks pass.
+  testbench's residual keeps the rounding of the estimate to a SAMPLE LSB and of the AGC output to a whole
+  LSB, together about 1/12 LSB\ :sup:`2` (0.289 LSB rms) once the mean is removed, and at this echo level
+  that alone limits its figure to 39.9 dB. The rest of the residual is about 0.12 LSB rms (47 dB). Taps and
+  tail are -50.3 dB from the applied echo and the 80 taps -52.3 dB, and the model's checks pass.
 - ``test:holdover-p1`` With the partner's holdover error at its limit of one code (DR-7), the ERLE of the echo
   taps and the tail section against the applied echo in window 4 is 26.8 dB against 40 dB. SNR (31 dB) and
   code changes (0 per 1e5 symbols) are on target. The figure was 35.5 dB with the earlier, unnormalized step
