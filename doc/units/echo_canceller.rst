@@ -962,8 +962,8 @@ others are from the offset 1 in both modes:
      - pass
    * - erle-slave-len01_con2 (4 kHz corner)
      - ERLE 38.2 dB (29.3 dB, and 38.4 dB with the offset 1), target 40 dB, 80 taps -37.6 dB, taps and tail
-       -19.7 dB in the model. With the training wander floor: ERLE 39.2 dB (a known issue, the AGC output
-       rounding limits the testbench's figure to 39.9 dB), 80 taps -52.3 dB, taps and tail -50.3 dB
+       -19.7 dB in the model. With the training wander floor: ERLE 39.2 dB (a known issue, the rounding
+       floor of the testbench's residual limits it to 39.9 dB), 80 taps -52.3 dB, taps and tail -50.3 dB
    * - erle-slave-len12_con2 (8 kHz corner)
      - ERLE 47.2 dB (4.3 dB, and 45.2 dB with the offset 1), 80 taps -58.7 dB, taps and tail -29.4 dB in the
        model against -35 dB. With the training wander floor: ERLE 49.7 dB, 80 taps -55.2 dB, taps and tail
