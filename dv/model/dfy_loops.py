@@ -131,9 +131,8 @@ class TailPole:
 
 
 def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
-    """Residual after the canceller, the tail section and the training wander correction, the taps and g.
-
-    All three are returned in ADC LSBs.
+    """Residual after the canceller, the tail section and the training wander correction, with the final
+    taps and tail gain, all in ADC LSBs.
 
     The loops run in SAMPLE units with the unit documents' timing: tap k of est[m] has seen the residuals
     up to m - k - 4, the tail gain those up to m - 8, and the wander correction those up to m - 2. The
