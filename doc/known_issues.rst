@@ -15,10 +15,11 @@ Failing tests
   that alone limits its figure to 39.9 dB. The rest of the residual is about 0.12 LSB rms (47 dB). Taps and
   tail are -50.3 dB from the applied echo and the 80 taps -52.3 dB, and the model's checks pass.
 - ``test:holdover-p1`` With the partner's holdover error at its limit of one code (DR-7), the ERLE of the echo
-  taps and the tail section against the applied echo in window 4 is 26.8 dB against 40 dB. SNR (31 dB) and
+  taps and the tail section against the applied echo in window 4 is 31.2 dB against 40 dB (26.8 dB before the
+  training wander floor). SNR (31 dB) and
   code changes (0 per 1e5 symbols) are on target. The figure was 35.5 dB with the earlier, unnormalized step
   of the tail gain, so the tail gain's tracking step is the first suspect. Not investigated further.
-- ``test:holdover-m1`` Same as ``holdover-p1``, 27.0 dB.
+- ``test:holdover-m1`` Same as ``holdover-p1``, 31.8 dB (27.0 dB before the floor).
 - ``test:role_change-p200`` After the slave at +200 ppm loses the link and restarts as master, the cold start is
   as specified and the link returns 101,900 symbols after the schedule restart, but ``TRAIN_FAIL.SEARCH`` is
   set and one extra retrain starts about 30 symbols into window 2. The sequencer's search check during a role
@@ -26,8 +27,8 @@ Failing tests
 - ``test:role_change-m200`` Same as ``role_change-p200``.
 - ``test:drift-wander`` A 4-code sinusoidal wander of the round trip with a period of 1e5 symbols: the sampling
   phase lags by up to 4.07 codes against the test's own bound of 3 codes (the dead band plus half a code, not
-  a requirement figure), and the ERLE is 37.0 dB. No link loss or symbol error.
-- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap: ERLE 10.4 and 14.1 dB after the two
+  a requirement figure), and the ERLE is 36.5 dB. No link loss or symbol error.
+- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap: ERLE 10.4 and 14.0 dB after the two
   slips. At this rate the round trip moves one code every 3,900 symbols and every code step moves the echo by
   about -37 dB of the echo, which the tracking gears cannot follow. No link loss.
 - ``test:drift-revolutions`` (``make accept``) At one code per 1,000 symbols the tracking gears cannot follow
