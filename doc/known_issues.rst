@@ -16,9 +16,9 @@ Failing tests
   tail are -50.3 dB from the applied echo and the 80 taps -52.3 dB, and the model's checks pass.
 - ``test:holdover-p1`` With the partner's holdover error at its limit of one code (DR-7), the ERLE of the echo
   taps and the tail section against the applied echo in window 4 is 31.2 dB against 40 dB (26.8 dB before the
-  training wander floor). SNR (31 dB) and
-  code changes (0 per 1e5 symbols) are on target. The figure was 35.5 dB with the earlier, unnormalized step
-  of the tail gain, so the tail gain's tracking step is the first suspect. Not investigated further.
+  training wander floor). SNR (31 dB) and code changes (0 per 1e5 symbols) are on target. The figure was 35.5
+  dB with the earlier, unnormalized step of the tail gain, so the tail gain's tracking step is the first
+  suspect. Not investigated further.
 - ``test:holdover-m1`` Same as ``holdover-p1``, 31.8 dB (27.0 dB before the floor).
 - ``test:role_change-p200`` After the slave at +200 ppm loses the link and restarts as master, the cold start is
   as specified and the link returns 101,900 symbols after the schedule restart, but ``TRAIN_FAIL.SEARCH`` is
