@@ -144,9 +144,9 @@ where that test is not written yet.
        dB from the applied echo against -35 dB, and -29 to -34 dB at 8 and 20 kHz).
      - high
      - While the tail section is on, the training wander shift has a floor of K1 - 2, so its corner stays
-       within 1.7 to 5.5 times the coupling corner at the profiles' corners. A floor below the corner was rejected, because above
-       shift 10 the step's rounding leaves a mean residual that g follows (front end document, training
-       wander and the echo tail section).
+       within 1.7 to 5.5 times the coupling corner at the profiles' corners. A wander corner below the
+       coupling corner was rejected, because above shift 10 the step's rounding leaves a mean residual that
+       g follows (front end document, training wander and the echo tail section).
      - ``test-top-erle`` (taps and tail against the applied echo on every profile in both roles, four cases
        20 % off the corner) and ``make accept`` (every profile 20 % off). ``dfy_fe_wander_chk``
        (``a_bw_train_step``).

@@ -73,8 +73,8 @@ Features and tests not run
 --------------------------
 
 - ``make accept`` has not been run in full on this tree. Its 32 ERLE runs with the corner 20 % off were run
-  one by one (see above); its use case 1 cases at 1e6 symbols were run on an earlier build only for ``steady-slave-len07_con4``
-  and ``steady-master-len15_con4`` (both on target); the 1e6-symbol ``ppm``, ``test-top-disturb-long`` and
+  one by one (see above); its use case 1 cases at 1e6 symbols were run on an earlier build only for
+  ``steady-slave-len07_con4`` and ``steady-master-len15_con4`` (both on target); the 1e6-symbol ``ppm``, ``test-top-disturb-long`` and
   ``test-top-drift-long`` runs were not run.
 - The tail gain's normalized step came from simulation after the design review of the tail section, and has
   had no review of its own.

@@ -433,13 +433,14 @@ With the echo tail section on, the tail gain g of the echo canceller fits the co
 taps, and it adapts on the same echo residual r that drives the training wander loop. Its regressor u is a
 one-pole low-pass of the symbol at lag 80 with the pole of ``EC_TAIL``, so both loops work on the slow part
 of r. If the wander loop is much faster than the tail pole, it removes the slow error of a wrong g before
-g's gradient r u can see it. g then moves very slowly and settles away from the applied tail, where
-small errors of other shapes (the taps' misadjustment, for example) happen to balance its gradient. At the 4 kHz corner the default shift of 4 puts the wander corner 165 times above the
-coupling corner, and the RTL's taps and tail came out -20.2 dB from the applied echo against -35 dB.
+g's gradient r u can see it. g then moves very slowly and settles away from the applied tail, where small
+errors of other shapes (the taps' misadjustment, for example) happen to balance its gradient. At the 4 kHz
+corner the default shift of 4 puts the wander corner 165 times above the coupling corner, and the RTL's
+taps and tail came out -20.2 dB from the applied echo against -35 dB.
 
-We therefore give the training shift a floor of K1 - 2. Software picks K1 so that 1 - a is within a
-factor of two of 2^-K1, so the tail section's corner is about 2^-K1 f_s / (2 pi), and the training wander corner is then a few
-times the coupling corner. At the profiles' corners the floor gives:
+We therefore give the training shift a floor of K1 - 2. Software picks K1 so that 1 - a is within a factor
+of two of 2^-K1, so the tail section's corner is about 2^-K1 f_s / (2 pi), and the training wander corner
+is then a few times the coupling corner. At the profiles' corners the floor gives:
 
 .. list-table::
    :header-rows: 1
@@ -481,15 +482,15 @@ times the coupling corner. At the profiles' corners the floor gives:
      - 663 kHz
      - 1.7 to 4.4
 
-The floor must not go much further. The step scaler rounds halves up, and above s = 10 that adds half an
+A much higher floor does not work. The step scaler rounds halves up, and above s = 10 that adds half an
 error LSB to every step on average (the mean c of the reference model), so the loop settles with a mean
 residual of -0.5 SAMPLE. g tries to cancel that constant through the slow excursions of u and wanders
 by about 0.01 LSB. The floor K1 - 2 stays at or below 10 up to K1 = 12, which is a corner of about 3 kHz.
 
-We picked the floor from model runs of echo training (``dfy_model.py echo-model``, 2.07e5 symbols of the
-model's own transmit symbols, the ``echo_train`` gears, default ``EC_TAIL``). The figures are the model's
-ERLE with the wander correction and the error of taps and tail against the applied echo, as ``echo-taps``
-computes it:
+We picked the floor from runs of the model's echo training as ``dfy_model.py echo-model`` runs it (2.07e5
+of the model's own transmit symbols, the ``echo_train`` gears, ``EC_TAIL`` from the corner), with the
+training shift rule changed by hand for every row but K1 - 2. The figures are the model's ERLE with the
+wander correction and the error of taps and tail against the applied echo, as ``echo-taps`` computes it:
 
 .. list-table::
    :header-rows: 1
@@ -528,11 +529,11 @@ computes it:
      - not run
      - not run
 
-A floor below K1 (a wander corner below the coupling corner) works only where it stays at or below 10, as
-the rows K1 and K1 + 2 show. A fixed floor of 9 or 10 for every profile fits g as well, but leaves a pole
-that is 20 % off entirely to g: the model's ERLE with the real corner 20 % off is then 47.7 to 59.4 dB,
-against 51.6 to 61.4 dB with the floor K1 - 2, because the faster wander loop still follows the mismatch
-at the high corners. The reference model document lists every profile.
+A floor at or above K1 (a wander corner at or below the coupling corner) works only where it stays at or
+below 10, as the rows K1 and K1 + 2 show. A fixed floor of 9 or 10 for every profile fits g as well, but it
+leaves a pole that is 20 % off entirely to g. The model's ERLE with the real corner 20 % off is then 47.7 to
+59.4 dB, against 51.6 to 61.4 dB with the floor K1 - 2, because the faster wander loop still follows the
+mismatch at the high corners. The reference model document lists every profile for the floor K1 - 2.
 
 The tracking mode keeps the gear's shift, so long same-symbol runs and the coupling tail of the far-end
 signal are handled as before. With the tail section off the training loop keeps the gear's shift too, and
