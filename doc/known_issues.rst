@@ -9,18 +9,11 @@ check target. Figures were taken from ``make test`` on this tree unless a line s
 Failing tests
 -------------
 
-The first five are the echo-tap check of ``test-top-erle`` at the three slowest coupling corners (4, 8 and
-20 kHz). There the tail gain and the training wander loop share the low-frequency residual, and the wander
-loop removes most of the slow error that should drive g, so g settles away from the applied tail while the 80
-taps stay within -37 to -59 dB of the applied response. The ERLE, which counts the wander correction, meets
-40 dB in four of the five. The reference model shows the same: with its wander loop off, g reaches the
-least-squares fit within 7,000 symbols.
-
-- ``test:erle-master-len01_con2`` Taps and tail against the applied echo -20.2 dB (target -35 dB), 4 kHz.
-- ``test:erle-slave-len01_con2`` ERLE 38.2 dB against 40 dB and taps and tail -19.7 dB, 4 kHz.
-- ``test:erle-master-len12_con2`` Taps and tail -31.3 dB, 8 kHz.
-- ``test:erle-slave-len12_con2`` Taps and tail -29.4 dB, 8 kHz.
-- ``test:erle-slave-len05_con2`` Taps and tail -34.1 dB, 20 kHz.
+- ``test:erle-slave-len01_con2`` ERLE 39.2 dB against 40 dB (echo 28.7 LSB rms, residual 0.313 LSB rms). The
+  testbench's residual keeps the rounding of the estimate to a SAMPLE LSB and of the AGC output to a whole
+  LSB, together about 1/12 LSB\ :sup:`2` (0.289 LSB rms) once the mean is removed, and at this echo level
+  that alone limits its figure to 39.9 dB. The rest of the residual is about 0.12 LSB rms (47 dB). Taps and
+  tail are -50.3 dB from the applied echo and the 80 taps -52.3 dB, and the model's checks pass.
 - ``test:holdover-p1`` With the partner's holdover error at its limit of one code (DR-7), the ERLE of the echo
   taps and the tail section against the applied echo in window 4 is 34.4 dB against 40 dB (26.8 dB with the
   earlier tracking gears). SNR (31 dB) and code changes (0 per 1e5 symbols) are on target. The taps are not
@@ -56,23 +49,15 @@ least-squares fit within 7,000 symbols.
   taps lag the drift by about 5 codes, about -16 dB of the echo, so the ERLE can only return once the
   drift stops. The earlier tracking gears gave 3 link losses and an SNR of 12.8 dB.
 
-The ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
-(``corner_m20``) the programmed one, listed below, miss at the slow corners for the same reason and more so,
-because a pole that is 20 % off leaves part of the tail to the wander loop.
+All 32 ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
+(``corner_m20``) the programmed one were run on this tree, as single make targets. Taps and tail came within
+-44.6 to -55.8 dB of the applied echo in all of them, and the ERLE was 41.1 to 52.5 dB in 30. The slave on
+``len01_con2`` misses the ERLE for the reason given for ``erle-slave-len01_con2`` above.
 
-- ``test:erle-master-len01_con2-corner_m20`` ERLE 40.5 dB (met), 80 taps -40.2 dB, taps and tail -23.9 dB in the model.
-- ``test:erle-master-len01_con2-corner_p20`` ERLE 40.2 dB (met), 80 taps -39.6 dB, taps and tail -20.0 dB in the model.
-- ``test:erle-master-len05_con2-corner_p20`` ERLE 44.2 dB (met), 80 taps -52.9 dB, taps and tail -31.8 dB in the model.
-- ``test:erle-master-len12_con2-corner_m20`` ERLE 48.1 dB (met), 80 taps -65.7 dB, taps and tail -32.3 dB in the model.
-- ``test:erle-master-len12_con2-corner_p20`` ERLE 49.6 dB (met), 80 taps -62.1 dB, taps and tail -30.8 dB in the model.
-- ``test:erle-slave-len01_con2-corner_m20`` ERLE 38.4 dB, 80 taps -38.2 dB, taps and tail -22.7 dB in the model.
-- ``test:erle-slave-len01_con2-corner_p20`` ERLE 38.2 dB, 80 taps -37.5 dB, taps and tail -19.2 dB in the model.
-- ``test:erle-slave-len05_con2-corner_p20`` ERLE 41.3 dB (met), 80 taps -49.0 dB, taps and tail -27.8 dB in the model.
-- ``test:erle-slave-len12_con2-corner_p20`` ERLE 47.6 dB (met), 80 taps -57.0 dB, taps and tail -28.5 dB in the model.
-
-The other 20 of the 32 mismatched-corner cases met both targets. ``slave-len12_con2-corner_m20``,
-``slave-len15_con3-corner_m20`` and ``slave-len15_con4-corner_m20`` did not finish in the run we made and have no
-figure.
+- ``test:erle-slave-len01_con2-corner_m20`` ERLE 39.3 dB against 40 dB, 80 taps -54.2 dB, taps and tail -53.2 dB
+  in the model.
+- ``test:erle-slave-len01_con2-corner_p20`` ERLE 39.2 dB against 40 dB, 80 taps -55.9 dB, taps and tail -47.9 dB
+  in the model.
 
 Missed targets
 --------------

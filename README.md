@@ -84,22 +84,22 @@ coverage`.
 
 Figures below were measured by the named make target on this repository. Open items, with the figures of every
 failing test, are in `doc/known_issues.rst`. Of `make accept` only the ERLE runs with the corner 20 % off were
-run on this tree (29 of 32 finished).
+run on this tree (all 32, as single targets).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Fixed ideal coefficients, 1e5 symbols on two profiles per role: symbol errors | 0 | 0 | `test-top-fixed` |
 | Same runs: slicer SNR, RTL minus NumPy model | within 0.5 dB | -0.08 to +0.00 dB (SNR 29.0 to 34.9 dB) | `test-top-fixed` |
-| Use case 1 shortened to 1e5 symbols after the automatic start-up, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors, 23.4 to 34.3 dB | `test-top-steady` |
-| Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot and fed the same ADC samples | within 0.5 dB | -0.16 to +0.30 dB | `test-top-steady` |
+| Use case 1 shortened to 1e5 symbols after the automatic start-up, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors, 23.1 to 34.3 dB | `test-top-steady` |
+| Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot and fed the same ADC samples | within 0.5 dB | -0.05 to +0.31 dB | `test-top-steady` |
 | Slave at +200 and -200 ppm, shortened to 1e5 symbols each, timing loop tracking: symbol errors | 0 | 0 | `test-top-ppm` |
 | Same runs: slicer SNR, lock point against the model's Mueller-Muller prediction | >= 21 dB, 1 code | 33.1 dB, within 0.1 code | `test-top-ppm` |
-| ERLE (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 41.1 and 50.3 dB | `test-top-echo` |
-| ERLE at the 150 and 300 kHz corners, echo taps against the applied response | >= 40 dB, <= -35 dB | 44.7 and 51.9 dB, -50.0 and -57.4 dB | `test-top-corner` |
-| ERLE, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 40.1 to 52.5 dB on 15 of 16, 38.2 dB on the slave at 4 kHz (missed) | `test-top-erle` |
-| Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -37.6 to -65.0 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
-| Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -37.8 to -54.2 dB on 11 of 16, -19.7 to -34.1 dB at the 4, 8 and 20 kHz corners (missed) | `test-top-erle` |
-| Real corner 20 % above and below the programmed one: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | both met on 20 of the 29 cases run, ERLE 38.2 to 52.5 dB, misses at the 4, 8 and 20 kHz corners | `test-top-erle` (four cases), `make accept` (ERLE runs only) |
+| ERLE (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 42.2 and 50.3 dB | `test-top-echo` |
+| ERLE at the 150 and 300 kHz corners, echo taps against the applied response | >= 40 dB, <= -35 dB | 44.6 and 51.9 dB, -48.4 and -57.4 dB | `test-top-corner` |
+| ERLE, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 41.4 to 52.5 dB on 15 of 16, 39.2 dB on the slave at 4 kHz (missed, the rounding floor of the testbench's residual limits it to 39.9 dB) | `test-top-erle` |
+| Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -48.4 to -57.4 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
+| Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -43.9 to -54.2 dB | `test-top-erle` |
+| Real corner 20 % above and below the programmed one: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | taps and tail -44.6 to -55.8 dB on all 32, ERLE 41.1 to 52.5 dB on 30, 39.2 and 39.3 dB on the slave at 4 kHz (missed) | `test-top-erle` (four cases), `make accept` (ERLE runs only) |
 | Slave cold start from random state at -200, 0 and +200 ppm: symbols to `link_ok` | <= 150,000 | 101,904 | `test-top-cold` |
 | Link loss after a 20 dB burst, a 1 ms open cable and an echo-path step, both roles | <= 2,000 symbols | 546 to 681, retrain without reset | `test-top-disturb` |
 | Same runs: `link_ok` after the schedule restarts | <= 150,000 symbols | 101,885 to 101,903 | `test-top-disturb` |
