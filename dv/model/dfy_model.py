@@ -14,7 +14,14 @@ from dfy_chain import gear_rows, run_fixed, slicer_snr_db  # noqa: E402
 from dfy_channel import TICKS_PER_UI, Profile, simulate_line  # noqa: E402
 from dfy_loops import TailPole, ec_tail_word, synthetic_echo, train_echo  # noqa: E402
 from dfy_timing import circular_mean, run_slave_timing, sampling_phase  # noqa: E402
-from dfy_receiver import ReceiverConfig, least_squares_start, run_receiver, snapshot_start  # noqa: E402
+from dfy_receiver import (  # noqa: E402
+    ReceiverConfig,
+    equalizer_optimum,
+    least_squares_start,
+    restart_start,
+    run_receiver,
+    snapshot_start,
+)
 from dfy_design import (  # noqa: E402
     AGC_GAIN_ONE,
     EC_COEF_FRAC,
@@ -34,6 +41,7 @@ SNR_MATCH_DB = 0.5
 ERLE_TARGET_DB = 40.0
 TAP_ERROR_TARGET_DB = -35.0
 STEADY_MIN_WINDOW = 20000
+RESTART_BLIND = 4000
 
 
 class Report:
@@ -425,6 +433,7 @@ def command_check_steady(args):
         return report.finish()
 
     snapshot = rec / "start.txt"
+    restart = None
     if snapshot.exists() and not args.least_squares:
         # The RTL's own state at the snapshot line; the loops hold until then and run on gear 3
         start, line = snapshot_start(snapshot)
@@ -433,6 +442,7 @@ def command_check_steady(args):
             return report.finish()
         report.info("start: RTL snapshot at line", line)
         model = run_receiver(samples, tx_symbols, start, config, hold_lines=line, start_gear=3)
+        restart = restart_start(start, config)
     else:
         if args.blind:
             # First pass from the restart defaults; its own decisions then replace the RTL's for the fit
@@ -453,6 +463,14 @@ def command_check_steady(args):
                 f"{start.offset:.1f} SAMPLE")
     report.info("model AGC gain at the end", f"{model['gain'][-1]:.4f}")
 
+    # Second run from the restart defaults: blind, then every gear from 0 on the same samples
+    if restart is None:
+        restart = restart_start(least_squares_start(samples, tx_symbols, None, config, args.train), config)
+    if not 0 < args.restart_blind < args.skip:
+        report.fail("--restart-blind must lie between 0 and --skip")
+        return report.finish()
+    restarted = run_receiver(samples, tx_symbols, restart, config, blind_lines=args.restart_blind)
+
     # err line i holds the RTL's output for the model's index i - LAT_ADC_TO_ERR
     first = args.skip
     last = count - LAT_ADC_TO_ERR
@@ -470,6 +488,14 @@ def command_check_steady(args):
                   abs(rtl_snr - model_snr) <= SNR_MATCH_DB)
     report.info("slicer input rms difference", f"{difference:.2f} Z LSB")
     report.info("decision agreement", f"{agreement:.6f}")
+
+    restart_snr = slicer_snr_db(restarted["d"][first:last], restarted["e"][first:last], level)
+    optimum_snr, _ = equalizer_optimum(samples, tx_symbols, decisions, config, first, last)
+    report.figure("model slicer SNR, restart start", restart_snr, "(reference)", True)
+    report.figure("RTL - model SNR, restart start", rtl_snr - restart_snr, f"within +/-{SNR_MATCH_DB} dB",
+                  abs(rtl_snr - restart_snr) <= SNR_MATCH_DB)
+    report.figure("least-squares optimum SNR", optimum_snr, "(reference)", True)
+    report.figure("RTL - optimum SNR", rtl_snr - optimum_snr, "(reported)", True)
     summary = read_summary(rec / "summary.txt")
     if "snr_db" in summary:
         report.info("testbench snr_db (summary.txt)", summary["snr_db"])
@@ -558,6 +584,8 @@ def main():
     steady.add_argument("--blind", type=int, default=0,
                         help="blind lines of a first pass whose decisions replace the RTL's in the start")
     steady.add_argument("--least-squares", action="store_true", help="least-squares start even with start.txt")
+    steady.add_argument("--restart-blind", type=int, default=RESTART_BLIND,
+                        help="blind lines of the run from the restart defaults")
     steady.add_argument("--ec-tail", default="auto", help="EC_TAIL word, auto (from the corner) or off")
     steady.add_argument("--main-pos", type=int, default=FFE_MAIN_POS)
     steady.add_argument("--slicer-level", type=int, default=SLICER_LEVEL)

@@ -145,6 +145,37 @@ def least_squares_start(samples, tx_symbols, cursor_decisions, config, train, fi
                       weights[FFE_TAPS : FFE_TAPS + DFE_TAPS], weights[-1])
 
 
+def restart_start(state, config):
+    """Equalizer loops at their restart values, echo path and offset kept as a warm retrain keeps them."""
+    ffe = np.zeros(FFE_TAPS)
+    ffe[config.main_pos] = 1.0
+    return StartPoint(state.echo_taps, state.tail_gain, state.offset, config.agc_gain_init, ffe,
+                      np.zeros(DFE_TAPS), 0.0, state.training_wander)
+
+
+def equalizer_optimum(samples, tx_symbols, cursor_decisions, config, first, last):
+    """Slicer SNR of the least-squares FFE, DFE and constant on lines first to last, and their weights.
+
+    The echo, tail gain and offset are fitted on the whole record as in the least-squares start. The
+    weights are those of the slicer target L d, so the main-tap weight is the AGC gain.
+    """
+    count = len(samples)
+    start = least_squares_start(samples, tx_symbols, cursor_decisions, config, count)
+    tail = TailPole(config.tail_word)
+    echo_columns = lagged(tx_symbols, range(config.bulk_delay, config.bulk_delay + EC_TAPS))
+    u = tail.regressor(tx_symbols, config.bulk_delay)
+    residual = samples - echo_columns @ start.echo_taps - start.tail_gain * u - start.offset
+    p = config.main_pos
+    target = config.slicer_level * np.concatenate([np.zeros(p), cursor_decisions[: count - p]])
+    feedback = -lagged(cursor_decisions, range(p + 1, p + 1 + DFE_TAPS))
+    design = np.hstack([lagged(residual, range(FFE_TAPS)), feedback, -np.ones((count, 1))])
+    first = max(first, FFE_TAPS + DFE_TAPS + p)
+    weights = linalg.lstsq(design[first:last], target[first:last])[0]
+    error = target[first:last] - design[first:last] @ weights
+    snr = 10 * np.log10(np.mean(target[first:last] ** 2) / max(np.mean(error**2), 1e-30))
+    return snr, weights
+
+
 def phase_shifts(schedule, count, blind_lines, holds_in_blind, hold_lines=0, start_gear=0):
     """Shift per line (0 holds): held, then gears from 0 in the blind phase and from start_gear in tracking."""
     tracking = gear_shift_per_cycle(schedule, count - blind_lines, start_gear)
