@@ -424,15 +424,15 @@ sequencer document says how the gears are stepped. The reset values are:
    * - FFE
      - 2
      - 0x00800008
-     - 0x0100000A
-     - 0x0100000B
-     - 0x0000000D
+     - 0x01000009
+     - 0x01000009
+     - 0x00000009
    * - DFE
      - 3
-     - 0x00800009
-     - 0x0100000A
-     - 0x0100000B
-     - 0x0000000C
+     - 0x00800008
+     - 0x01000008
+     - 0x01000008
+     - 0x00000008
    * - AGC
      - 4
      - 0x00400008

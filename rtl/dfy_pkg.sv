@@ -459,17 +459,17 @@ package dfy_pkg;
       };
       SCHED_FFE:
       t = {
-        gear(5'd13, 5'd0, 16'd0),
-        gear(5'd11, 5'd0, 16'd256),
-        gear(5'd10, 5'd0, 16'd256),
+        gear(5'd9, 5'd0, 16'd0),
+        gear(5'd9, 5'd0, 16'd256),
+        gear(5'd9, 5'd0, 16'd256),
         gear(5'd8, 5'd0, 16'd128)
       };
       SCHED_DFE:
       t = {
-        gear(5'd12, 5'd0, 16'd0),
-        gear(5'd11, 5'd0, 16'd256),
-        gear(5'd10, 5'd0, 16'd256),
-        gear(5'd9, 5'd0, 16'd128)
+        gear(5'd8, 5'd0, 16'd0),
+        gear(5'd8, 5'd0, 16'd256),
+        gear(5'd8, 5'd0, 16'd256),
+        gear(5'd8, 5'd0, 16'd128)
       };
       SCHED_AGC:
       t = {
