@@ -41,6 +41,25 @@ least-squares fit within 7,000 symbols.
   either: on an earlier build 3 link losses, slicer SNR 12.8 dB and ERLE 28.9 and 25.6 dB after the first
   slips. Not rerun on this tree.
 
+Four use case 1 cases miss the comparison with the model run from the restart defaults, while the
+comparison with the model started from the RTL's snapshot, the 21 dB target and the symbol error rate are
+met. In two of them the model ends below the RTL. During its 4,000 blind lines the slicer wander correction
+is held, so the model puts a low-frequency noise predictor into its FFE postcursor and DFE taps (every
+postcursor tap near -0.07, every DFE tap near -35 Z) and keeps it in tracking, because trading it against
+the wander correction hardly changes the MSE. The RTL settles with small postcursor taps there. In the other
+two the slave leaves window 1 with small postcursor taps, and in full duplex even the final shifts of 9 and
+8 move the split toward the model's point only part of the way within the record.
+
+- ``test:steady_short-slave-len01_con2`` RTL 34.17 dB against 33.32 dB for the model from the restart
+  defaults (+0.84 dB, target within 0.5 dB). On the recording before the gear change, 1,000 blind lines gave
+  33.75 dB.
+- ``test:steady_short-slave-len05_con2`` RTL 32.05 dB against 31.05 dB for the model from the restart
+  defaults (+1.00 dB), as ``slave-len01_con2``.
+- ``test:steady_short-slave-len03_con3`` RTL 31.08 dB against 32.01 dB for the model from the restart
+  defaults (-0.93 dB), least-squares optimum 33.17 dB. The RTL gained 1.2 dB from the gear change.
+- ``test:steady_short-slave-len12_con2`` RTL 30.71 dB against 31.22 dB for the model from the restart
+  defaults (-0.51 dB), as ``slave-len03_con3``.
+
 The ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
 (``corner_m20``) the programmed one, listed below, miss at the slow corners for the same reason and more so,
 because a pole that is 20 % off leaves part of the tail to the wander loop.
@@ -75,13 +94,12 @@ Missed targets
 - Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -720 ns) at the fast
   corner on flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. Hold repair belongs to the layout.
   Setup slack at the slow corner is +1.15 ns.
-- Equalizer optimum on long cables. Use case 1 compares the RTL with the model started from the RTL's own
-  snapshot, and that comparison is met within 0.3 dB. Against a least-squares fit of the same FFE and DFE
-  structure on the same samples, though, the RTL's steady state is 1.4 to 4.7 dB lower, most on the 15 m
-  profiles (``slave-len15_con4``: 24.0 dB against 28.5 dB). The postcursor ISI can be split between FFE
-  postcursor taps and DFE taps, and the loops move along that split very slowly. The model itself, started
-  from the restart defaults, stays at 26.0 to 26.6 dB there. The 21 dB target is met with about 3 dB of margin
-  on the longest cables.
+- Equalizer optimum. Use case 1 reports the RTL against the least-squares fit of the same FFE and DFE
+  structure on the same samples, without a target. With the final FFE and DFE shifts of 9 and 8 the RTL is
+  0.6 to 3.2 dB below it, most on ``slave-len15_con4`` (25.6 dB against 28.8 dB). With the earlier shifts of
+  13 and 12 it was 0.6 to 5.6 dB below. The fit has no slicer wander correction and no step noise, and the
+  remaining gap is the slow direction along which FFE postcursor taps and DFE taps share the postcursor ISI
+  (see the FFE document). The 1e6-symbol cases of ``make accept`` have not been run with the new shifts.
 
 Features and tests not run
 --------------------------

@@ -402,14 +402,17 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        1e6 symbols: ``link_ok`` never falls, the PCS monitor checks at least all but 1,000 of them against the
        far-end symbols with a symbol error rate below 1e-5, and the slicer SNR from the error bus is at least
        21 dB. In the first clocks of the record a snapshot of the RTL's coefficients and the front-end
-       registers goes to ``start.txt``. ``dfy_model.py check-steady`` starts from that state, runs the whole
-       receive algorithm on the same ADC samples and transmit symbols, and the RTL's slicer SNR after its
-       first 40,000 lines must lie within 0.5 dB of the model's. ``make test`` runs the same 16 cases with a record of 1e5 symbols as
-       ``steady_short-<role>-<profile>``, and its output says so. Every missed figure goes on the list that
-       ``make accept`` and ``make test`` print at the end. In the shortened runs all 16 cases linked in full
-       duplex in window 4 with zero errors, 23.4 to 34.3 dB and -0.16 to +0.30 dB from the model. At 1e6 symbols
-       only ``slave-len07_con4`` and ``master-len15_con4`` have been run, on an earlier build (zero errors,
-       31.2 and 26.9 dB, 0.09 and 0.19 dB below the model).
+       registers goes to ``start.txt``. ``dfy_model.py check-steady`` runs the whole receive algorithm on the
+       same ADC samples and transmit symbols twice, once from that state and once from the restart defaults
+       with a blind phase, and the RTL's slicer SNR after its first 40,000 lines must lie within 0.5 dB of
+       both. It also reports the least-squares optimum of the same FFE and DFE structure. ``make test`` runs
+       the same 16 cases with a record of 1e5 symbols as ``steady_short-<role>-<profile>``, and its output
+       says so. Every missed figure goes on the list that ``make accept`` and ``make test`` print at the end.
+       In the shortened runs all 16 cases linked in full duplex in window 4 with zero errors, 25.6 to 34.3 dB,
+       -0.17 to +0.05 dB from the model's snapshot start and -0.93 to +1.00 dB from its restart start (12 of
+       16 within 0.5 dB, the other four in the known issues), and 0.6 to 3.2 dB below the optimum. At 1e6
+       symbols only ``slave-len07_con4`` and ``master-len15_con4`` have been run, on a build with the earlier
+       FFE and DFE gear rows (zero errors, 31.2 and 26.9 dB, 0.09 and 0.19 dB below the model).
      - Use case 1
      -
    * - ``erle``

@@ -90,8 +90,10 @@ run on this tree (29 of 32 finished).
 |---|---|---|---|
 | Fixed ideal coefficients, 1e5 symbols on two profiles per role: symbol errors | 0 | 0 | `test-top-fixed` |
 | Same runs: slicer SNR, RTL minus NumPy model | within 0.5 dB | -0.08 to +0.00 dB (SNR 29.0 to 34.9 dB) | `test-top-fixed` |
-| Use case 1 shortened to 1e5 symbols after the automatic start-up, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors, 23.4 to 34.3 dB | `test-top-steady` |
-| Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot and fed the same ADC samples | within 0.5 dB | -0.16 to +0.30 dB | `test-top-steady` |
+| Use case 1 shortened to 1e5 symbols after the automatic start-up, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors, 25.6 to 34.3 dB | `test-top-steady` |
+| Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot and fed the same ADC samples | within 0.5 dB | -0.17 to +0.05 dB | `test-top-steady` |
+| Same runs: RTL minus model slicer SNR, model started from the restart defaults on the same ADC samples | within 0.5 dB | met on 12 of 16, -0.93 to +1.00 dB (missed on four slave cases) | `test-top-steady` |
+| Same runs: RTL against the least-squares FFE and DFE optimum on the same samples | (reported) | 0.6 to 3.2 dB below | `test-top-steady` |
 | Slave at +200 and -200 ppm, shortened to 1e5 symbols each, timing loop tracking: symbol errors | 0 | 0 | `test-top-ppm` |
 | Same runs: slicer SNR, lock point against the model's Mueller-Muller prediction | >= 21 dB, 1 code | 33.1 dB, within 0.1 code | `test-top-ppm` |
 | ERLE (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 41.1 and 50.3 dB | `test-top-echo` |
