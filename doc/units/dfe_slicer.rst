@@ -224,9 +224,11 @@ of 2 sin(pi / (2(2D+1))), which is 0.10 for D = 15, so the loop is stable for s 
 keep s >= 4 for margin. At the small end the increment is 0 whenever -2^(s-7) <= e < 2^(s-7), so above
 s = 13 errors under 64 Z units no longer move the taps. The useful range is s = 4 to 13.
 
-The default gear row (``SCHED_DFE``) is shift 9 for 128 dwell units, 10 for 256, 11 for 256 and then 12.
-At shift 9 the time constant is about 770 symbols. The final gear of 12 keeps the dead zone at 32 Z units,
-near the rms error at 21 dB slicer SNR (about 37 Z units at L = 512).
+The default gear row (``SCHED_DFE``) holds shift 8 in every gear. The time constant is then about 380
+symbols, the total loop gain of the 12 taps about 0.03 and the dead zone 2 Z units. The DFE taps share the
+postcursor ISI with the FFE postcursor taps, and the direction along which they trade it against each other
+converges only as fast as the slower of the two loops allows (see the FFE document). A slower final gear
+(12 in earlier versions) left use case 1 up to 5.6 dB below the least-squares optimum on the 15 m profiles.
 
 Cell estimate
 -------------

@@ -193,8 +193,8 @@ Loop delay and step range
 For tap k the loop gain per update is 2^-s x 4 E|x_k| / 512 = 2^-s E|x| / 128, about 0.67 x 2^-s for a PAM3
 input whose cursor is at the AGC's 128. The 15 adaptive taps add up to a total of about 10 x 2^-s for a white
 input, less where the input is correlated. A delayed loop of delay 7 needs a total gain below about 0.24,
-so the FFE is stable for s >= 6 at the largest AGC gain that brings the input to its level. We recommend 8
-to 16. The AGC sets the input level, so the FFE's step does not depend on the channel loss.
+so the FFE is stable for s >= 6 at the largest AGC gain that brings the input to its level. The AGC sets the
+input level, so the FFE's step does not depend on the channel loss.
 
 .. list-table::
    :header-rows: 1
@@ -207,20 +207,22 @@ to 16. The AGC sets the input level, so the FFE's step does not depend on the ch
      - Gear 3
    * - ``SCHED_FFE``
      - s = 8, 128 x 16
-     - s = 10, 256 x 16
-     - s = 11, 256 x 16
-     - s = 13, final
+     - s = 9, 256 x 16
+     - s = 9, 256 x 16
+     - s = 9, final
 
-At s = 8 a tap's time constant is about 400 symbols. At the final s = 13 the step noise adds less than 0.1
-dB to the slicer error.
+At s = 8 a tap's time constant is about 400 symbols. The final s = 9 has a total gain of about 0.02, a
+factor of 12 below the stability limit, and its step noise adds about 1 % to the slicer error (0.04 dB).
 
-Those time constants hold for the ISI itself, but not for the way the FFE postcursor taps and the DFE taps
-share it. Along that direction the only gradient is the noise and residual ISI left in the FFE samples, so on
-a long cable it is orders of magnitude slower. On the 15 m profiles the equalizer leaves the training windows
-3.4 to 4.7 dB below the least-squares optimum of the same structure. On the slave's ``len15_con4`` the first
-postcursor tap is near -0.04 and the first DFE tap near +36 Z, against -0.28 and -101 Z at the optimum, and at
-s = 13 they move by about 0.014 and 7 Z per 1e5 symbols. Variants of the reference model with true LMS, or
-with constant FFE and DFE shifts between 6 and 10, do not close this gap within 1e5 symbols either.
+The final gear is this fast because of the way the FFE postcursor taps and the DFE taps share the ISI. A
+change of postcursor tap k that the DFE taps compensate changes the slicer input only by the noise and the
+residual ISI in x_k, so the gradient along that direction is smaller than along the others by about the
+SNR, 25 to 35 dB. The optimum does use that direction. On the master's ``len15_con4`` the least-squares fit
+of the same structure puts the first two postcursor taps at -0.35 and -0.18 and the first two DFE taps at
+-137 and -94 Z, and without the postcursor taps the fit loses 11 dB. The equalizer leaves the training
+windows with small postcursor taps. With the earlier final shifts of 13 for the FFE and 12 for the DFE the
+taps then moved along that direction by about 0.014 and 7 Z per 1e5 symbols, and use case 1 ended up to
+5.6 dB below the optimum. At 9 and 8 they move 16 times faster and the gap is 0.6 to 3.2 dB.
 
 Checkers
 --------
