@@ -408,6 +408,9 @@ def command_check_steady(args):
     if count < args.skip + STEADY_MIN_WINDOW or args.train > count:
         report.fail(f"record of {count} lines is shorter than --skip + {STEADY_MIN_WINDOW} or --train")
         return report.finish()
+    if not 0 < args.restart_blind < args.skip:
+        report.fail("--restart-blind must lie between 0 and --skip")
+        return report.finish()
     if len(err) != count:
         report.fail(f"{count - len(err)} clocks without a valid error: the stream is not continuous")
         return report.finish()
@@ -466,9 +469,6 @@ def command_check_steady(args):
     # Second run from the restart defaults: blind, then every gear from 0 on the same samples
     if restart is None:
         restart = restart_start(least_squares_start(samples, tx_symbols, None, config, args.train), config)
-    if not 0 < args.restart_blind < args.skip:
-        report.fail("--restart-blind must lie between 0 and --skip")
-        return report.finish()
     restarted = run_receiver(samples, tx_symbols, restart, config, blind_lines=args.restart_blind)
 
     # err line i holds the RTL's output for the model's index i - LAT_ADC_TO_ERR

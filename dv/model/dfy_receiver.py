@@ -23,6 +23,7 @@ DFE_TAP_LIMIT = 8192.0
 WANDER_LIMIT = 8192.0
 EC_COEF_LIMIT = 8192.0
 FAR_LAGS = range(-8, 41)
+OPTIMUM_LINES = 100000
 
 # Index of the error that a loop has seen last, behind the index it serves
 BW_DELAY = 3
@@ -156,23 +157,32 @@ def restart_start(state, config):
 def equalizer_optimum(samples, tx_symbols, cursor_decisions, config, first, last):
     """Slicer SNR of the least-squares FFE, DFE and constant on lines first to last, and their weights.
 
-    The echo, tail gain and offset are fitted on the whole record as in the least-squares start. The
-    weights are those of the slicer target L d, so the main-tap weight is the AGC gain.
+    The echo, tail gain and offset are fitted first as in the least-squares start. The weights are those
+    of the slicer target L d, so the main-tap weight is the AGC gain. A long record is cut to its last
+    OPTIMUM_LINES lines before last to bound the memory, and then the first quarter of the cut only fills
+    the echo and tail history.
     """
-    count = len(samples)
-    start = least_squares_start(samples, tx_symbols, cursor_decisions, config, count)
+    origin = max(0, last - OPTIMUM_LINES)
+    if origin:
+        first = max(first, origin + (last - origin) // 4)
+    x = np.asarray(samples, float)[origin:last]
+    s = np.asarray(tx_symbols, float)[origin:last]
+    d = np.asarray(cursor_decisions, float)[origin:last]
+    count = last - origin
+    first -= origin
+    start = least_squares_start(x, s, d, config, count)
     tail = TailPole(config.tail_word)
-    echo_columns = lagged(tx_symbols, range(config.bulk_delay, config.bulk_delay + EC_TAPS))
-    u = tail.regressor(tx_symbols, config.bulk_delay)
-    residual = samples - echo_columns @ start.echo_taps - start.tail_gain * u - start.offset
+    echo_columns = lagged(s, range(config.bulk_delay, config.bulk_delay + EC_TAPS))
+    residual = x - echo_columns @ start.echo_taps - start.tail_gain * tail.regressor(s, config.bulk_delay) \
+        - start.offset
     p = config.main_pos
-    target = config.slicer_level * np.concatenate([np.zeros(p), cursor_decisions[: count - p]])
-    feedback = -lagged(cursor_decisions, range(p + 1, p + 1 + DFE_TAPS))
+    target = config.slicer_level * np.concatenate([np.zeros(p), d[: count - p]])
+    feedback = -lagged(d, range(p + 1, p + 1 + DFE_TAPS))
     design = np.hstack([lagged(residual, range(FFE_TAPS)), feedback, -np.ones((count, 1))])
     first = max(first, FFE_TAPS + DFE_TAPS + p)
-    weights = linalg.lstsq(design[first:last], target[first:last])[0]
-    error = target[first:last] - design[first:last] @ weights
-    snr = 10 * np.log10(np.mean(target[first:last] ** 2) / max(np.mean(error**2), 1e-30))
+    weights = linalg.lstsq(design[first:], target[first:])[0]
+    error = target[first:] - design[first:] @ weights
+    snr = 10 * np.log10(np.mean(target[first:] ** 2) / max(np.mean(error**2), 1e-30))
     return snr, weights
 
 
