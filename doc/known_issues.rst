@@ -46,7 +46,9 @@ comparison with the model started from the RTL's snapshot, the 21 dB target and 
 met. In two of them the model ends below the RTL. During its 4,000 blind lines the slicer wander correction
 is held, so the model puts a low-frequency noise predictor into its FFE postcursor and DFE taps (every
 postcursor tap near -0.07, every DFE tap near -35 Z) and keeps it in tracking, because trading it against
-the wander correction hardly changes the MSE. The RTL settles with small postcursor taps there. In the other
+the wander correction hardly changes the MSE. The RTL settles with small postcursor taps there. Its own
+blind phase is much shorter (ACQ_BLIND lasted 696 symbols in ``cold_start-slave-0``), so a model blind phase
+that ends on the sequencer's ``DD_THRESH`` rule would be the fairer reference. That has not been tried. In the other
 two the slave leaves window 1 with small postcursor taps, and in full duplex even the final shifts of 9 and
 8 move the split toward the model's point only part of the way within the record.
 
