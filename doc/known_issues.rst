@@ -47,10 +47,10 @@ met. In two of them the model ends below the RTL. During its 4,000 blind lines t
 is held, so the model puts a low-frequency noise predictor into its FFE postcursor and DFE taps (every
 postcursor tap near -0.07, every DFE tap near -35 Z) and keeps it in tracking, because trading it against
 the wander correction hardly changes the MSE. The RTL settles with small postcursor taps there. Its own
-blind phase is much shorter (ACQ_BLIND lasted 696 symbols in ``cold_start-slave-0``), so a model blind phase
-that ends on the sequencer's ``DD_THRESH`` rule would be the fairer reference. That has not been tried. In the other
-two the slave leaves window 1 with small postcursor taps, and in full duplex even the final shifts of 9 and
-8 move the split toward the model's point only part of the way within the record.
+blind phase is much shorter (ACQ_BLIND lasted 696 symbols in ``cold_start-slave-0``), so a model blind
+phase that ends on the sequencer's ``DD_THRESH`` rule would be the fairer reference. That has not been
+tried. In the other two the slave leaves window 1 with small postcursor taps, and in full duplex even the
+final shifts of 9 and 8 move the split toward the model's point only part of the way within the record.
 
 - ``test:steady_short-slave-len01_con2`` RTL 34.17 dB against 33.32 dB for the model from the restart
   defaults (+0.84 dB, target within 0.5 dB). On the recording before the gear change, 1,000 blind lines gave
