@@ -54,6 +54,27 @@ All 32 ERLE runs of ``make accept`` with the real coupling corner 20 % above (``
 -44.6 to -55.8 dB of the applied echo in all of them, and the ERLE was 41.1 to 52.5 dB in 30. The slave on
 ``len01_con2`` misses the ERLE for the reason given for ``erle-slave-len01_con2`` above.
 
+Four use case 1 cases miss the comparison with the model run from the restart defaults, while the
+comparison with the model started from the RTL's snapshot, the 21 dB target and the symbol error rate are
+met. In two of them the model ends below the RTL. During its 4,000 blind lines the slicer wander correction
+is held, so the model puts a low-frequency noise predictor into its FFE postcursor and DFE taps (every
+postcursor tap near -0.07, every DFE tap near -35 Z) and keeps it in tracking, because trading it against
+the wander correction hardly changes the MSE. The RTL settles with small postcursor taps there. Its own
+blind phase is much shorter (ACQ_BLIND lasted 696 symbols in ``cold_start-slave-0``), so a model blind
+phase that ends on the sequencer's ``DD_THRESH`` rule would be the fairer reference. That has not been
+tried. In the other two the slave leaves window 1 with small postcursor taps, and in full duplex even the
+final shifts of 9 and 8 move the split toward the model's point only part of the way within the record.
+
+- ``test:steady_short-slave-len01_con2`` RTL 34.17 dB against 33.32 dB for the model from the restart
+  defaults (+0.84 dB, target within 0.5 dB). On the recording before the gear change, 1,000 blind lines gave
+  33.75 dB.
+- ``test:steady_short-slave-len05_con2`` RTL 32.05 dB against 31.05 dB for the model from the restart
+  defaults (+1.00 dB), as ``slave-len01_con2``.
+- ``test:steady_short-slave-len03_con3`` RTL 31.08 dB against 32.01 dB for the model from the restart
+  defaults (-0.93 dB), least-squares optimum 33.17 dB. The RTL gained 1.2 dB from the gear change.
+- ``test:steady_short-slave-len12_con2`` RTL 30.71 dB against 31.22 dB for the model from the restart
+  defaults (-0.51 dB), as ``slave-len03_con3``.
+
 - ``test:erle-slave-len01_con2-corner_m20`` ERLE 39.3 dB against 40 dB, 80 taps -54.2 dB, taps and tail -53.2 dB
   in the model.
 - ``test:erle-slave-len01_con2-corner_p20`` ERLE 39.2 dB against 40 dB, 80 taps -55.9 dB, taps and tail -47.9 dB
@@ -75,13 +96,12 @@ Missed targets
 - Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -720 ns) at the fast
   corner on flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. Hold repair belongs to the layout.
   Setup slack at the slow corner is +1.15 ns.
-- Equalizer optimum on long cables. Use case 1 compares the RTL with the model started from the RTL's own
-  snapshot, and that comparison is met within 0.3 dB. Against a least-squares fit of the same FFE and DFE
-  structure on the same samples, though, the RTL's steady state is 1.4 to 4.7 dB lower, most on the 15 m
-  profiles (``slave-len15_con4``: 24.0 dB against 28.5 dB). The postcursor ISI can be split between FFE
-  postcursor taps and DFE taps, and the loops move along that split very slowly. The model itself, started
-  from the restart defaults, stays at 26.0 to 26.6 dB there. The 21 dB target is met with about 3 dB of margin
-  on the longest cables.
+- Equalizer optimum. Use case 1 reports the RTL against the least-squares fit of the same FFE and DFE
+  structure on the same samples, without a target. With the final FFE and DFE shifts of 9 and 8 the RTL is
+  0.6 to 3.2 dB below it, most on ``slave-len15_con4`` (25.6 dB against 28.8 dB). With the earlier shifts of
+  13 and 12 it was 0.6 to 5.6 dB below. The fit has no slicer wander correction and no step noise, and the
+  remaining gap is the slow direction along which FFE postcursor taps and DFE taps share the postcursor ISI
+  (see the FFE document). The 1e6-symbol cases of ``make accept`` have not been run with the new shifts.
 
 Features and tests not run
 --------------------------
