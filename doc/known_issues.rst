@@ -65,14 +65,14 @@ phase that ends on the sequencer's ``DD_THRESH`` rule would be the fairer refere
 tried. In the other two the slave leaves window 1 with small postcursor taps, and in full duplex even the
 final shifts of 9 and 8 move the split toward the model's point only part of the way within the record.
 
-- ``test:steady_short-slave-len01_con2`` RTL 34.17 dB against 33.32 dB for the model from the restart
+- ``test:restart_steady_short-slave-len01_con2`` RTL 34.17 dB against 33.32 dB for the model from the restart
   defaults (+0.84 dB, target within 0.5 dB). On the recording before the gear change, 1,000 blind lines gave
   33.75 dB.
-- ``test:steady_short-slave-len05_con2`` RTL 32.05 dB against 31.05 dB for the model from the restart
+- ``test:restart_steady_short-slave-len05_con2`` RTL 32.05 dB against 31.05 dB for the model from the restart
   defaults (+1.00 dB), as ``slave-len01_con2``.
-- ``test:steady_short-slave-len03_con3`` RTL 31.08 dB against 32.01 dB for the model from the restart
+- ``test:restart_steady_short-slave-len03_con3`` RTL 31.08 dB against 32.01 dB for the model from the restart
   defaults (-0.93 dB), least-squares optimum 33.17 dB. The RTL gained 1.2 dB from the gear change.
-- ``test:steady_short-slave-len12_con2`` RTL 30.71 dB against 31.22 dB for the model from the restart
+- ``test:restart_steady_short-slave-len12_con2`` RTL 30.71 dB against 31.22 dB for the model from the restart
   defaults (-0.51 dB), as ``slave-len03_con3``.
 
 - ``test:erle-slave-len01_con2-corner_m20`` ERLE 39.3 dB against 40 dB, 80 taps -54.2 dB, taps and tail -53.2 dB

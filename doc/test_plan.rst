@@ -407,9 +407,11 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        far-end symbols with a symbol error rate below 1e-5, and the slicer SNR from the error bus is at least
        21 dB. In the first clocks of the record a snapshot of the RTL's coefficients and the front-end
        registers goes to ``start.txt``. ``dfy_model.py check-steady`` runs the whole receive algorithm on the
-       same ADC samples and transmit symbols twice, once from that state and once from the restart defaults
-       with a blind phase, and the RTL's slicer SNR after its first 40,000 lines must lie within 0.5 dB of
-       both. It also reports the least-squares optimum of the same FFE and DFE structure. ``make test`` runs
+       same ADC samples and transmit symbols from that state, and the RTL's slicer SNR after its first
+       40,000 lines must lie within 0.5 dB of the model's. A second test of its own,
+       ``restart_steady-<role>-<profile>`` (``restart_steady_short-`` in ``make test``), reads the same record
+       and runs the model from the restart defaults with a blind phase, with the same 0.5 dB target, and
+       reports the least-squares optimum of the same FFE and DFE structure. ``make test`` runs
        the same 16 cases with a record of 1e5 symbols as ``steady_short-<role>-<profile>``, and its output
        says so. Every missed figure goes on the list that ``make accept`` and ``make test`` print at the end.
        In the shortened runs all 16 cases linked in full duplex in window 4 with zero errors, 25.6 to 34.3 dB,

@@ -452,7 +452,8 @@ def command_check_steady(args):
             report.fail(f"start.txt snapshot at line {line}, outside the lines before --skip")
             return report.finish()
         report.info("start: RTL snapshot at line", line)
-        model = run_receiver(samples, tx_symbols, start, config, hold_lines=line, start_gear=3)
+        if args.compare == "snapshot":
+            model = run_receiver(samples, tx_symbols, start, config, hold_lines=line, start_gear=3)
         restart = restart_start(start, config)
     else:
         if args.blind:
@@ -469,41 +470,43 @@ def command_check_steady(args):
                                 == err[args.blind + cursor_lag : args.train, 1])
             report.info("first pass: decisions as the RTL's", f"{agreement:.6f} after the blind lines")
         start = least_squares_start(samples, tx_symbols, decisions, config, args.train, first=args.blind)
-        model = run_receiver(samples, tx_symbols, start, config)
+        if args.compare == "snapshot":
+            model = run_receiver(samples, tx_symbols, start, config)
     report.info("start: AGC gain, tail gain, offset", f"{start.gain:.4f}, {start.tail_gain:.1f}, "
                 f"{start.offset:.1f} SAMPLE")
-    report.info("model AGC gain at the end", f"{model['gain'][-1]:.4f}")
-
-    # Second run from the restart defaults: blind, then every gear from 0 on the same samples
-    if restart is None:
-        restart = restart_start(least_squares_start(samples, tx_symbols, None, config, args.train), config)
-    restarted = run_receiver(samples, tx_symbols, restart, config, blind_lines=args.restart_blind)
 
     # err line i holds the RTL's output for the model's index i - LAT_ADC_TO_ERR
     first = args.skip
     last = count - LAT_ADC_TO_ERR
     rtl = err[first + LAT_ADC_TO_ERR : last + LAT_ADC_TO_ERR]
-    model_z = model["z"][first:last]
-    difference = np.sqrt(np.mean((rtl[:, 0] - model_z) ** 2))
-    agreement = np.mean(rtl[:, 1] == model["d"][first:last])
     rtl_snr = slicer_snr_db(rtl[:, 1], rtl[:, 2], level)
-    model_snr = slicer_snr_db(model["d"][first:last], model["e"][first:last], level)
 
     report.info("measured symbols", last - first)
-    report.figure("RTL slicer SNR", rtl_snr, f">= {SNR_TARGET_DB:.1f} dB", rtl_snr >= SNR_TARGET_DB)
-    report.figure("model slicer SNR", model_snr, "(reference)", True)
-    report.figure("RTL - model SNR", rtl_snr - model_snr, f"within +/-{SNR_MATCH_DB} dB",
-                  abs(rtl_snr - model_snr) <= SNR_MATCH_DB)
-    report.info("slicer input rms difference", f"{difference:.2f} Z LSB")
-    report.info("decision agreement", f"{agreement:.6f}")
-
-    restart_snr = slicer_snr_db(restarted["d"][first:last], restarted["e"][first:last], level)
-    optimum_snr, _ = equalizer_optimum(samples, tx_symbols, decisions, config, first, last)
-    report.figure("model slicer SNR, restart start", restart_snr, "(reference)", True)
-    report.figure("RTL - model SNR, restart start", rtl_snr - restart_snr, f"within +/-{SNR_MATCH_DB} dB",
-                  abs(rtl_snr - restart_snr) <= SNR_MATCH_DB)
-    report.figure("least-squares optimum SNR", optimum_snr, "(reference)", True)
-    report.figure("RTL - optimum SNR", rtl_snr - optimum_snr, "(reported)", True)
+    if args.compare == "snapshot":
+        model_z = model["z"][first:last]
+        difference = np.sqrt(np.mean((rtl[:, 0] - model_z) ** 2))
+        agreement = np.mean(rtl[:, 1] == model["d"][first:last])
+        model_snr = slicer_snr_db(model["d"][first:last], model["e"][first:last], level)
+        report.info("model AGC gain at the end", f"{model['gain'][-1]:.4f}")
+        report.figure("RTL slicer SNR", rtl_snr, f">= {SNR_TARGET_DB:.1f} dB", rtl_snr >= SNR_TARGET_DB)
+        report.figure("model slicer SNR", model_snr, "(reference)", True)
+        report.figure("RTL - model SNR", rtl_snr - model_snr, f"within +/-{SNR_MATCH_DB} dB",
+                      abs(rtl_snr - model_snr) <= SNR_MATCH_DB)
+        report.info("slicer input rms difference", f"{difference:.2f} Z LSB")
+        report.info("decision agreement", f"{agreement:.6f}")
+    else:
+        # Second run from the restart defaults: blind, then every gear from 0 on the same samples
+        if restart is None:
+            restart = restart_start(least_squares_start(samples, tx_symbols, None, config, args.train), config)
+        restarted = run_receiver(samples, tx_symbols, restart, config, blind_lines=args.restart_blind)
+        restart_snr = slicer_snr_db(restarted["d"][first:last], restarted["e"][first:last], level)
+        optimum_snr, _ = equalizer_optimum(samples, tx_symbols, decisions, config, first, last)
+        report.info("RTL slicer SNR", f"{rtl_snr:.2f} dB")
+        report.figure("model slicer SNR, restart start", restart_snr, "(reference)", True)
+        report.figure("RTL - model SNR, restart start", rtl_snr - restart_snr, f"within +/-{SNR_MATCH_DB} dB",
+                      abs(rtl_snr - restart_snr) <= SNR_MATCH_DB)
+        report.figure("least-squares optimum SNR", optimum_snr, "(reference)", True)
+        report.figure("RTL - optimum SNR", rtl_snr - optimum_snr, "(reported)", True)
     summary = read_summary(rec / "summary.txt")
     if "snr_db" in summary:
         report.info("testbench snr_db (summary.txt)", summary["snr_db"])
@@ -594,6 +597,8 @@ def main():
     steady.add_argument("--blind", type=int, default=0,
                         help="blind lines of a first pass whose decisions replace the RTL's in the start")
     steady.add_argument("--least-squares", action="store_true", help="least-squares start even with start.txt")
+    steady.add_argument("--compare", choices=["snapshot", "restart"], default="snapshot",
+                        help="model started from the RTL's snapshot, or from the restart defaults")
     steady.add_argument("--restart-blind", type=int, default=RESTART_BLIND,
                         help="blind lines of the run from the restart defaults")
     steady.add_argument("--ec-tail", default="auto", help="EC_TAIL word, auto (from the corner) or off")

@@ -36,6 +36,19 @@ $(TB_BUILD)/steady-%/done: $(TB_BIN)
 $(TB_BUILD)/steady_short-%/done: $(TB_BIN)
 	$(call acc_steady_run,$(TB_STEADY_SHORT_SYMBOLS),test-top-steady)
 
+# Same records against the model run from the restart defaults, a test of its own named restart_ and
+# the run it reads
+acc_empty :=
+acc_space := $(acc_empty) $(acc_empty)
+acc_case = $(subst $(acc_space),-,$(wordlist 2,3,$(subst -, ,$(1))))
+
+$(TB_BUILD)/restart_%/done: $(TB_BUILD)/%/done
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) restart_$* -- bash -c '$(TB_MODEL) check-steady --compare restart \
+		--profile $(call acc_profile,$(call acc_case,$*)) --role $(call acc_role,$(call acc_case,$*)) \
+		--rec $(TB_BUILD)/$*/ && echo "TEST restart_$* PASS" || echo "TEST restart_$* FAIL"'
+	@touch $@
+
 # Use case 2
 # Echo training as in echo_taps, in both roles, with EC_TAIL from the programmed corner. Noise and
 # crosstalk are off for the reason given at test-top-echo. The runs are not shortened in make test,
@@ -63,13 +76,15 @@ $(TB_BUILD)/erle-%/done: $(TB_BIN)
 	@touch $@
 
 .PHONY: test-top-steady test-top-erle accept accept-cases
-test-top-steady: $(addprefix $(TB_BUILD)/steady_short-,$(addsuffix /done,$(ACC_STEADY_TEST_CASES)))
+test-top-steady: $(addprefix $(TB_BUILD)/steady_short-,$(addsuffix /done,$(ACC_STEADY_TEST_CASES))) \
+	$(addprefix $(TB_BUILD)/restart_steady_short-,$(addsuffix /done,$(ACC_STEADY_TEST_CASES)))
 test-top-erle: $(addprefix $(TB_BUILD)/erle-,$(addsuffix /done,$(ACC_ERLE_TEST_CASES)))
 
 TOP_TESTS += test-top-steady test-top-erle
 
 # Every run of 1e6 symbols and the ERLE runs at the mismatched corners, outside make test
 ACC_FULL := $(addprefix $(TB_BUILD)/steady-,$(addsuffix /done,$(ACC_CASES))) \
+	$(addprefix $(TB_BUILD)/restart_steady-,$(addsuffix /done,$(ACC_CASES))) \
 	$(addprefix $(TB_BUILD)/ppm-,$(addsuffix /done,$(TB_PPM_CASES))) \
 	$(addprefix $(TB_BUILD)/erle-,$(addsuffix /done,$(ACC_ERLE_CASES))) \
 	test-top-disturb-long test-top-drift-long
