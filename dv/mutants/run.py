@@ -11,8 +11,9 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
-# Signals that come from outside the run (hang-up, interrupt, kill, terminate)
-OUTSIDE_SIGNALS = ("-1", "-2", "-9", "-15")
+# Signals that come from outside the run (hang-up, interrupt, kill, terminate), as Python and as a shell
+# wrapper report them
+OUTSIDE_SIGNALS = ("-1", "-2", "-9", "-15", "129", "130", "137", "143")
 
 
 def load_rows():
