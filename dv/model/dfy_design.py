@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 from scipy import linalg
+from scipy.signal import fftconvolve as signal_fftconvolve
 
 from dfy_channel import SAMPLE_PER_CODE, SYMBOL_VARIANCE, TICKS_PER_UI, autocorrelation
 
@@ -21,6 +22,7 @@ AGC_GAIN_ONE = 1024
 AGC_GAIN_MAX = (1 << 14) - 1
 X_MAX = 511
 SLICER_LEVEL = 512
+AGC_TARGET = 100
 FFE_MAIN_POS = 3
 EC_BULK = 2
 
@@ -32,6 +34,7 @@ class Scenario:
     fe_offset_ui: float = 0.0
     ppm: float = 0.0
     agc_gain: int = AGC_GAIN_ONE
+    agc_blind_gain: int = AGC_GAIN_ONE
     ffe_main_pos: int = FFE_MAIN_POS
     ffe_main_value: int = FFE_COEF_ONE
     slicer_level: int = SLICER_LEVEL
@@ -61,7 +64,7 @@ class Scenario:
 
     def write(self, path, header):
         lines = [header]
-        for key in ("role", "pi_code", "fe_offset_ui", "ppm", "agc_gain", "ffe_main_pos", "ffe_main_value",
+        for key in ("role", "pi_code", "fe_offset_ui", "ppm", "agc_gain", "agc_blind_gain", "ffe_main_pos", "ffe_main_value",
                     "slicer_level", "bulk_delay", "ofs_mode", "gear", "offset", "lock_phase", "detector_slope"):
             value = getattr(self, key)
             lines.append(f"{key} {value:.6f}" if isinstance(value, float) else f"{key} {value}")
@@ -167,6 +170,21 @@ def equalizer_normal_equations(far, noise, delay, level):
     return matrix, cross, target_power
 
 
+def blind_gain_word(profile, far, echo_residual, target=AGC_TARGET):
+    """AGC gain at which the mean of abs(X) equals the blind target.
+
+    The far end is drawn as random ternary symbols through its response, and the noise, crosstalk and
+    residual echo as one Gaussian of the same power. The draw has a fixed seed, so the word is repeatable.
+    """
+    rng = np.random.default_rng(1)
+    count = 200000
+    symbols = rng.integers(-1, 2, count + len(far) - 1).astype(float)
+    signal = signal_fftconvolve(symbols, far, mode="valid")[:count]
+    noise_power = noise_autocorrelation(profile, echo_residual, 1.0, 1)[0]
+    level = np.mean(np.abs(signal + rng.normal(0.0, np.sqrt(noise_power), count)))
+    return int(np.clip(round(target / level * AGC_GAIN_ONE), 1, AGC_GAIN_MAX))
+
+
 def mse_of(theta, matrix, cross, target_power):
     return float(theta @ matrix @ theta - 2 * theta @ cross + target_power)
 
@@ -222,6 +240,7 @@ def solve_ideal(profile, role, ppm=0.0, seed=None, phase_rule="peak"):
     if agc_word != round(gain * AGC_GAIN_ONE):
         notes.append(f"AGC gain {gain:.3f} saturated")
     scenario.agc_gain = agc_word
+    scenario.agc_blind_gain = blind_gain_word(profile, far, residual)
     gain_q = agc_word / AGC_GAIN_ONE
 
     # Re-solve with the quantized gain, main tap held

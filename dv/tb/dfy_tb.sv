@@ -294,6 +294,7 @@ module dfy_tb
   `include "dfy_test_steady.sv"
   `include "dfy_test_drift.sv"
   `include "dfy_test_force.sv"
+  `include "dfy_test_agc.sv"
 `ifdef DFY_HAVE_TEST_REGS
   `include "dfy_test_regs.sv"
 `endif
@@ -343,6 +344,7 @@ module dfy_tb
       "master_drift", "master_slips": test_drift(test);
       "force": test_force();
       "apb_chain": test_apb_chain();
+      "agc_loop": test_agc_loop();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
