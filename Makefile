@@ -69,10 +69,12 @@ test:
 formal: $(FORMAL_TARGETS)
 
 # Mutants of the units whose own tests pass (deliberate test bugs, applied to copies)
-MUTANT_UNITS ?= ec,dfe,tr,regs,seq
+MUTANT_UNITS ?= ec,dfe,tr,regs,seq,fe,ffe
+MUTANT_EQUIVALENT := M06:dfy_tr_loop_filter,M02:dfy_frontend_flat,M20:dfy_fe_agc_flat,M32:dfy_fe_agc_flat
 
+# JOBS mutants at once, each building and running its test with JOBS=2
 mutants:
-	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs 4 --equivalent M06:dfy_tr_loop_filter \
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS) --equivalent $(MUTANT_EQUIVALENT) \
 		--waived M10
 
 # Coverage: every test once more on coverage builds with shorter runs, then lines and branches of rtl/

@@ -266,6 +266,20 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        tracking (model 0.518), zero errors and 34.7 dB.
      - ADC clipping while the AGC settles
      -
+   * - ``agc_loop``
+     - ``test-top-agc``
+     - Slave in manual mode on ``len01_con2``, every loop held. After ``rst_n`` the gain reads
+       ``AGC_GAIN_INIT_DEF``, a write of ``AGC_CFG.GAIN_INIT`` = 1536 leaves it there, and the soft reset that
+       follows loads 1536, which then holds for 4,000 symbols. On the model's fixed coefficients, with the
+       offset loop on its gears, the AGC runs blind from 1.0 through gears 0 to 3 and then decision-directed
+       with the slicer wander. Each settled gain must be within 3 % of the model's, the blind one from the
+       mean of abs(X) at the target 100 on the model's line and the tracking one from the MMSE design. The
+       gain must then read exactly the same at eight reads 500 symbols apart under ``FREEZE``, in HOLD, and
+       after an ``AGC_GAIN`` force in HOLD. Last, with both transmitters off and ``GAIN_INIT`` = 1200, the
+       test leaves manual mode. The sequencer must sit in WAIT, the twelve back-to-back reads after the
+       ``CTRL`` write must show the old gain and then only 1200, and 1200 must hold for 4,000 symbols.
+     - AGC loop
+     -
    * - ``cold_start_slave``
      - ``test-top-cold``
      - Automatic mode from random initial state (``+verilator+rand+reset+2``), default registers, slave on
@@ -389,7 +403,10 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        stored value, read through a snapshot or directly, is the nearest end of the accumulator's range (or
        the word itself), and the loop's counter moves by exactly one for a clamped force and not at all
        otherwise, already in the transfer that follows the write. A force to the anchored FFE main tap and
-       to ``AGC_GAIN`` while ``FORCE_AGC`` holds the gain change nothing and count nothing.
+       to ``AGC_GAIN`` while ``FORCE_AGC`` holds the gain change nothing and count nothing. Last, FFE tap 0
+       is forced to the top of its range and the FFE tracks for 256 symbols at a step of 2^-10 with both
+       transmitters on. ``CNT_SAT_FFE`` must move, and the tap must stay between 0x700000 and 0x7FFFFF,
+       so an update past the top is clamped and counted, never wrapped.
      - Register bank, forces
      -
    * - ``steady``
