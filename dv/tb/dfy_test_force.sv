@@ -153,6 +153,143 @@ task automatic force_irq(input string name, input logic [APB_ADDR_W-1:0] addr,
   $display("force %s: CNT_SAT and irq at 0xFFFF checked", name);
 endtask
 
+// Outer decisions with a nonzero error on the bus while the FFE tracks
+longint force_outer_errors = 0;
+bit force_counting_outer = 1'b0;
+
+always @(posedge clk) begin
+  if (force_counting_outer && u_dut.err_bus.valid && u_dut.err_bus.decision != SYM_ZERO &&
+      u_dut.err_bus.error != 0)
+    force_outer_errors++;
+end
+
+// Updates that run into the range of an FFE tap: the sum is clamped, never wrapped, and counts.
+// With both transmitters off an OFFSET of 100 ADC codes makes every X sample about -100 at unit gain, and
+// a slicer wander correction of -1900 Z lifts the slicer input onto the +1 decision with a positive
+// error. Every tap then steps up (sign-data LMS), so tap 0, forced to the top, must clamp on each update
+// until the other taps have pulled the slicer input below the threshold.
+localparam logic [31:0] ForceFfeNearTop = 32'h0070_0000;
+localparam int ForceFfeOffset = 400;
+localparam int ForceFfeWander = -1900;
+localparam int ForceFfeUpdateShift = 10;
+localparam int ForceFfeUpdateCycles = 256;
+
+task automatic force_ffe_update_clamp();
+  loop_mode_e modes[NUM_LOOPS];
+  logic [31:0] gear_word;
+  logic [31:0] value;
+  logic [31:0] unused;
+  int count_before;
+  int count_after;
+  bit error;
+
+  foreach (modes[k]) modes[k] = MODE_HOLD;
+  apb_write(REG_FORCE_AGC, force_agc_word(1'b1, AGC_GAIN_INIT_DEF));
+  apb_write(REG_OFFSET, 32'(ForceFfeOffset * 1024));
+  apb_write(REG_BW, 32'(ForceFfeWander * 1024));
+  apb_read(REG_GEAR_BASE + 12'(GEAR_SCHED_STRIDE * int'(SCHED_FFE)), gear_word);
+  apb_write(REG_GEAR_BASE + 12'(GEAR_SCHED_STRIDE * int'(SCHED_FFE)), {
+            gear_word[31:5], 5'(ForceFfeUpdateShift)});
+  force_transfer(REG_FFE_COEF_BASE + 12'(4 * ForceFfeIndex), 1'b1, ForceMaxSigned24, unused, error);
+  wait_cycles(32);
+  apb_write(REG_CNT_CLEAR, 32'hFFF);
+  force_counter(CNT_SAT_FFE, count_before);
+
+  force_outer_errors = 0;
+  force_counting_outer = 1'b1;
+  modes[LOOP_FFE] = MODE_TRACK;
+  apb_write(REG_MANUAL_MODE, manual_word(modes, 0));
+  wait_cycles(ForceFfeUpdateCycles);
+  modes[LOOP_FFE] = MODE_HOLD;
+  apb_write(REG_MANUAL_MODE, manual_word(modes, 0));
+  force_counting_outer = 1'b0;
+  wait_cycles(16);
+
+  force_counter(CNT_SAT_FFE, count_after);
+  force_transfer(REG_CMD, 1'b1, 32'(1 << CMD_SNAPSHOT), unused, error);
+  force_transfer(REG_FFE_COEF_BASE + 12'(4 * ForceFfeIndex), 1'b0, '0, value, error);
+  force_expect(count_after > count_before, $sformatf(
+               "ffe_update_clamp: CNT_SAT_FFE moved by %0d in %0d update cycles at the top",
+               count_after - count_before,
+               ForceFfeUpdateCycles
+               ));
+  force_expect($signed(value) >= $signed(ForceFfeNearTop) && $signed(value) <= $signed(
+               ForceMaxSigned24), $sformatf(
+               "ffe_update_clamp: tap %0d reads 0x%08h after the updates, expected 0x%08h to 0x%08h",
+               ForceFfeIndex,
+               value,
+               ForceFfeNearTop,
+               ForceMaxSigned24
+               ));
+  $display(
+      "force ffe_update_clamp: tap %0d at 0x%08h, CNT_SAT_FFE +%0d, %0d outer errors on the bus",
+      ForceFfeIndex, value, count_after - count_before, force_outer_errors);
+
+  // Back to a clean FFE for the next check
+  for (int k = 0; k < FFE_TAPS; k++)
+    force_transfer(REG_FFE_COEF_BASE + 12'(4 * k), 1'b1, '0, unused, error);
+  apb_write(REG_GEAR_BASE + 12'(GEAR_SCHED_STRIDE * int'(SCHED_FFE)), gear_word);
+  apb_write(REG_OFFSET, '0);
+  apb_write(REG_BW, '0);
+  apb_write(REG_FORCE_AGC, force_agc_word(1'b0, AGC_GAIN_INIT_DEF));
+endtask
+
+// Updates on a zero regressor: with the AGC gain forced to 0 every X sample is 0, and a slicer wander
+// correction of 600 Z puts the slicer input on an outer decision, so the error bus carries a nonzero
+// error on every sample. sgn(0) is 0, so no FFE tap may move.
+localparam int ForceZeroWander = 600;
+localparam int ForceZeroShift = 8;
+localparam int ForceZeroCycles = 256;
+
+task automatic force_ffe_zero_regressor();
+  loop_mode_e modes[NUM_LOOPS];
+  logic [31:0] gear_word;
+  logic [31:0] value;
+  logic [31:0] unused;
+  int moved = 0;
+  bit error;
+
+  foreach (modes[k]) modes[k] = MODE_HOLD;
+  apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 0));
+  apb_write(REG_BW, 32'(ForceZeroWander * 1024));
+  apb_read(REG_GEAR_BASE + 12'(GEAR_SCHED_STRIDE * int'(SCHED_FFE)), gear_word);
+  apb_write(REG_GEAR_BASE + 12'(GEAR_SCHED_STRIDE * int'(SCHED_FFE)), {
+            gear_word[31:5], 5'(ForceZeroShift)});
+  wait_cycles(32);
+
+  force_outer_errors = 0;
+  force_counting_outer = 1'b1;
+  modes[LOOP_FFE] = MODE_TRACK;
+  apb_write(REG_MANUAL_MODE, manual_word(modes, 0));
+  wait_cycles(ForceZeroCycles);
+  modes[LOOP_FFE] = MODE_HOLD;
+  apb_write(REG_MANUAL_MODE, manual_word(modes, 0));
+  force_counting_outer = 1'b0;
+  wait_cycles(16);
+
+  force_transfer(REG_CMD, 1'b1, 32'(1 << CMD_SNAPSHOT), unused, error);
+  for (int k = 0; k < FFE_TAPS; k++) begin
+    if (k == int'(FFE_MAIN_POS_DEF)) continue;
+    force_transfer(REG_FFE_COEF_BASE + 12'(4 * k), 1'b0, '0, value, error);
+    if (value != '0) begin
+      if (moved++ == 0)
+        force_expect(1'b0, $sformatf(
+                     "ffe_zero_regressor: tap %0d moved to 0x%08h on X = 0", k, value));
+    end
+  end
+  force_expect(force_outer_errors > ForceZeroCycles / 2, $sformatf(
+               "ffe_zero_regressor: only %0d outer decisions with an error in %0d cycles",
+               force_outer_errors,
+               ForceZeroCycles
+               ));
+  $display("force ffe_zero_regressor: %0d taps moved, %0d outer errors on the bus", moved,
+           force_outer_errors);
+
+  apb_write(REG_GEAR_BASE + 12'(GEAR_SCHED_STRIDE * int'(SCHED_FFE)), gear_word);
+  apb_write(REG_BW, '0);
+  apb_write(REG_FORCE_AGC, force_agc_word(1'b0, 0));
+endtask
+
 task automatic test_force();
   loop_mode_e modes[NUM_LOOPS];
   logic [31:0] unused;
@@ -278,6 +415,8 @@ task automatic test_force();
   force_expect(irq === 1'b0, "irq high after the table");
   force_counter(CNT_SAT_TR, count);
   force_expect(count == 0, $sformatf("CNT_SAT_TR at %0d", count));
+  force_ffe_update_clamp();
+  force_ffe_zero_regressor();
 
   $display("force: %0d checks, %0d failed", force_checks, force_failures.size());
   u_recorder.note("force_checks", $sformatf("%0d", force_checks));
