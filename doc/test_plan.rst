@@ -278,6 +278,8 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        after an ``AGC_GAIN`` force in HOLD. Last, with both transmitters off and ``GAIN_INIT`` = 1200, the
        test leaves manual mode. The sequencer must sit in WAIT, the twelve back-to-back reads after the
        ``CTRL`` write must show the old gain and then only 1200, and 1200 must hold for 4,000 symbols.
+       Measured blind gain 590 (model 586), tracking 530 (model 530), the first restart read still 630 and
+       the other eleven 1200. The run takes about 20 s after the build.
      - AGC loop
      -
    * - ``cold_start_slave``
@@ -404,9 +406,14 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        the word itself), and the loop's counter moves by exactly one for a clamped force and not at all
        otherwise, already in the transfer that follows the write. A force to the anchored FFE main tap and
        to ``AGC_GAIN`` while ``FORCE_AGC`` holds the gain change nothing and count nothing. Last, FFE tap 0
-       is forced to the top of its range and the FFE tracks for 256 symbols at a step of 2^-10 with both
-       transmitters on. ``CNT_SAT_FFE`` must move, and the tap must stay between 0x700000 and 0x7FFFFF,
-       so an update past the top is clamped and counted, never wrapped.
+       is forced to the top of its range and the FFE tracks for 256 symbols at a step of 2^-10.
+       ``CNT_SAT_FFE`` must move, and the tap must stay between 0x700000 and 0x7FFFFF,
+       so an update past the top is clamped and counted, never wrapped. An ``OFFSET`` of 100 ADC codes
+       makes every X sample negative and a ``BW`` of -1900 Z gives a positive error, so every update steps
+       up. Then the AGC gain is forced to 0, so every X sample is 0, and with ``BW`` at 600 Z the error bus
+       carries an outer decision with a nonzero error in every cycle. The FFE tracks for 256 symbols and no
+       tap other than the main tap may move, because the sign of a zero sample is 0. Measured 206 clamped
+       updates with tap 0 at 0x7FFEF7, and no tap moved on the zero samples.
      - Register bank, forces
      -
    * - ``steady``
