@@ -555,3 +555,13 @@ point is met when some test of the suite reaches a count above zero.
      - An APB setup phase in the first cycle after ``rst_n`` or a soft reset ends
    * - ``apb_error``
      - A transfer that completes with ``pslverr``
+
+Mutants
+-------
+
+``make mutants`` applies each one-line fault of the mutant table to a copy of the tree and runs the test
+named in its row. Every unit is in ``MUTANT_UNITS``. In the last run at ``JOBS=2``, 25 of the 30 rows were
+killed, M02, M06, M20 and M32 were proved equivalent and M10 is waived. The run took 32 minutes and 63
+core-minutes, mostly in the 14 rebuilds of the top-level testbench. The AGC loop test and the FFE checks
+at the end of the force test were written for the front end and FFE rows. The outcome of every row is
+given in the mutant notes (Mutants, section Outcomes).
