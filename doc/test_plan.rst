@@ -266,6 +266,22 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        tracking (model 0.518), zero errors and 34.7 dB.
      - ADC clipping while the AGC settles
      -
+   * - ``agc_loop``
+     - ``test-top-agc``
+     - Slave in manual mode on ``len01_con2``, every loop held. After ``rst_n`` the gain reads
+       ``AGC_GAIN_INIT_DEF``, a write of ``AGC_CFG.GAIN_INIT`` = 1536 leaves it there, and the soft reset that
+       follows loads 1536, which then holds for 4,000 symbols. On the model's fixed coefficients, with the
+       offset loop on its gears, the AGC runs blind from 1.0 through gears 0 to 3 and then decision-directed
+       with the slicer wander. Each settled gain must be within 3 % of the model's, the blind one from the
+       mean of abs(X) at the target 100 on the model's line and the tracking one from the MMSE design. The
+       gain must then read exactly the same at eight reads 500 symbols apart under ``FREEZE``, in HOLD, and
+       after an ``AGC_GAIN`` force in HOLD. Last, with both transmitters off and ``GAIN_INIT`` = 1200, the
+       test leaves manual mode. The sequencer must sit in WAIT, the twelve back-to-back reads after the
+       ``CTRL`` write must show the old gain and then only 1200, and 1200 must hold for 4,000 symbols.
+       Measured blind gain 590 (model 586), tracking 530 (model 530), the first restart read still 630 and
+       the other eleven 1200. The run takes about 20 s after the build.
+     - AGC loop
+     -
    * - ``cold_start_slave``
      - ``test-top-cold``
      - Automatic mode from random initial state (``+verilator+rand+reset+2``), default registers, slave on
@@ -393,7 +409,15 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        stored value, read through a snapshot or directly, is the nearest end of the accumulator's range (or
        the word itself), and the loop's counter moves by exactly one for a clamped force and not at all
        otherwise, already in the transfer that follows the write. A force to the anchored FFE main tap and
-       to ``AGC_GAIN`` while ``FORCE_AGC`` holds the gain change nothing and count nothing.
+       to ``AGC_GAIN`` while ``FORCE_AGC`` holds the gain change nothing and count nothing. Last, FFE tap 0
+       is forced to the top of its range and the FFE tracks for 256 symbols at a step of 2^-10.
+       ``CNT_SAT_FFE`` must move, and the tap must stay between 0x700000 and 0x7FFFFF,
+       so an update past the top is clamped and counted, never wrapped. An ``OFFSET`` of 100 ADC codes
+       makes every X sample negative and a ``BW`` of -1900 Z gives a positive error, so every update steps
+       up. Then the AGC gain is forced to 0, so every X sample is 0, and with ``BW`` at 600 Z the error bus
+       carries an outer decision with a nonzero error in every cycle. The FFE tracks for 256 symbols and no
+       tap other than the main tap may move, because the sign of a zero sample is 0. Measured 206 clamped
+       updates with tap 0 at 0x7FFEF7, and no tap moved on the zero samples.
      - Register bank, forces
      -
    * - ``steady``
@@ -544,3 +568,13 @@ point is met when some test of the suite reaches a count above zero.
      - An APB setup phase in the first cycle after ``rst_n`` or a soft reset ends
    * - ``apb_error``
      - A transfer that completes with ``pslverr``
+
+Mutants
+-------
+
+``make mutants`` applies each one-line fault of the mutant table to a copy of the tree and runs the test
+named in its row. Every unit is in ``MUTANT_UNITS``. In the last run at ``JOBS=2``, 25 of the 30 rows were
+killed, M02, M06, M20 and M32 were proved equivalent and M10 is waived. The run took 32 minutes and 63
+core-minutes, mostly in the 14 rebuilds of the top-level testbench. The AGC loop test and the FFE checks
+at the end of the force test were written for the front end and FFE rows. The outcome of every row is
+given in the mutant notes (Mutants, section Outcomes).
