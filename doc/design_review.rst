@@ -5,10 +5,12 @@ The plan was reviewed before any RTL by reviewers who had only the requirements 
 concrete cases through it and reported the faults they could show. A second reading of the plan added the
 cases R2-1 and R2-2. When the first build missed ERLE at two coupling corners, the echo tail section, the
 narrower chain and the output slip correction were reviewed the same way by one reviewer who had the
-requirements and the landed echo canceller (DR-13 to DR-16). The later normalization of the tail gain's step
-and the training wander floor of DR-17 came from simulation and have had no separate review. Each fix is
-part of the specification. The last column names the test or run that covers the case, and says so plainly
-where that test is not written yet.
+requirements and the landed echo canceller (DR-13 to DR-16). The rules that changed after that were reviewed
+the same way by one reviewer with the requirements and the plan (DR-18 to DR-20). They are the normalized step
+of the tail gain, the training wander floor of DR-17, the echo tracking gears at shift 11, the FFE and DFE
+gear rows, and the sequencer's WAIT rule after a retrain with the delayed ``tx_settled`` term of
+``far_present``. Each fix is part of the specification. The last column names the test or run that covers the
+case, and says so plainly where that test is not written yet.
 
 .. list-table::
    :header-rows: 1
@@ -152,6 +154,43 @@ where that test is not written yet.
      - ``test-top-erle`` (taps and tail against the applied echo on every profile in both roles, four cases
        20 % off the corner) and ``make accept`` (every profile 20 % off). ``dfy_fe_wander_chk``
        (``a_bw_train_step``).
+   * - DR-18
+     - A master retrains in the quiet gap between windows 2 and 3 (an acquisition timeout there, or a software
+       retrain). WAIT sees its transmitter low at once, takes window 3 as window 1 and finishes the echo in
+       it. When the slave starts window 4, the window-1 ECHO_TRAIN sees ``far_present`` while transmitting
+       with the echo done, which has neither an exit nor a timeout. The canceller and the training wander
+       loop then adapt on the far-end signal until the PHY control restarts the schedule. A master whose far
+       end is silent through window 2 and back for window 4 ends up the same way without a retrain.
+     - medium
+     - In window 1, ``far_present`` while transmitting is FAR_END_IN_ECHO whether or not the echo is done.
+       The retrain then waits in WAIT for the restart gap and the next schedule starts cleanly.
+     - No test covers it yet. It needs two ``test-top-far`` cases, a master retrained in the gap between
+       windows 2 and 3 and a master whose far end is silent in window 2, each expecting FAR_END_IN_ECHO in
+       window 4 and ``link_ok`` within 150,000 symbols of the next schedule start.
+   * - DR-19
+     - A coupling corner below 1.79 kHz gives K1 = 13 to 15, so the training wander floor K1 - 2 is 11 to
+       13, above the shift of 10 where the step's rounding leaves a mean residual that g follows. The
+       model's echo training on len01_con2 with the corner moved to 1.5 and 1 kHz (K1 = 13) gave ERLE 41.0
+       and 46.8 dB with taps and tail at -29.9 and -30.2 dB (seed 1), and ERLE 29.2 and 29.6 dB (seed 2).
+       At 600 and 300 Hz (K1 = 14 and 15) taps and tail reached only -36.0 and -37.6 dB.
+     - medium
+     - The floor stops at 10, s_t = max(s, min(K1 - 2, 10)). The same runs then gave ERLE 52.0 dB and taps
+       and tail at -64.6 to -75.6 dB. Nothing changes up to K1 = 12, so every profile's figures stand.
+     - No test covers it yet. ``dfy_model.py echo-model`` on a profile with a corner below 1.79 kHz (seeds 1
+       and 2), and ``a_bw_train_step`` in a run that programs K1 = 13 to 15.
+   * - DR-20
+     - In tracking, g's error reaches it through the FFE, whose DC gain is 0.03 to 0.14 in the model's
+       least-squares fits of the eight profiles, and through the slicer wander loop, a high-pass at 0.66 to
+       1.3 MHz. Against the main-tap path that the step rule assumes, g's loop gain is 0.0005 (4 kHz) to
+       0.08 (400 kHz), so g adapts 13 to 2,200 times slower than a tap of the same gear. With leakage on it
+       decays. On len01_con2 with a leak shift of 4 and the default interval, the leak rate of 3.0e-6 per
+       cycle is 13 times g's restoring rate of 2.3e-7, and g settles near 7 % of its trained value with a
+       time constant of about 3e5 symbols.
+     - low
+     - g's leak step acts only in TRAIN, and the echo canceller document states g's tracking rate from this
+       gain rather than from the taps'.
+     - No test covers it yet. A ``test-ec`` case with leakage on in TRACK would check that g keeps its
+       value.
    * - R2-1
      - The master trains at code 3 and the round trip then shrinks by 12 codes. The code wraps from 0 to 127,
        one far-end symbol is never sampled and the PCS loses its alignment with nothing marked at the ports.
