@@ -32,6 +32,12 @@ LAT_ADC_TO_ERR = 5 + 4 + 2
 SNR_TARGET_DB = 21.0
 SNR_MATCH_DB = 0.5
 ERLE_TARGET_DB = 40.0
+ERLE_TAIL_LINES = 32
+LAT_FE_ECHO = 2
+LAT_FE_RESIDUAL = 3
+SAMPLE_MAX = 8191
+ESTIMATE_ROUNDING = 1 / 192
+AGC_ROUNDING_UNIT = 5 / 64
 TAP_ERROR_TARGET_DB = -35.0
 STEADY_MIN_WINDOW = 20000
 
@@ -237,7 +243,96 @@ def command_echo_taps(args):
     leftover = wander_leftover(echo - removed, wander_shift)[settle:]
     erle = 10 * np.log10(np.mean(echo[settle:] ** 2) / np.mean(leftover**2))
     report.figure("ERLE of taps, tail and wander", erle, f">= {ERLE_TARGET_DB:.0f} dB", erle >= ERLE_TARGET_DB)
+
+    # The front end gets the estimate in whole SAMPLE units, rounded half up
+    rounded = np.floor(4 * removed + 0.5) / 4
+    leftover = wander_leftover(echo - rounded, wander_shift)[settle:]
+    rounded_erle = 10 * np.log10(np.mean(echo[settle:] ** 2) / np.mean(leftover**2))
+    report.info("the same with the estimate rounded", f"{rounded_erle:.2f} dB")
     return report.finish()
+
+
+def echo_subtraction_erle(report, path, window):
+    """ERLE where the front end subtracts the estimate and the corrections, from echo_path.txt."""
+    record = read_columns(path, 4)
+    code, echo, estimate, residual = (record[:, column] for column in range(4))
+    last = len(record) - ERLE_TAIL_LINES
+    first = last - window
+    if first < 0:
+        report.fail(f"echo_path.txt holds {len(record)} lines, fewer than --window + {ERLE_TAIL_LINES}")
+        return
+    lines = np.arange(first, last)
+    non_echo = code[lines] - echo[lines]
+    echo_power = np.var(echo[lines])
+
+    # The bus values must line up with the ADC sample at the front end's latencies
+    residual_lag = int(np.argmin([np.var(residual[lines + lag] / 4 - non_echo) for lag in range(ERLE_TAIL_LINES)]))
+    estimate_lag = int(np.argmin([np.var(echo[lines] - estimate[lines + lag] / 4) for lag in range(ERLE_TAIL_LINES)]))
+    if residual_lag != LAT_FE_RESIDUAL or estimate_lag != LAT_FE_ECHO:
+        report.fail(f"echo bus lines up at lags {estimate_lag} (estimate) and {residual_lag} (residual), "
+                    f"not LAT_FE_ECHO = {LAT_FE_ECHO} and LAT_FE_RESIDUAL = {LAT_FE_RESIDUAL}")
+        return
+    clamped = int(np.sum((residual[lines + LAT_FE_RESIDUAL] >= SAMPLE_MAX)
+                         | (residual[lines + LAT_FE_RESIDUAL] <= -SAMPLE_MAX - 1)))
+    if clamped:
+        report.fail(f"residual at the SAMPLE limit in {clamped} lines, the residual echo is not known there")
+        return
+
+    leftover = residual[lines + LAT_FE_RESIDUAL] / 4 - non_echo
+    alone = echo[lines] - estimate[lines + LAT_FE_ECHO] / 4
+    corrections = code[lines] - estimate[lines + LAT_FE_ECHO] / 4 - residual[lines + LAT_FE_RESIDUAL] / 4
+    leftover_power = np.var(leftover)
+    erle = 10 * np.log10(echo_power / leftover_power)
+    rounding_limit = 10 * np.log10(echo_power / ESTIMATE_ROUNDING)
+
+    print(f"  at the echo subtraction: echo_path.txt lines {first}..{last}")
+    report.info("echo", f"{np.sqrt(echo_power):.2f} LSB rms")
+    report.info("residual echo", f"{np.sqrt(leftover_power):.4f} LSB rms")
+    report.info("ERLE of the estimate alone", f"{10 * np.log10(echo_power / np.var(alone)):.2f} dB")
+    report.info("wander and offset corrections", f"{np.std(corrections):.3f} LSB rms")
+    report.info("limit from the estimate's rounding", f"{rounding_limit:.2f} dB")
+    report.figure("ERLE", erle, f">= {ERLE_TARGET_DB:.0f} dB", erle >= ERLE_TARGET_DB)
+    if erle < ERLE_TARGET_DB and 2 * ESTIMATE_ROUNDING >= leftover_power:
+        report.fail(f"the rounding of the estimate to a SAMPLE LSB alone limits ERLE to {rounding_limit:.2f} dB")
+
+
+def slicer_erle(report, scenario, rec, window, judged):
+    """ERLE on the slicer input, as the receiver sees it: the AGC output rounding stays in."""
+    adc = read_columns(rec / "adc.txt", 3)
+    err = read_columns(rec / "err.txt", 3)
+    if any(word for index, word in enumerate(scenario.ffe) if index != scenario.ffe_main_pos) or any(scenario.dfe):
+        report.fail("the slicer input needs an FFE with only its main tap and an all-zero DFE")
+        return
+
+    # Slicer input back to ADC LSBs, less the non-echo part of the ADC sample
+    main = scenario.ffe[scenario.ffe_main_pos] / (1 << FFE_ACC_SHIFT)
+    gain = scenario.gain()
+    residual = err[:, 0] * 4096.0 / (main * gain)
+    lag = LAT_ADC_TO_ERR + scenario.ffe_main_pos
+    first = max(len(err) - window, lag)
+    last = min(len(err), len(adc) + lag)
+    echo = adc[first - lag : last - lag, 2]
+    leftover = residual[first:last] - (adc[first - lag : last - lag, 0] - echo)
+    echo_power = np.var(echo)
+    leftover_power = np.var(leftover)
+    erle = 10 * np.log10(echo_power / leftover_power)
+
+    # X is rounded half up from r / 4 at unit gain, 5/64 LSB^2 with r uniform modulo 4
+    floor = AGC_ROUNDING_UNIT if scenario.agc_gain == AGC_GAIN_ONE else 1 / 12
+    floor /= gain * gain
+
+    print(f"  on the slicer input: err.txt lines {first}..{last}, lag {lag}")
+    report.info("AGC output rounding", f"{10 * np.log10(echo_power / floor):.2f} dB below the echo")
+    if judged:
+        report.figure("ERLE on the slicer input", erle, f">= {ERLE_TARGET_DB:.0f} dB", erle >= ERLE_TARGET_DB)
+    else:
+        report.info("ERLE on the slicer input", f"{erle:.2f} dB")
+    # The rounding is only taken out for information, and only where it is a minor part of the leftover
+    if leftover_power > 2 * floor:
+        without = 10 * np.log10(echo_power / (leftover_power - floor))
+        report.info("the same without the AGC rounding", f"{without:.2f} dB")
+    else:
+        report.info("the same without the AGC rounding", "not measurable, the leftover is within 3 dB of it")
 
 
 def command_erle(args):
@@ -245,39 +340,20 @@ def command_erle(args):
     profile = Profile(args.profile)
     scenario = Scenario.read(args.scenario)
     rec = pathlib.Path(args.rec)
-    adc = read_columns(rec / "adc.txt", 3)
-    err = read_columns(rec / "err.txt", 3)
-    echo_only = adc[:, 2]
-
-    # Slicer input back to the residual in ADC LSBs: unit FFE main tap, DFE held at zero
-    main = scenario.ffe[scenario.ffe_main_pos] / (1 << FFE_ACC_SHIFT)
-    if any(word for index, word in enumerate(scenario.ffe) if index != scenario.ffe_main_pos) or any(scenario.dfe):
-        report.fail("erle needs an FFE with only its main tap and an all-zero DFE")
-        return report.finish()
-    residual = err[:, 0] * 4096.0 / (main * scenario.gain())
-
-    expected = LAT_ADC_TO_ERR + scenario.ffe_main_pos
-    lag = expected if args.lag is None else args.lag
-    first = max(len(err) - args.window, lag)
-    last = min(len(err), len(adc) + lag)
-    echo = echo_only[first - lag : last - lag]
-    leftover = residual[first:last] - np.mean(residual[first:last])
-
-    gain = scenario.gain()
-    floor = 1 / 12 + 1 / (12 * gain * gain)
+    print(f"erle {profile.name} {scenario.role}: last {args.window} symbols")
     if not args.quiet:
-        xtalk = profile.xtalk_taps()
-        floor += (profile.noise_rms * 512) ** 2 + np.sum(xtalk**2)
-    echo_power = np.mean(echo**2)
-    leftover_power = np.mean(leftover**2)
-    raw = 10 * np.log10(echo_power / leftover_power)
-    corrected = 10 * np.log10(echo_power / max(leftover_power - floor, echo_power * 1e-9))
-
-    print(f"erle {profile.name} {scenario.role}: lines {first}..{last}, lag {lag}")
-    report.info("echo power", f"{10 * np.log10(echo_power):.2f} dB LSB^2")
-    report.info("noise and quantization floor", f"{10 * np.log10(echo_power / floor):.2f} dB below the echo")
-    report.info("ERLE including the floor", f"{raw:.2f} dB")
-    report.figure("ERLE", corrected, f">= {ERLE_TARGET_DB:.0f} dB", corrected >= ERLE_TARGET_DB)
+        report.info("note", "noise and crosstalk were on, and what the loops follow of them counts as echo")
+    path = rec / "echo_path.txt"
+    if args.slicer_only:
+        slicer_erle(report, scenario, rec, args.window, judged=True)
+    elif not path.exists():
+        report.fail(f"no {path}, so the ERLE at the echo subtraction cannot be measured")
+    else:
+        echo_subtraction_erle(report, path, args.window)
+        slicer_erle(report, scenario, rec, args.window, judged=False)
+    summary = read_summary(rec / "summary.txt")
+    if "erle_db" in summary:
+        report.info("testbench erle_db (summary.txt)", summary["erle_db"])
     return report.finish()
 
 
@@ -534,8 +610,9 @@ def main():
     erle.add_argument("--scenario", required=True)
     erle.add_argument("--rec", required=True)
     erle.add_argument("--window", type=int, default=20000, help="symbols at the end of the record")
-    erle.add_argument("--lag", type=int, default=None, help="err line minus adc line of one sample")
     erle.add_argument("--quiet", action="store_true", help="noise and crosstalk were off in the line model")
+    erle.add_argument("--slicer-only", action="store_true",
+                      help="judge the slicer input with the AGC rounding in, for a record without echo_path.txt")
     erle.set_defaults(run=command_erle)
 
     taps = commands.add_parser("echo-taps", help="converged echo taps against the applied echo")
