@@ -266,8 +266,9 @@ def echo_subtraction_erle(report, path, window):
     echo_power = np.var(echo[lines])
 
     # The bus values must line up with the ADC sample at the front end's latencies
-    residual_lag = int(np.argmin([np.var(residual[lines + lag] / 4 - non_echo) for lag in range(ERLE_TAIL_LINES)]))
-    estimate_lag = int(np.argmin([np.var(echo[lines] - estimate[lines + lag] / 4) for lag in range(ERLE_TAIL_LINES)]))
+    lags = range(ERLE_TAIL_LINES)
+    residual_lag = int(np.argmin([np.var(residual[lines + lag] / 4 - non_echo) for lag in lags]))
+    estimate_lag = int(np.argmin([np.var(echo[lines] - estimate[lines + lag] / 4) for lag in lags]))
     if residual_lag != LAT_FE_RESIDUAL or estimate_lag != LAT_FE_ECHO:
         report.fail(f"echo bus lines up at lags {estimate_lag} (estimate) and {residual_lag} (residual), "
                     f"not LAT_FE_ECHO = {LAT_FE_ECHO} and LAT_FE_RESIDUAL = {LAT_FE_RESIDUAL}")
@@ -282,6 +283,9 @@ def echo_subtraction_erle(report, path, window):
     alone = echo[lines] - estimate[lines + LAT_FE_ECHO] / 4
     corrections = code[lines] - estimate[lines + LAT_FE_ECHO] / 4 - residual[lines + LAT_FE_RESIDUAL] / 4
     leftover_power = np.var(leftover)
+    if echo_power <= 0 or leftover_power <= 0:
+        report.fail(f"echo power {echo_power:.3g} and residual power {leftover_power:.3g} LSB^2 give no ERLE")
+        return
     erle = 10 * np.log10(echo_power / leftover_power)
     rounding_limit = 10 * np.log10(echo_power / ESTIMATE_ROUNDING)
 
@@ -293,7 +297,7 @@ def echo_subtraction_erle(report, path, window):
     report.info("limit from the estimate's rounding", f"{rounding_limit:.2f} dB")
     report.figure("ERLE", erle, f">= {ERLE_TARGET_DB:.0f} dB", erle >= ERLE_TARGET_DB)
     if erle < ERLE_TARGET_DB and 2 * ESTIMATE_ROUNDING >= leftover_power:
-        report.fail(f"the rounding of the estimate to a SAMPLE LSB alone limits ERLE to {rounding_limit:.2f} dB")
+        report.fail(f"the estimate's rounding to a SAMPLE LSB alone limits ERLE to {rounding_limit:.2f} dB")
 
 
 def slicer_erle(report, scenario, rec, window, judged):
@@ -315,6 +319,9 @@ def slicer_erle(report, scenario, rec, window, judged):
     leftover = residual[first:last] - (adc[first - lag : last - lag, 0] - echo)
     echo_power = np.var(echo)
     leftover_power = np.var(leftover)
+    if echo_power <= 0 or leftover_power <= 0:
+        report.fail(f"echo power {echo_power:.3g} and leftover power {leftover_power:.3g} LSB^2 give no ERLE")
+        return
     erle = 10 * np.log10(echo_power / leftover_power)
 
     # X is rounded half up from r / 4 at unit gain, 5/64 LSB^2 with r uniform modulo 4

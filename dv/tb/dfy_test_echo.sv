@@ -14,10 +14,9 @@ bit erle_on = 1'b0;
 bit erle_rounding_caps = 1'b0;
 localparam string ErleRoundingNote = "capped by the rounding of the estimate to a SAMPLE LSB";
 
-// The estimate and the residual are watched on the echo interface between the canceller and the front
-// end, where the residual is r = o - est - bt in SAMPLE units (a quarter ADC LSB).
-// With the far end silent, the AGC at 1.0 and only the FFE main tap, the slicer input is four times
-// the residual after the AGC, in ADC LSBs.
+// Record of every clock
+// With the far end silent, the AGC at 1.0 and only the FFE main tap, the slicer input is four times the
+// AGC output in ADC LSBs. The echo interface carries the estimate and the residual in SAMPLE units.
 always @(posedge clk) begin
   if (erle_on) begin
     erle_adc.push_back(int'($signed(adc_data)));
