@@ -352,5 +352,6 @@ Observation points
 ------------------
 
 The testbench may observe the error bus inside the top level (instance ``err_bus`` of ``dfy_top``: ``valid``,
-``decision``, ``slicer_in``, ``error``) to measure the slicer SNR. Nothing else inside the block is part of
-this specification.
+``decision``, ``slicer_in``, ``error``) to measure the slicer SNR, and the echo path (instance ``echo_bus``:
+``estimate``, ``residual``) to measure the ERLE where the front end subtracts the estimate. Nothing else
+inside the block is part of this specification.
