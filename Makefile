@@ -95,9 +95,10 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	bash syn/synth.sh $(BUILD)/synth
 
+# Unit-by-unit layout, three cores unless PNR_CORES says otherwise, every unit unless PNR_UNITS names some
 pnr:
 	@mkdir -p $(BUILD)/pnr
-	bash syn/pnr.sh $(BUILD)/pnr
+	NUM_CORES=$(or $(PNR_CORES),3) bash syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,15 +1,20 @@
-# Reduced Dobsonfly-EQ top for the stock OpenROAD flow on IHP SG13G2
+# Dobsonfly-EQ unit layout with the stock OpenROAD flow on IHP SG13G2.
+# DFY_UNIT picks the unit: dfe_slicer, timing_recovery, frontend or echo_canceller.
 DFY_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+DFY_UNIT ?= dfe_slicer
 
-export DESIGN_NAME = dfy_top
-export DESIGN_NICKNAME = dfy
+export DESIGN_NAME = dfy_pnr_$(DFY_UNIT)
+export DESIGN_NICKNAME = $(DFY_UNIT)
 export PLATFORM = ihp-sg13g2
 
-export VERILOG_FILES = $(addprefix $(DFY_ROOT)/,$(shell sed -e 's/\#.*//' $(DFY_ROOT)/rtl/dfy.f))
+export VERILOG_FILES = $(addprefix $(DFY_ROOT)/,$(shell sed -e 's/\#.*//' $(DFY_ROOT)/rtl/dfy.f)) \
+  $(DFY_ROOT)/syn/dfy_pnr_$(DFY_UNIT).sv
 export SDC_FILE = $(DFY_ROOT)/syn/constraint.sdc
 
-# Reduced size, same sources and constraints as make synth
-export VERILOG_TOP_PARAMS = EC_TAP_COUNT 16 FFE_TAP_COUNT 8
+# The whole echo canceller is 67k cells. Four taps keep every tap path and the whole tail section.
+ifeq ($(DFY_UNIT),echo_canceller)
+export VERILOG_TOP_PARAMS = TAPS 4
+endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -1,33 +1,90 @@
 #!/usr/bin/env bash
-# Layout of the reduced top with the stock OpenROAD flow, then the sign-off checks
-set -euo pipefail
+# Unit-by-unit layout with the stock OpenROAD flow, sign-off of every routed unit and the
+# gate-level reset check of its netlist. Usage: pnr.sh [out_dir] [unit ...]
+set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(mkdir -p "${1:-$root/build/pnr}" && cd "${1:-$root/build/pnr}" && pwd)
-target=${2:-finish}
+shift $(($# > 0 ? 1 : 0))
+units=("$@")
+[[ ${#units[@]} -gt 0 ]] || units=(dfe_slicer timing_recovery frontend echo_canceller)
+cores=${NUM_CORES:-3}
 export TMPDIR=/tmp TERM=${TERM:-xterm}
 [[ $TERM == dumb ]] && TERM=xterm
+cell_models=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+failed=()
 
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out" \
-  NUM_CORES="$(nproc)" "$target"
-[[ $target == finish ]] || exit 0
+for unit in "${units[@]}"; do
+  work=$out/$unit
+  results=$work/results/ihp-sg13g2/$unit/base
+  mkdir -p "$work"
 
-# Sign-off: every net routed, no router DRC, no negative slack at either corner
-python3 - "$out/logs/ihp-sg13g2/dfy/base" <<'PY'
+  # Layout
+  if ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DFY_UNIT="$unit" \
+    WORK_HOME="$work" NUM_CORES="$cores" finish > "$work/flow.log" 2>&1; then
+    echo "pnr: $unit flow stopped, see $work/flow.log"
+    failed+=("$unit")
+    continue
+  fi
+
+  # Sign-off figures
+  DFY_RESULTS=$results openroad -no_init -no_splash -exit "$root/syn/signoff.tcl" \
+    > "$work/signoff.log" 2>&1 || echo "pnr: $unit sign-off script failed"
+  if ! python3 - "$work/signoff.log" "$work/logs/ihp-sg13g2/$unit/base" "$unit" <<'PY'; then
 import json, sys
 from pathlib import Path
+
+log, logs, unit = Path(sys.argv[1]), Path(sys.argv[2]), sys.argv[3]
+figures = {}
+for line in log.read_text().splitlines():
+    if line.startswith("signoff "):
+        words = line.split()
+        if len(words) != 3:
+            sys.exit(f"pnr: {unit} unparsed line: {line}")
+        figures[words[1]] = float(words[2])
 metrics = {}
-for path in sorted(Path(sys.argv[1]).glob("*.json")):
+for path in sorted(logs.glob("*.json")):
     metrics.update(json.loads(path.read_text()))
+if "detailedroute__route__drc_errors" in metrics:
+    figures["drc_errors"] = float(metrics["detailedroute__route__drc_errors"])
+
 checks = {
-    "detailedroute__route__drc_errors": lambda v: v == 0,
-    "finish__timing__setup__ws": lambda v: v >= 0,
-    "finish__timing__hold__ws": lambda v: v >= 0,
+    "setup_slow": lambda v: v >= 0,
+    "setup_fast": lambda v: v >= 0,
+    "hold_slow": lambda v: v >= 0,
+    "hold_fast": lambda v: v >= 0,
+    "drc_errors": lambda v: v == 0,
+    "unrouted_nets": lambda v: v == 0,
+    "cells": lambda v: v > 0,
+    "area_um2": lambda v: v > 0,
+    "utilization": lambda v: 0 < v < 1,
 }
 failed = False
 for key, passes in checks.items():
-    value = metrics.get(key)
-    state = "PASS" if value is not None and passes(float(value)) else "FAIL"
+    value = figures.get(key)
+    state = "PASS" if value is not None and passes(value) else "FAIL"
     failed |= state == "FAIL"
-    print(f"pnr: {key} = {value} {state}")
+    print(f"pnr: {unit} {key} = {'missing' if value is None else f'{value:g}'} {state}")
 sys.exit(1 if failed else 0)
 PY
+    failed+=("$unit")
+  fi
+
+  # Routed netlist from X through reset
+  gls=$work/gls
+  mkdir -p "$gls"
+  if iverilog -g2012 -gno-specify -DDFY_GLS_${unit^^} -o "$gls/tb.vvp" "$root/rtl/dfy_pkg.sv" \
+    "$root/dv/gls/dfy_gls_tb.sv" "$results/6_final.v" "$cell_models/sg13g2_stdcell.v" \
+    "$cell_models/sg13g2_udp.v" > "$gls/compile.log" 2>&1 &&
+    vvp -n "$gls/tb.vvp" > "$gls/run.log" 2>&1 && grep -q "^gls: PASS" "$gls/run.log"; then
+    echo "pnr: $unit routed netlist leaves reset with every control output known PASS"
+  else
+    echo "pnr: $unit routed netlist reset check FAIL, see $gls"
+    failed+=("$unit")
+  fi
+done
+
+if [[ ${#failed[@]} -gt 0 ]]; then
+  echo "pnr: failed: ${failed[*]}"
+  exit 1
+fi
+echo "pnr: every unit routed and signed off"

@@ -1,0 +1,445 @@
+`timescale 1ns / 10ps
+// Gate-level reset check of one routed unit, picked with +define+DFY_GLS_<UNIT>
+module dfy_gls_tb;
+  import dfy_pkg::*;
+
+  localparam int ResetCycles = 16;
+  localparam int RunCycles = 500;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   errors = 0;
+
+  always #7.5 clk = ~clk;
+
+`ifdef DFY_GLS_FRONTEND
+  logic [ADC_W-1:0] adc_data;
+  logic signed [SAMPLE_W-1:0] echo_estimate;
+  wire signed [SAMPLE_W-1:0] echo_residual;
+  wire sample_valid;
+  wire signed [X_W-1:0] sample_data;
+  wire signed [Z_W-1:0] sample_bw_slicer;
+  logic err_valid;
+  logic [$bits(sym_t)-1:0] err_decision;
+  logic signed [Z_W-1:0] err_slicer_in;
+  logic signed [ERR_W-1:0] err_error;
+  logic [$bits(loop_mode_e)-1:0] agc_loop_mode;
+  logic [SHIFT_W-1:0] agc_loop_shift;
+  logic agc_loop_restart;
+  logic agc_loop_freeze;
+  logic agc_loop_force_valid;
+  logic [COEF_IDX_W-1:0] agc_loop_force_index;
+  logic [WORD_W-1:0] agc_loop_force_data;
+  logic agc_loop_snap_req;
+  logic [COEF_IDX_W-1:0] agc_loop_read_index;
+  wire [WORD_W-1:0] agc_loop_read_data;
+  wire agc_loop_sat_event;
+  logic [$bits(loop_mode_e)-1:0] bw_loop_mode;
+  logic [SHIFT_W-1:0] bw_loop_shift;
+  logic bw_loop_restart;
+  logic bw_loop_freeze;
+  logic bw_loop_force_valid;
+  logic [COEF_IDX_W-1:0] bw_loop_force_index;
+  logic [WORD_W-1:0] bw_loop_force_data;
+  logic bw_loop_snap_req;
+  logic [COEF_IDX_W-1:0] bw_loop_read_index;
+  wire [WORD_W-1:0] bw_loop_read_data;
+  wire bw_loop_sat_event;
+  logic [$bits(loop_mode_e)-1:0] ofs_loop_mode;
+  logic [SHIFT_W-1:0] ofs_loop_shift;
+  logic ofs_loop_restart;
+  logic ofs_loop_freeze;
+  logic ofs_loop_force_valid;
+  logic [COEF_IDX_W-1:0] ofs_loop_force_index;
+  logic [WORD_W-1:0] ofs_loop_force_data;
+  logic ofs_loop_snap_req;
+  logic [COEF_IDX_W-1:0] ofs_loop_read_index;
+  wire [WORD_W-1:0] ofs_loop_read_data;
+  wire ofs_loop_sat_event;
+  logic timing_role_master;
+  logic timing_slip_fwd;
+  logic timing_slip_bwd;
+  logic [$bits(fe_cfg_t)-1:0] cfg_fe;
+  logic [$bits(dfe_cfg_t)-1:0] cfg_dfe;
+  wire cfg_adc_clip;
+
+  task automatic drive_inputs(input bit random);
+    adc_data <= random ? {$urandom, $urandom} : '0;
+    echo_estimate <= random ? {$urandom, $urandom} : '0;
+    err_valid <= random ? {$urandom, $urandom} : '0;
+    err_decision <= random ? {$urandom, $urandom} : '0;
+    err_slicer_in <= random ? {$urandom, $urandom} : '0;
+    err_error <= random ? {$urandom, $urandom} : '0;
+    agc_loop_mode <= random ? {$urandom, $urandom} : '0;
+    agc_loop_shift <= random ? {$urandom, $urandom} : '0;
+    agc_loop_restart <= random ? {$urandom, $urandom} : '0;
+    agc_loop_freeze <= random ? {$urandom, $urandom} : '0;
+    agc_loop_force_valid <= random ? {$urandom, $urandom} : '0;
+    agc_loop_force_index <= random ? {$urandom, $urandom} : '0;
+    agc_loop_force_data <= random ? {$urandom, $urandom} : '0;
+    agc_loop_snap_req <= random ? {$urandom, $urandom} : '0;
+    agc_loop_read_index <= random ? {$urandom, $urandom} : '0;
+    bw_loop_mode <= random ? {$urandom, $urandom} : '0;
+    bw_loop_shift <= random ? {$urandom, $urandom} : '0;
+    bw_loop_restart <= random ? {$urandom, $urandom} : '0;
+    bw_loop_freeze <= random ? {$urandom, $urandom} : '0;
+    bw_loop_force_valid <= random ? {$urandom, $urandom} : '0;
+    bw_loop_force_index <= random ? {$urandom, $urandom} : '0;
+    bw_loop_force_data <= random ? {$urandom, $urandom} : '0;
+    bw_loop_snap_req <= random ? {$urandom, $urandom} : '0;
+    bw_loop_read_index <= random ? {$urandom, $urandom} : '0;
+    ofs_loop_mode <= random ? {$urandom, $urandom} : '0;
+    ofs_loop_shift <= random ? {$urandom, $urandom} : '0;
+    ofs_loop_restart <= random ? {$urandom, $urandom} : '0;
+    ofs_loop_freeze <= random ? {$urandom, $urandom} : '0;
+    ofs_loop_force_valid <= random ? {$urandom, $urandom} : '0;
+    ofs_loop_force_index <= random ? {$urandom, $urandom} : '0;
+    ofs_loop_force_data <= random ? {$urandom, $urandom} : '0;
+    ofs_loop_snap_req <= random ? {$urandom, $urandom} : '0;
+    ofs_loop_read_index <= random ? {$urandom, $urandom} : '0;
+    timing_role_master <= random ? {$urandom, $urandom} : '0;
+    timing_slip_fwd <= random ? {$urandom, $urandom} : '0;
+    timing_slip_bwd <= random ? {$urandom, $urandom} : '0;
+    cfg_fe <= random ? {$urandom, $urandom} : '0;
+    cfg_dfe <= random ? {$urandom, $urandom} : '0;
+  endtask
+
+  wire [$bits(
+{sample_valid, cfg_adc_clip, agc_loop_sat_event, bw_loop_sat_event, ofs_loop_sat_event}
+)-1:0] control = {
+    sample_valid, cfg_adc_clip, agc_loop_sat_event, bw_loop_sat_event, ofs_loop_sat_event
+  };
+  wire [$bits(
+{echo_residual, sample_data, sample_bw_slicer, agc_loop_read_data, bw_loop_read_data, ofs_loop_read_data}
+)-1:0] data = {
+    echo_residual,
+    sample_data,
+    sample_bw_slicer,
+    agc_loop_read_data,
+    bw_loop_read_data,
+    ofs_loop_read_data
+  };
+
+  dfy_pnr_frontend u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_data(adc_data),
+      .echo_estimate(echo_estimate),
+      .echo_residual(echo_residual),
+      .sample_valid(sample_valid),
+      .sample_data(sample_data),
+      .sample_bw_slicer(sample_bw_slicer),
+      .err_valid(err_valid),
+      .err_decision(err_decision),
+      .err_slicer_in(err_slicer_in),
+      .err_error(err_error),
+      .agc_loop_mode(agc_loop_mode),
+      .agc_loop_shift(agc_loop_shift),
+      .agc_loop_restart(agc_loop_restart),
+      .agc_loop_freeze(agc_loop_freeze),
+      .agc_loop_force_valid(agc_loop_force_valid),
+      .agc_loop_force_index(agc_loop_force_index),
+      .agc_loop_force_data(agc_loop_force_data),
+      .agc_loop_snap_req(agc_loop_snap_req),
+      .agc_loop_read_index(agc_loop_read_index),
+      .agc_loop_read_data(agc_loop_read_data),
+      .agc_loop_sat_event(agc_loop_sat_event),
+      .bw_loop_mode(bw_loop_mode),
+      .bw_loop_shift(bw_loop_shift),
+      .bw_loop_restart(bw_loop_restart),
+      .bw_loop_freeze(bw_loop_freeze),
+      .bw_loop_force_valid(bw_loop_force_valid),
+      .bw_loop_force_index(bw_loop_force_index),
+      .bw_loop_force_data(bw_loop_force_data),
+      .bw_loop_snap_req(bw_loop_snap_req),
+      .bw_loop_read_index(bw_loop_read_index),
+      .bw_loop_read_data(bw_loop_read_data),
+      .bw_loop_sat_event(bw_loop_sat_event),
+      .ofs_loop_mode(ofs_loop_mode),
+      .ofs_loop_shift(ofs_loop_shift),
+      .ofs_loop_restart(ofs_loop_restart),
+      .ofs_loop_freeze(ofs_loop_freeze),
+      .ofs_loop_force_valid(ofs_loop_force_valid),
+      .ofs_loop_force_index(ofs_loop_force_index),
+      .ofs_loop_force_data(ofs_loop_force_data),
+      .ofs_loop_snap_req(ofs_loop_snap_req),
+      .ofs_loop_read_index(ofs_loop_read_index),
+      .ofs_loop_read_data(ofs_loop_read_data),
+      .ofs_loop_sat_event(ofs_loop_sat_event),
+      .timing_role_master(timing_role_master),
+      .timing_slip_fwd(timing_slip_fwd),
+      .timing_slip_bwd(timing_slip_bwd),
+      .cfg_fe(cfg_fe),
+      .cfg_dfe(cfg_dfe),
+      .cfg_adc_clip(cfg_adc_clip)
+  );
+
+`elsif DFY_GLS_ECHO_CANCELLER
+  logic [$bits(sym_t)-1:0] tx_symbol;
+  wire signed [SAMPLE_W-1:0] echo_estimate;
+  logic signed [SAMPLE_W-1:0] echo_residual;
+  logic err_valid;
+  logic [$bits(sym_t)-1:0] err_decision;
+  logic signed [Z_W-1:0] err_slicer_in;
+  logic signed [ERR_W-1:0] err_error;
+  logic [$bits(loop_mode_e)-1:0] loop_mode;
+  logic [SHIFT_W-1:0] loop_shift;
+  logic loop_restart;
+  logic loop_freeze;
+  logic loop_force_valid;
+  logic [COEF_IDX_W-1:0] loop_force_index;
+  logic [WORD_W-1:0] loop_force_data;
+  logic loop_snap_req;
+  logic [COEF_IDX_W-1:0] loop_read_index;
+  wire [WORD_W-1:0] loop_read_data;
+  wire loop_sat_event;
+  logic timing_role_master;
+  logic timing_slip_fwd;
+  logic timing_slip_bwd;
+  logic [$bits(ec_cfg_t)-1:0] cfg_ec;
+  logic [$bits(ffe_cfg_t)-1:0] cfg_ffe;
+  logic cfg_tx_active;
+  wire cfg_tx_illegal;
+
+  task automatic drive_inputs(input bit random);
+    tx_symbol <= random ? {$urandom, $urandom} : '0;
+    echo_residual <= random ? {$urandom, $urandom} : '0;
+    err_valid <= random ? {$urandom, $urandom} : '0;
+    err_decision <= random ? {$urandom, $urandom} : '0;
+    err_slicer_in <= random ? {$urandom, $urandom} : '0;
+    err_error <= random ? {$urandom, $urandom} : '0;
+    loop_mode <= random ? {$urandom, $urandom} : '0;
+    loop_shift <= random ? {$urandom, $urandom} : '0;
+    loop_restart <= random ? {$urandom, $urandom} : '0;
+    loop_freeze <= random ? {$urandom, $urandom} : '0;
+    loop_force_valid <= random ? {$urandom, $urandom} : '0;
+    loop_force_index <= random ? {$urandom, $urandom} : '0;
+    loop_force_data <= random ? {$urandom, $urandom} : '0;
+    loop_snap_req <= random ? {$urandom, $urandom} : '0;
+    loop_read_index <= random ? {$urandom, $urandom} : '0;
+    timing_role_master <= random ? {$urandom, $urandom} : '0;
+    timing_slip_fwd <= random ? {$urandom, $urandom} : '0;
+    timing_slip_bwd <= random ? {$urandom, $urandom} : '0;
+    cfg_ec <= random ? {$urandom, $urandom} : '0;
+    cfg_ffe <= random ? {$urandom, $urandom} : '0;
+    cfg_tx_active <= random ? {$urandom, $urandom} : '0;
+  endtask
+
+  wire [$bits({cfg_tx_illegal, loop_sat_event})-1:0] control = {cfg_tx_illegal, loop_sat_event};
+  wire [ $bits({echo_estimate, loop_read_data})-1:0] data = {echo_estimate, loop_read_data};
+
+  dfy_pnr_echo_canceller u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tx_symbol(tx_symbol),
+      .echo_estimate(echo_estimate),
+      .echo_residual(echo_residual),
+      .err_valid(err_valid),
+      .err_decision(err_decision),
+      .err_slicer_in(err_slicer_in),
+      .err_error(err_error),
+      .loop_mode(loop_mode),
+      .loop_shift(loop_shift),
+      .loop_restart(loop_restart),
+      .loop_freeze(loop_freeze),
+      .loop_force_valid(loop_force_valid),
+      .loop_force_index(loop_force_index),
+      .loop_force_data(loop_force_data),
+      .loop_snap_req(loop_snap_req),
+      .loop_read_index(loop_read_index),
+      .loop_read_data(loop_read_data),
+      .loop_sat_event(loop_sat_event),
+      .timing_role_master(timing_role_master),
+      .timing_slip_fwd(timing_slip_fwd),
+      .timing_slip_bwd(timing_slip_bwd),
+      .cfg_ec(cfg_ec),
+      .cfg_ffe(cfg_ffe),
+      .cfg_tx_active(cfg_tx_active),
+      .cfg_tx_illegal(cfg_tx_illegal)
+  );
+
+`elsif DFY_GLS_DFE_SLICER
+  logic eq_valid;
+  logic signed [Z_W-1:0] eq_data;
+  logic signed [Z_W-1:0] sample_bw_slicer;
+  wire err_valid;
+  wire [$bits(sym_t)-1:0] err_decision;
+  wire signed [Z_W-1:0] err_slicer_in;
+  wire signed [ERR_W-1:0] err_error;
+  logic [$bits(loop_mode_e)-1:0] loop_mode;
+  logic [SHIFT_W-1:0] loop_shift;
+  logic loop_restart;
+  logic loop_freeze;
+  logic loop_force_valid;
+  logic [COEF_IDX_W-1:0] loop_force_index;
+  logic [WORD_W-1:0] loop_force_data;
+  logic loop_snap_req;
+  logic [COEF_IDX_W-1:0] loop_read_index;
+  wire [WORD_W-1:0] loop_read_data;
+  wire loop_sat_event;
+  logic [$bits(dfe_cfg_t)-1:0] cfg_dfe;
+  wire cfg_large_err;
+
+  task automatic drive_inputs(input bit random);
+    eq_valid <= random ? {$urandom, $urandom} : '0;
+    eq_data <= random ? {$urandom, $urandom} : '0;
+    sample_bw_slicer <= random ? {$urandom, $urandom} : '0;
+    loop_mode <= random ? {$urandom, $urandom} : '0;
+    loop_shift <= random ? {$urandom, $urandom} : '0;
+    loop_restart <= random ? {$urandom, $urandom} : '0;
+    loop_freeze <= random ? {$urandom, $urandom} : '0;
+    loop_force_valid <= random ? {$urandom, $urandom} : '0;
+    loop_force_index <= random ? {$urandom, $urandom} : '0;
+    loop_force_data <= random ? {$urandom, $urandom} : '0;
+    loop_snap_req <= random ? {$urandom, $urandom} : '0;
+    loop_read_index <= random ? {$urandom, $urandom} : '0;
+    cfg_dfe <= random ? {$urandom, $urandom} : '0;
+  endtask
+
+  wire [$bits(
+{err_valid, err_decision, loop_sat_event, cfg_large_err}
+)-1:0] control = {
+    err_valid, err_decision, loop_sat_event, cfg_large_err
+  };
+  wire [$bits(
+{err_slicer_in, err_error, loop_read_data}
+)-1:0] data = {
+    err_slicer_in, err_error, loop_read_data
+  };
+
+  dfy_pnr_dfe_slicer u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eq_valid(eq_valid),
+      .eq_data(eq_data),
+      .sample_bw_slicer(sample_bw_slicer),
+      .err_valid(err_valid),
+      .err_decision(err_decision),
+      .err_slicer_in(err_slicer_in),
+      .err_error(err_error),
+      .loop_mode(loop_mode),
+      .loop_shift(loop_shift),
+      .loop_restart(loop_restart),
+      .loop_freeze(loop_freeze),
+      .loop_force_valid(loop_force_valid),
+      .loop_force_index(loop_force_index),
+      .loop_force_data(loop_force_data),
+      .loop_snap_req(loop_snap_req),
+      .loop_read_index(loop_read_index),
+      .loop_read_data(loop_read_data),
+      .loop_sat_event(loop_sat_event),
+      .cfg_dfe(cfg_dfe),
+      .cfg_large_err(cfg_large_err)
+  );
+
+`elsif DFY_GLS_TIMING_RECOVERY
+  wire dsp_rst_n = rst_n;
+  logic sample_valid;
+  logic signed [X_W-1:0] sample_data;
+  logic err_valid;
+  logic [$bits(sym_t)-1:0] err_decision;
+  logic signed [Z_W-1:0] err_slicer_in;
+  logic signed [ERR_W-1:0] err_error;
+  logic [$bits(loop_mode_e)-1:0] timing_mode;
+  logic [SHIFT_W-1:0] timing_kp_shift;
+  logic [SHIFT_W-1:0] timing_ki_shift;
+  logic timing_clear_int;
+  logic timing_cold_start;
+  logic timing_role_master;
+  logic timing_freeze;
+  wire [PI_W-1:0] timing_pi_code;
+  wire signed [FREQ_W-1:0] timing_freq;
+  wire timing_search_done;
+  wire timing_slip_fwd;
+  wire timing_slip_bwd;
+  wire timing_sat_event;
+  logic [$bits(tr_cfg_t)-1:0] cfg_tr;
+  logic [$bits(ffe_cfg_t)-1:0] cfg_ffe;
+
+  task automatic drive_inputs(input bit random);
+    sample_valid <= random ? {$urandom, $urandom} : '0;
+    sample_data <= random ? {$urandom, $urandom} : '0;
+    err_valid <= random ? {$urandom, $urandom} : '0;
+    err_decision <= random ? {$urandom, $urandom} : '0;
+    err_slicer_in <= random ? {$urandom, $urandom} : '0;
+    err_error <= random ? {$urandom, $urandom} : '0;
+    timing_mode <= random ? {$urandom, $urandom} : '0;
+    timing_kp_shift <= random ? {$urandom, $urandom} : '0;
+    timing_ki_shift <= random ? {$urandom, $urandom} : '0;
+    timing_clear_int <= random ? {$urandom, $urandom} : '0;
+    timing_cold_start <= random ? {$urandom, $urandom} : '0;
+    timing_role_master <= random ? {$urandom, $urandom} : '0;
+    timing_freeze <= random ? {$urandom, $urandom} : '0;
+    cfg_tr <= random ? {$urandom, $urandom} : '0;
+    cfg_ffe <= random ? {$urandom, $urandom} : '0;
+  endtask
+
+  wire [$bits(
+{timing_pi_code, timing_search_done, timing_slip_fwd, timing_slip_bwd, timing_sat_event}
+)-1:0] control = {
+    timing_pi_code, timing_search_done, timing_slip_fwd, timing_slip_bwd, timing_sat_event
+  };
+  wire [$bits({timing_freq})-1:0] data = {timing_freq};
+
+  dfy_pnr_timing_recovery u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dsp_rst_n(dsp_rst_n),
+      .sample_valid(sample_valid),
+      .sample_data(sample_data),
+      .err_valid(err_valid),
+      .err_decision(err_decision),
+      .err_slicer_in(err_slicer_in),
+      .err_error(err_error),
+      .timing_mode(timing_mode),
+      .timing_kp_shift(timing_kp_shift),
+      .timing_ki_shift(timing_ki_shift),
+      .timing_clear_int(timing_clear_int),
+      .timing_cold_start(timing_cold_start),
+      .timing_role_master(timing_role_master),
+      .timing_freeze(timing_freeze),
+      .timing_pi_code(timing_pi_code),
+      .timing_freq(timing_freq),
+      .timing_search_done(timing_search_done),
+      .timing_slip_fwd(timing_slip_fwd),
+      .timing_slip_bwd(timing_slip_bwd),
+      .timing_sat_event(timing_sat_event),
+      .cfg_tr(cfg_tr),
+      .cfg_ffe(cfg_ffe)
+  );
+
+`endif
+  // Flops start at X. Inputs stay at zero through reset, so whatever is known when reset is
+  // released came from the reset itself.
+  task automatic check_known(input string when, input bit all_outputs);
+    if ($isunknown(control)) begin
+      $display("gls: control outputs %b %s", control, when);
+      errors++;
+    end
+    if (all_outputs && $isunknown(data)) begin
+      $display("gls: data outputs %b %s", data, when);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    drive_inputs(1'b0);
+    repeat (ResetCycles) @(posedge clk);
+    @(negedge clk);
+    check_known("at the end of reset", 1'b0);
+
+    rst_n = 1'b1;
+    for (int cycle = 0; cycle < RunCycles; cycle++) begin
+      @(posedge clk);
+      drive_inputs(1'b1);
+      @(negedge clk);
+      if (errors < 10) check_known($sformatf("%0d cycles after reset", cycle + 1), 1'b0);
+    end
+    check_known("at the end of the run", 1'b1);
+
+    if (errors == 0) $display("gls: PASS, control outputs known from reset on");
+    else $display("gls: FAIL, %0d unknown samples", errors);
+    $finish;
+  end
+
+endmodule
