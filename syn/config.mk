@@ -1,15 +1,23 @@
-# Dobsonfly-EQ unit layout with the stock OpenROAD flow on IHP SG13G2.
-# DFY_UNIT picks the unit: dfe_slicer, timing_recovery, frontend or echo_canceller.
+# Dobsonfly-EQ layout with the stock OpenROAD flow on IHP SG13G2, one unit at a time.
+# DFY_UNIT picks dfe_slicer, timing_recovery, frontend, echo_canceller or top.
 DFY_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 DFY_UNIT ?= dfe_slicer
 
-export DESIGN_NAME = dfy_pnr_$(DFY_UNIT)
 export DESIGN_NICKNAME = $(DFY_UNIT)
 export PLATFORM = ihp-sg13g2
 
-export VERILOG_FILES = $(addprefix $(DFY_ROOT)/,$(shell sed -e 's/\#.*//' $(DFY_ROOT)/rtl/dfy.f)) \
-  $(DFY_ROOT)/syn/dfy_pnr_$(DFY_UNIT).sv
+export VERILOG_FILES = $(addprefix $(DFY_ROOT)/,$(shell sed -e 's/\#.*//' $(DFY_ROOT)/rtl/dfy.f))
 export SDC_FILE = $(DFY_ROOT)/syn/constraint.sdc
+
+# Units run behind flat-port wrappers. The top at 16 echo and 8 FFE taps is only synthesized,
+# for the gate-level test, because it is too large to route here.
+ifeq ($(DFY_UNIT),top)
+export DESIGN_NAME = dfy_top
+export VERILOG_TOP_PARAMS = EC_TAP_COUNT 16 FFE_TAP_COUNT 8
+else
+export DESIGN_NAME = dfy_pnr_$(DFY_UNIT)
+export VERILOG_FILES += $(DFY_ROOT)/syn/dfy_pnr_$(DFY_UNIT).sv
+endif
 
 # The whole echo canceller is 67k cells. Four taps keep every tap path and the whole tail section.
 ifeq ($(DFY_UNIT),echo_canceller)

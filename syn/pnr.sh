@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Unit-by-unit layout with the stock OpenROAD flow, sign-off of every routed unit and the
-# gate-level reset check of its netlist. Usage: pnr.sh [out_dir] [unit ...]
+# Unit-by-unit layout with the stock OpenROAD flow, sign-off of every routed unit, and the
+# gate-level checks of the routed units and of the synthesized reduced top.
+# Usage: pnr.sh [out_dir] [unit ...]
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(mkdir -p "${1:-$root/build/pnr}" && cd "${1:-$root/build/pnr}" && pwd)
@@ -12,6 +13,21 @@ export TMPDIR=/tmp TERM=${TERM:-xterm}
 [[ $TERM == dumb ]] && TERM=xterm
 cell_models=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 failed=()
+
+# Gate-level run from X: name, netlist, testbench define
+run_gls() {
+  local gls=$out/$1/gls
+  mkdir -p "$gls"
+  if iverilog -g2012 -gno-specify -D"$3" -o "$gls/tb.vvp" "$root/rtl/dfy_pkg.sv" \
+    "$root/dv/gls/dfy_gls_tb.sv" "$2" "$cell_models/sg13g2_stdcell.v" \
+    "$cell_models/sg13g2_udp.v" > "$gls/compile.log" 2>&1 &&
+    vvp -n "$gls/tb.vvp" > "$gls/run.log" 2>&1 && grep -q "^gls: PASS" "$gls/run.log"; then
+    echo "pnr: $1 gate-level reset check PASS"
+  else
+    echo "pnr: $1 gate-level reset check FAIL, see $gls"
+    failed+=("$1")
+  fi
+}
 
 for unit in "${units[@]}"; do
   work=$out/$unit
@@ -70,18 +86,18 @@ PY
   fi
 
   # Routed netlist from X through reset
-  gls=$work/gls
-  mkdir -p "$gls"
-  if iverilog -g2012 -gno-specify -DDFY_GLS_${unit^^} -o "$gls/tb.vvp" "$root/rtl/dfy_pkg.sv" \
-    "$root/dv/gls/dfy_gls_tb.sv" "$results/6_final.v" "$cell_models/sg13g2_stdcell.v" \
-    "$cell_models/sg13g2_udp.v" > "$gls/compile.log" 2>&1 &&
-    vvp -n "$gls/tb.vvp" > "$gls/run.log" 2>&1 && grep -q "^gls: PASS" "$gls/run.log"; then
-    echo "pnr: $unit routed netlist leaves reset with every control output known PASS"
-  else
-    echo "pnr: $unit routed netlist reset check FAIL, see $gls"
-    failed+=("$unit")
-  fi
+  run_gls "$unit" "$results/6_final.v" "DFY_GLS_${unit^^}"
 done
+
+# Reduced top, synthesized only: reset from X and register reset values over APB
+mkdir -p "$out/top"
+if make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DFY_UNIT=top \
+  WORK_HOME="$out/top" NUM_CORES="$cores" synth > "$out/top/flow.log" 2>&1; then
+  run_gls top "$out/top/results/ihp-sg13g2/top/base/1_2_yosys.v" DFY_GLS_TOP
+else
+  echo "pnr: top synthesis stopped, see $out/top/flow.log"
+  failed+=(top)
+fi
 
 if [[ ${#failed[@]} -gt 0 ]]; then
   echo "pnr: failed: ${failed[*]}"

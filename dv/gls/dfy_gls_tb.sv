@@ -1,5 +1,5 @@
 `timescale 1ns / 10ps
-// Gate-level reset check of one routed unit, picked with +define+DFY_GLS_<UNIT>
+// Gate-level check from X of a routed unit or the synthesized top, picked with DFY_GLS_<NAME>
 module dfy_gls_tb;
   import dfy_pkg::*;
 
@@ -409,6 +409,7 @@ module dfy_gls_tb;
   );
 
 `endif
+
   // Flops start at X. Inputs stay at zero through reset, so whatever is known when reset is
   // released came from the reset itself.
   task automatic check_known(input string when, input bit all_outputs);
@@ -430,15 +431,18 @@ module dfy_gls_tb;
 
     rst_n = 1'b1;
     for (int cycle = 0; cycle < RunCycles; cycle++) begin
-      @(posedge clk);
       drive_inputs(1'b1);
       @(negedge clk);
       if (errors < 10) check_known($sformatf("%0d cycles after reset", cycle + 1), 1'b0);
     end
+    drive_inputs(1'b0);
     check_known("at the end of the run", 1'b1);
+`ifdef DFY_GLS_TOP
+    check_registers();
+`endif
 
-    if (errors == 0) $display("gls: PASS, control outputs known from reset on");
-    else $display("gls: FAIL, %0d unknown samples", errors);
+    if (errors == 0) $display("gls: PASS");
+    else $display("gls: FAIL, %0d errors", errors);
     $finish;
   end
 
