@@ -408,6 +408,123 @@ module dfy_gls_tb;
       .cfg_ffe(cfg_ffe)
   );
 
+`elsif DFY_GLS_TOP
+  logic role_master;
+  logic [ADC_W-1:0] adc_data;
+  wire [PI_W-1:0] pi_code;
+  logic [$bits(sym_t)-1:0] tx_symbol;
+  wire [$bits(sym_t)-1:0] rx_symbol;
+  wire rx_valid;
+  wire link_ok;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_DATA_W-1:0] pwdata;
+  wire [APB_DATA_W-1:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire irq;
+
+  // APB stays idle here, the register checks below drive it
+  task automatic drive_inputs(input bit random);
+    role_master = 1'b0;
+    adc_data = random ? {$urandom, $urandom} : '0;
+    tx_symbol = random ? {$urandom, $urandom} : '0;
+    paddr = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    pwdata = '0;
+  endtask
+
+  // Every top-level output counts as control
+  wire [$bits(
+{rx_valid, link_ok, pi_code, rx_symbol, pready, pslverr, irq, prdata}
+)-1:0] control = {
+    rx_valid, link_ok, pi_code, rx_symbol, pready, pslverr, irq, prdata
+  };
+  wire data = 1'b0;
+
+  dfy_top u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .role_master(role_master),
+      .adc_data(adc_data),
+      .pi_code(pi_code),
+      .tx_symbol(tx_symbol),
+      .rx_symbol(rx_symbol),
+      .rx_valid(rx_valid),
+      .link_ok(link_ok),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  // The cell models have no delay, so inputs change at the falling edge and outputs are
+  // sampled 1 ns after it, never at the rising edge where they would race the flops
+  task automatic apb_transfer(input logic [APB_ADDR_W-1:0] address, input logic write,
+                              input logic [APB_DATA_W-1:0] write_data,
+                              output logic [APB_DATA_W-1:0] read_data, output logic error);
+    int waits = 0;
+    @(negedge clk);
+    paddr = address;
+    pwrite = write;
+    pwdata = write_data;
+    psel = 1'b1;
+    penable = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    while (pready !== 1'b1 && waits < 8) begin
+      @(negedge clk);
+      #1;
+      waits++;
+    end
+    read_data = prdata;
+    error = pslverr;
+    if (pready !== 1'b1) begin
+      $display("gls: no pready at address 0x%03h", address);
+      errors++;
+    end
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    pwdata = '0;
+  endtask
+
+  task automatic expect_read(input logic [APB_ADDR_W-1:0] address,
+                             input logic [APB_DATA_W-1:0] expected);
+    logic [APB_DATA_W-1:0] read_data;
+    logic error;
+    apb_transfer(address, 1'b0, '0, read_data, error);
+    if (read_data !== expected || error !== 1'b0) begin
+      $display("gls: read 0x%03h gave 0x%08h error %b, expected 0x%08h", address, read_data, error,
+               expected);
+      errors++;
+    end
+  endtask
+
+  // Reset values from the register map, then a write and readback of IRQ_ENABLE
+  task automatic check_registers();
+    logic [APB_DATA_W-1:0] unused;
+    logic error;
+    expect_read(12'h000, 32'hDF5E_0100);
+    expect_read(12'h004, 32'h0000_0001);
+    expect_read(12'h040, 32'h0000_0002);
+    expect_read(12'h048, 32'h0003_4000);
+    expect_read(12'h050, 32'h00C0_0200);
+    apb_transfer(12'h014, 1'b1, 32'h0000_003F, unused, error);
+    expect_read(12'h014, 32'h0000_003F);
+  endtask
+
 `endif
 
   // Flops start at X. Inputs stay at zero through reset, so whatever is known when reset is
