@@ -68,13 +68,20 @@ Missed targets
   stage instead of 515), and the coefficient bank builds its operand, slip shift, clamp, restart and force as
   one AND-OR per bit (428 cells per tap instead of 486). The rest of the bank is the update adder, the 24 flops
   of each tap and the snapshot shadow with its enable multiplexers. The FFE is 31.8k cells against about 13k.
-- Layout. The reduced top (16 echo taps, 8 FFE taps) is still above the 40k cells at which the requirements ask
-  for reduced sizes or unit-by-unit layout, so ``make pnr`` was run only through floorplan in an earlier
-  build and not at all on this tree. No layout was routed, so the routed-netlist test and the Icarus start
-  from X have not been run either.
+- Layout. ``make pnr`` now lays out the units one at a time, because no top the parameters allow is near 40k
+  cells (49,751 at 4 echo, 4 FFE and 4 DFE taps). The DFE and slicer came first and had reached detailed
+  routing, iteration 0, when these figures were taken. At global routing it had 21,545 cells, 259,521 um2 at
+  49.6 % utilization, +0.54 ns of setup and +0.21 ns of hold slack (worst of both corners, parasitics
+  estimated from the global route). Timing recovery, the front end and the echo canceller at 4 taps were queued
+  behind it and have not been run, and no unit has a routed sign-off or routed-netlist reset check yet. On this
+  shared machine the router's pin access alone took 27 minutes of the global routing step. Note also that the
+  stock flow's synthesis gives many more cells than ``make synth``: 17,607 for the DFE and slicer once its
+  buffers are removed, against 11,666, and 168,751 with buffers for the reduced top, against 72,208 from the
+  ``make synth`` recipe. The reason has not been looked into.
 - Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -720 ns) at the fast
-  corner on flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. Hold repair belongs to the layout.
-  Setup slack at the slow corner is +1.15 ns.
+  corner on flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. In the DFE and slicer layout,
+  clock-tree synthesis added 1,564 hold buffers and left +0.20 ns, the flow's hold margin. Setup slack at
+  the slow corner is +1.15 ns in ``make synth``.
 - Equalizer optimum on long cables. Use case 1 compares the RTL with the model started from the RTL's own
   snapshot, and that comparison is met within 0.3 dB. Against a least-squares fit of the same FFE and DFE
   structure on the same samples, though, the RTL's steady state is 1.4 to 4.7 dB lower, most on the 15 m
