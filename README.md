@@ -113,7 +113,7 @@ run on this tree (29 of 32 finished).
 | Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 134,246 cells, 12,609 flops (missed) | `make synth` |
 | Echo canceller cells per tap, tail section included | <= 740 | 842 (missed) | `make synth` |
 | Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.15 ns | `make synth` |
-| Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns, repaired in layout (below) | `make synth` |
+| Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns, +0.21 ns in the DFE and slicer layout so far (below) | `make synth`, `make pnr` |
 
 Cells per unit from `make synth`: echo canceller 67,377, FFE 31,844, DFE and slicer 11,666, register bank
 7,850, sequencer 7,430, front end 4,327, timing recovery 3,823.
