@@ -145,4 +145,5 @@ map and a write and readback of `IRQ_ENABLE`.
 | Reduced top, synthesized only | 168,751 with buffers | | | | | passed, register reads as specified | `make pnr` top step, run by hand |
 
 The DFE and slicer figures are those of the global routing step, with parasitics estimated from the global
-route, because detailed routing had not finished when they were taken. No unit has been signed off yet.
+route, because detailed routing had not finished when they were taken (iteration 0 ended with 26,152
+violations, iteration 1 was running). No unit has been signed off yet.
