@@ -69,16 +69,16 @@ Missed targets
   one AND-OR per bit (428 cells per tap instead of 486). The rest of the bank is the update adder, the 24 flops
   of each tap and the snapshot shadow with its enable multiplexers. The FFE is 31.8k cells against about 13k.
 - Layout. ``make pnr`` now lays out the units one at a time, because no top the parameters allow is near 40k
-  cells (49,751 at 4 echo, 4 FFE and 4 DFE taps). The DFE and slicer came first. When these figures were
-  taken its detailed routing had ended iteration 0 with 26,152 violations, usual for a first pass, and was in
-  iteration 1. At global routing it had 21,545 cells, 259,521 um2 at
-  49.6 % utilization, +0.54 ns of setup and +0.21 ns of hold slack (worst of both corners, parasitics
-  estimated from the global route). Timing recovery, the front end and the echo canceller at 4 taps were queued
-  behind it and have not been run, and no unit has a routed sign-off or routed-netlist reset check yet. On this
-  shared machine the router's pin access alone took 27 minutes of the global routing step. Note also that the
-  stock flow's synthesis gives many more cells than ``make synth``: 17,607 for the DFE and slicer once its
-  buffers are removed, against 11,666, and 168,751 with buffers for the reduced top, against 72,208 from the
-  ``make synth`` recipe. The reason has not been looked into.
+  cells (49,751 at 4 echo, 4 FFE and 4 DFE taps). The DFE and slicer came first. When these figures were taken
+  its detailed routing had ended iteration 0 with 26,152 violations, usual for a first pass, and was in
+  iteration 1. At global routing it had 21,545 cells, 259,521 um2 at 49.6 % utilization, +0.54 ns of setup and
+  +0.21 ns of hold slack (worst of both corners, parasitics estimated from the global route). Timing recovery,
+  the front end and the echo canceller at 4 taps were queued behind it and have not been run, and no unit has a
+  routed sign-off or routed-netlist reset check yet. On this shared machine the router's pin access alone took
+  27 minutes of the global routing step. Note also that the stock flow's synthesis gives many more cells than
+  ``make synth``: 17,607 for the DFE and slicer once its buffers are removed, against 11,666, and 168,751 with
+  buffers for the reduced top, against 72,208 from the ``make synth`` recipe. The reason has not been looked
+  into.
 - Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -720 ns) at the fast
   corner on flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. In the DFE and slicer layout,
   clock-tree synthesis added 1,564 hold buffers and left +0.20 ns, the flow's hold margin. Setup slack at
