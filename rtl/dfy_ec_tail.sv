@@ -1,7 +1,9 @@
 // Echo tail section: a one-pole shift-and-add recursion u on the symbol just past the last tap,
 // scaled by the adapted gain g and added to the estimate. The recursion has no multiplier in its
 // loop. The product g * u and the gradient e * u each sit alone in a pipeline stage, and a delay
-// line of u keeps the tail state of the error's sample for g's delayed LMS update.
+// line of u keeps the tail state of the error's sample for g's delayed LMS update. g's error is
+// bounded at a few times its own running mean magnitude, so a burst such as a far end that starts
+// inside echo training cannot throw g off.
 module dfy_ec_tail
   import dfy_pkg::*;
 #(
@@ -58,6 +60,9 @@ module dfy_ec_tail
   localparam int unsigned GAIN_SHIFT_MAX = GRADIENT_W + STEP_SHIFT;
   localparam int unsigned GAIN_SHIFT_W = $clog2(GAIN_SHIFT_MAX + 1);
   localparam int unsigned SUM_SHIFT_W = GAIN_SHIFT_W + 1;
+  localparam int unsigned MEAN_W = ERROR_W + EC_TAIL_LEVEL_SHIFT;
+  localparam int unsigned BOUND_W = MEAN_W - EC_TAIL_LEVEL_SHIFT + EC_TAIL_CLIP_SHIFT;
+  localparam logic [MEAN_W-1:0] LevelReset = MEAN_W'(1) << (MEAN_W - 1);
   localparam logic signed [U_W-1:0] One = U_W'(1) <<< EC_TAIL_U_FRAC;
   localparam logic signed [TAIL_W-1:0] TailMax = {1'b0, {(TAIL_W - 1) {1'b1}}};
   localparam logic signed [TAIL_W-1:0] TailMin = {1'b1, {(TAIL_W - 1) {1'b0}}};
@@ -193,6 +198,7 @@ module dfy_ec_tail
   logic signed [UR_W-1:0] regressor_q;
   logic [SHIFT_W-1:0] shift1_q;
   logic [SHIFT_W-1:0] cap1_q;
+  logic [EC_TAIL_K1_W-1:0] floor1_q;
   logic train1_q;
   logic [GAIN_SHIFT_W-1:0] shift2_q;
   logic valid1_q;
@@ -200,6 +206,51 @@ module dfy_ec_tail
   logic valid3_q;
   logic signed [GRADIENT_W-1:0] gradient_q;
   logic signed [STEP_W-1:0] step_q;
+
+  // Error bound of g. The level is the running mean of the bounded magnitudes with
+  // EC_TAIL_LEVEL_SHIFT fraction bits. It starts at its top after reset and restart, so nothing
+  // is clipped until it has seen the errors. Since it averages bounded values, a burst can raise it
+  // by at most 3/256 per error, and a lasting rise of the error still takes it along within a few
+  // hundred errors.
+  logic [MEAN_W-1:0] level_q;
+  logic [BOUND_W-1:0] level_bound;
+  logic [BOUND_W-1:0] bound;
+  logic [ERROR_W-1:0] error_magnitude;
+  logic signed [ERROR_W-1:0] error_bounded;
+  logic [ERROR_W-1:0] kept_magnitude;
+  logic signed [MEAN_W:0] level_delta;
+  logic signed [MEAN_W:0] level_step;
+
+  assign level_bound = BOUND_W'(level_q >> (EC_TAIL_LEVEL_SHIFT - EC_TAIL_CLIP_SHIFT));
+  assign bound = (level_bound < BOUND_W'(EC_TAIL_CLIP_MIN)) ? BOUND_W'(EC_TAIL_CLIP_MIN) : level_bound;
+  assign error_magnitude = error[ERROR_W-1] ? ERROR_W'(-error) : ERROR_W'(error);
+
+  // A clipped error is below 2^(ERROR_W-1) in magnitude, so its bound fits the error's width
+  always_comb begin
+    if (BOUND_W'(error_magnitude) <= bound) begin
+      error_bounded = error;
+    end else if (error[ERROR_W-1]) begin
+      error_bounded = -ERROR_W'(bound);
+    end else begin
+      error_bounded = ERROR_W'(bound);
+    end
+  end
+
+  assign kept_magnitude = error_q[ERROR_W-1] ? ERROR_W'(-error_q) : ERROR_W'(error_q);
+  assign level_delta = $signed(
+      {1'b0, kept_magnitude, EC_TAIL_LEVEL_SHIFT'(0)}
+  ) - $signed(
+      {1'b0, level_q}
+  );
+  assign level_step = level_delta >>> EC_TAIL_LEVEL_SHIFT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      level_q <= LevelReset;
+    end else if (valid1_q) begin
+      level_q <= MEAN_W'($signed({1'b0, level_q}) + level_step);
+    end
+  end
 
   logic signed [GRADIENT_W-1:0] gradient;
 
@@ -217,6 +268,7 @@ module dfy_ec_tail
   logic [UR_W-1:0] magnitude;
   logic [WHOLE_W-1:0] whole;
   logic [LENGTH_W-1:0] length;
+  logic [SUM_SHIFT_W-1:0] power;
   logic [SUM_SHIFT_W-1:0] normalized;
   logic [SUM_SHIFT_W-1:0] offset;
   logic [GAIN_SHIFT_W-1:0] step_shift;
@@ -231,7 +283,10 @@ module dfy_ec_tail
     end
   end
 
-  assign normalized = SUM_SHIFT_W'(shift1_q) + (SUM_SHIFT_W'(length) << 1);
+  // Regularized normalization: below the floor |u| counts as typical
+  assign power = ((SUM_SHIFT_W'(length) << 1) < SUM_SHIFT_W'(floor1_q)) ? SUM_SHIFT_W'(floor1_q) :
+      SUM_SHIFT_W'(length) << 1;
+  assign normalized = SUM_SHIFT_W'(shift1_q) + power;
   assign offset = train1_q ? SUM_SHIFT_W'(EC_TAIL_NORM_TRAIN) : SUM_SHIFT_W'(EC_TAIL_NORM_TRACK);
 
   // The cap is at least EC_TAIL_SHIFT_MARGIN, which is not below either offset, so
@@ -252,6 +307,7 @@ module dfy_ec_tail
       regressor_q <= '0;
       shift1_q <= '0;
       cap1_q <= '0;
+      floor1_q <= '0;
       train1_q <= 1'b0;
       shift2_q <= '0;
       valid1_q <= 1'b0;
@@ -259,10 +315,11 @@ module dfy_ec_tail
       valid3_q <= 1'b0;
       gradient_q <= '0;
     end else begin
-      error_q <= error;
+      error_q <= error_bounded;
       regressor_q <= line_q[entry];
       shift1_q <= shift;
       cap1_q <= SHIFT_W'(32'(k1) + EC_TAIL_SHIFT_MARGIN);
+      floor1_q <= (k1 > EC_TAIL_K1_W'(EC_TAIL_NORM_FLOOR)) ? k1 - EC_TAIL_K1_W'(EC_TAIL_NORM_FLOOR) : '0;
       train1_q <= train;
       valid1_q <= error_valid;
       gradient_q <= gradient;

@@ -44,7 +44,15 @@ package dfy_pkg;
   localparam int unsigned EC_TAIL_SHIFT_MARGIN = 3;
   // Offset of the tail gain's normalized step shift, larger in training where g's loop delay is short
   localparam int unsigned EC_TAIL_NORM_TRAIN = 3;
-  localparam int unsigned EC_TAIL_NORM_TRACK = 1;
+  localparam int unsigned EC_TAIL_NORM_TRACK = 0;
+  // The normalized step takes 2E as at least K1 minus this, about the bit length of u's mean power,
+  // so a small |u| never gets a larger step than a typical one
+  localparam int unsigned EC_TAIL_NORM_FLOOR = 1;
+  // Error bound of the tail gain's update: 2^CLIP_SHIFT times a running mean of the bounded error
+  // magnitudes (LEVEL_SHIFT is both its averaging shift and its fraction bits), at least CLIP_MIN
+  localparam int unsigned EC_TAIL_CLIP_SHIFT = 2;
+  localparam int unsigned EC_TAIL_CLIP_MIN = 8;
+  localparam int unsigned EC_TAIL_LEVEL_SHIFT = 8;
   // Fraction bits of the tail gain's accumulator below the 24-bit gain
   localparam int unsigned EC_TAIL_GAIN_EXTRA = 12;
   // The training wander step's shift is at least K1 minus this, so its corner stays within about two

@@ -64,6 +64,7 @@ module dfy_ec_model
   localparam int Window = TAPS + 1;
   localparam int BubbleLine = 14;
   localparam int TailLine = 28;
+  localparam longint LevelReset = 64'sd1 <<< (SAMPLE_W - 1 + EC_TAIL_LEVEL_SHIFT);
   localparam int ErrorPath = LAT_FE + LAT_FFE_PIPE + LAT_DFE;
 
   longint cycle;
@@ -99,6 +100,8 @@ module dfy_ec_model
   int gain_shift1;
   int gain_offset1;
   int gain_cap1;
+  int gain_floor1;
+  longint gain_level;  // mean of the bounded error magnitudes, EC_TAIL_LEVEL_SHIFT fraction bits
   int gain_shift2;
   logic gain_valid1;
   logic gain_valid2;
@@ -200,6 +203,8 @@ module dfy_ec_model
     gain_shift1 = 0;
     gain_offset1 = 0;
     gain_cap1 = 0;
+    gain_floor1 = 0;
+    gain_level = LevelReset;
     gain_shift2 = 0;
     gain_valid1 = 1'b0;
     gain_valid2 = 1'b0;
@@ -257,6 +262,7 @@ module dfy_ec_model
     longint error_value;
     longint read_value;
     longint error_sample;
+    longint gain_bound;
     logic read_valid;
     logic train;
     logic track;
@@ -451,7 +457,8 @@ module dfy_ec_model
         length++;
         whole = whole >>> 1;
       end
-      gain_shift2 = max_int(gain_shift1 + 2 * length - gain_offset1, gain_cap1);
+      gain_shift2 =
+          max_int(gain_shift1 + max_int(2 * length, gain_floor1) - gain_offset1, gain_cap1);
       gain_product = gain_e * gain_u;
 
       // Error, its sample and the bubble count of this cycle
@@ -462,13 +469,24 @@ module dfy_ec_model
         bubble = !valid_prev;
         for (int j = 0; j <= p - 2; j++) if (bubble_line[j]) bubble = 1'b1;
       end
-      error_value = train ? longint'(residual) : longint'(err_error);
+      error_value  = train ? longint'(residual) : longint'(err_error);
       error_sample = train ? cycle - LAT_FE_RESIDUAL : cycle - ErrorPath - p - longint'(bubble);
-      gain_e = error_value;
+      // Error bound from the level of the errors bounded up to the cycle before last, then the
+      // level takes the error bounded in the last cycle
+      gain_bound   = gain_level >>> (EC_TAIL_LEVEL_SHIFT - EC_TAIL_CLIP_SHIFT);
+      if (gain_bound < longint'(EC_TAIL_CLIP_MIN)) gain_bound = longint'(EC_TAIL_CLIP_MIN);
+      if (restart) begin
+        gain_level = LevelReset;
+      end else if (gain_valid1) begin
+        gain_level += (((gain_e < 0) ? -gain_e : gain_e) * (64'sd1 <<< EC_TAIL_LEVEL_SHIFT) -
+                       gain_level) >>> EC_TAIL_LEVEL_SHIFT;
+      end
+      gain_e = clamp(error_value, -gain_bound, gain_bound);
       gain_u = train ? tail_r_line[LAT_FE_RESIDUAL+1] : tail_r_line[ErrorPath+1+p+int'(bubble)];
       gain_shift1 = int'(shift);
       gain_offset1 = train ? int'(EC_TAIL_NORM_TRAIN) : int'(EC_TAIL_NORM_TRACK);
       gain_cap1 = k1 + EC_TAIL_SHIFT_MARGIN;
+      gain_floor1 = max_int(k1 - int'(EC_TAIL_NORM_FLOOR), 0);
       gain_valid1 = train || (track && err_valid);
       err_sample <= (track && err_valid) ? error_sample : -1;
 

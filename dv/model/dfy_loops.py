@@ -1,5 +1,7 @@
 """Adaptation loops: step rule, gear schedules, echo tail pole and echo training."""
 
+import math
+
 import numpy as np
 from scipy import signal
 
@@ -15,6 +17,14 @@ EC_TAIL_K2_BITS = 5
 EC_TAIL_SHIFT_MARGIN = 3
 EC_TAIL_OFFSET_TRAIN = 3
 EC_TAIL_OFFSET_TRACK = 1
+# 2 E of the normalized step is taken as at least K1 minus this
+EC_TAIL_NORM_FLOOR = 1
+# Error bound of g: 2^CLIP_SHIFT times the mean magnitude of the bounded errors, at least CLIP_MIN
+EC_TAIL_CLIP_SHIFT = 2
+EC_TAIL_CLIP_MIN = 8
+EC_TAIL_LEVEL_SHIFT = 8
+EC_TAIL_LEVEL_FRAC = 8
+EC_TAIL_LEVEL_RESET = 1 << 21
 EC_COEF_LIMIT = 8192.0
 # Training wander shift is at least K1 minus this while the tail section is on
 EC_TAIL_WANDER_OCTAVES = 2
@@ -99,12 +109,14 @@ class TailPole:
         return value
 
     def shift(self, loop_shift, u, training):
-        """shift_g = max(shift + 2 E - O, K1 + margin), E the bit length of whole symbols in |u_r|.
+        """shift_g = max(shift + max(2 E, K1 - 1) - O, K1 + margin), E the bit length of whole symbols
+        in |u_r|.
 
         O is 3 for a training step and 1 for a tracking step.
         """
         offset = EC_TAIL_OFFSET_TRAIN if training else EC_TAIL_OFFSET_TRACK
-        return np.maximum(loop_shift + 2 * magnitude_bits(u) - offset, self.k1 + EC_TAIL_SHIFT_MARGIN)
+        power = np.maximum(2 * magnitude_bits(u), self.k1 - EC_TAIL_NORM_FLOOR)
+        return np.maximum(loop_shift + power - offset, self.k1 + EC_TAIL_SHIFT_MARGIN)
 
     def step(self, loop_shift, u, training):
         """Step factor of g and the mean its rounding adds per update, in SAMPLE per symbol.
@@ -128,6 +140,28 @@ class TailPole:
     def response(self, length):
         """Tail section's echo response per unit g at lags B + TAPS onwards."""
         return self.pole ** np.arange(length) if self.enabled else np.zeros(length)
+
+
+class TailErrorClip:
+    """Bound on the error of g's update, from a running mean of the bounded error magnitudes.
+
+    clip() bounds the error taken in one cycle. update() takes the bounded error taken two cycles
+    earlier, as the unit's level register does.
+    """
+
+    def __init__(self):
+        self.level = EC_TAIL_LEVEL_RESET
+
+    def bound(self):
+        return max(self.level >> (EC_TAIL_LEVEL_FRAC - EC_TAIL_CLIP_SHIFT), EC_TAIL_CLIP_MIN)
+
+    def clip(self, error):
+        bound = self.bound()
+        return min(max(error, -bound), bound)
+
+    def update(self, clipped):
+        target = math.floor(abs(clipped) * (1 << EC_TAIL_LEVEL_FRAC))
+        self.level += (target - self.level) >> EC_TAIL_LEVEL_SHIFT
 
 
 def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
@@ -160,6 +194,8 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
 
     taps = np.zeros(EC_TAPS)
     partial = np.zeros(count + EC_TAPS + 1)
+    clip = TailErrorClip()
+    clipped = np.zeros(count)
     gain = 0.0
     correction = 0.0
     residual = np.zeros(count)
@@ -174,7 +210,7 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
             np.clip(taps, -EC_COEF_LIMIT, EC_COEF_LIMIT, out=taps)
         source = m - TRAIN_DELAY - 1 - TAIL_PIPELINE - TAIL_PRODUCT_LAG
         if tail.enabled and source >= 0:
-            step = tail_factor[source] * residual[source] * u[pad + source] + tail_drift[source]
+            step = tail_factor[source] * clipped[source] * u[pad + source] + tail_drift[source]
             gain = min(max(gain + step, -EC_COEF_LIMIT), EC_COEF_LIMIT)
 
         # Transposed chain: every tap adds its term for the newest symbol
@@ -189,6 +225,11 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
             correction += 2.0**-shift * (residual[m - 2] + step_offset(shift, STEP_PRESCALE["bw"]))
             correction = min(max(correction, -SAMPLE_LIMIT), SAMPLE_LIMIT)
         residual[m] = min(max(target[m] - estimate - correction, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
+
+        # Bound of g's error, with the level of the bounded errors up to m - 2
+        clipped[m] = clip.clip(residual[m])
+        if m >= 1:
+            clip.update(clipped[m - 1])
     return residual / 4.0, taps / 4.0, gain / 4.0
 
 

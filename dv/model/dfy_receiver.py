@@ -9,7 +9,8 @@ from scipy import linalg
 
 from dfy_chain import OffsetLoop, gear_rows, step_offset
 from dfy_design import DFE_TAPS, EC_TAPS, FFE_TAPS
-from dfy_loops import STEP_PRESCALE, TAIL_PIPELINE, TAIL_PRODUCT_LAG, TailPole, gear_shift_per_cycle
+from dfy_loops import (STEP_PRESCALE, TAIL_PIPELINE, TAIL_PRODUCT_LAG, TailErrorClip, TailPole,
+                       gear_shift_per_cycle)
 
 LAT_FE = 5
 LAT_FFE_PIPE = 4
@@ -231,6 +232,8 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
     u_list = u[pad:].tolist()
     symbol_list = symbols.tolist()
     errors = [0.0] * count
+    clip = TailErrorClip()
+    bounded = [0.0] * count
     x_list = [0.0] * count
     decision_list = [0.0] * (count + 1)
 
@@ -247,7 +250,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
             np.maximum(taps, -EC_COEF_LIMIT, out=taps)
         j = m - TAIL_DELAY
         if tail.enabled and j >= max(p, blind_lines):
-            tail_gain += tail_factor[j] * errors[j] * u_list[j - p] + tail_drift[j]
+            tail_gain += tail_factor[j] * bounded[j] * u_list[j - p] + tail_drift[j]
             tail_gain = min(max(tail_gain, -EC_COEF_LIMIT), EC_COEF_LIMIT)
 
         # Transposed chain and tail term
@@ -316,6 +319,11 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
         error = min(max(z - level * decision, -Z_LIMIT), Z_LIMIT - 1)
         errors[m] = error
         e_out[m] = error
+
+        # Bound of g's error, with the level of the bounded errors up to m - 2
+        bounded[m] = clip.clip(error)
+        if m >= 1:
+            clip.update(bounded[m - 1])
 
     return {
         "z": z_out,

@@ -47,6 +47,8 @@ bind dfy_echo_canceller dfy_echo_canceller_chk #(
     .tail_state      (u_tail.state_q),
     .tail_regressor  (u_tail.regressor_q),
     .tail_error      (u_tail.error_q),
+    .tail_error_in   (error_in),
+    .tail_error_valid(step_valid),
     .tail_term       (tail_term),
     .correction      (correction),
     .output_sum      (u_chain.output_sum)

@@ -57,6 +57,8 @@ module dfy_echo_canceller_chk
     input logic signed [ EC_TAIL_U_W-1:0] tail_state,
     input logic signed [        UR_W-1:0] tail_regressor,
     input logic signed [     ERROR_W-1:0] tail_error,
+    input logic signed [     ERROR_W-1:0] tail_error_in,
+    input logic                           tail_error_valid,
     input logic signed [      TAIL_W-1:0] tail_term,
     input logic signed [       FIX_W-1:0] correction,
     input logic signed [   OUT_SUM_W-1:0] output_sum
@@ -582,8 +584,46 @@ module dfy_echo_canceller_chk
   assert property (@(posedge clk) disable iff (!rst_n) sample_ok_q && tail_tracking |->
       longint'(tail_regressor) == ur_line_q[int'(cycle_q - sample_q)+1]);
 
+  // Error of g: bounded at 4 times the checker's own mean of the bounded magnitudes, which
+  // restarts at 2^(ERROR_W - 1)
+  longint clip_level_q;
+  longint clip_bound;
+  longint clip_expected_q;
+  logic   clip_ready_q;
+  logic   clip_valid_q;
+
+  assign clip_bound = (clip_level_q >>> (EC_TAIL_LEVEL_SHIFT - EC_TAIL_CLIP_SHIFT)) <
+      longint'(EC_TAIL_CLIP_MIN) ? longint'(EC_TAIL_CLIP_MIN) :
+      clip_level_q >>> (EC_TAIL_LEVEL_SHIFT - EC_TAIL_CLIP_SHIFT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clip_level_q <= 64'sd1 <<< (ERROR_W - 1 + EC_TAIL_LEVEL_SHIFT);
+      clip_expected_q <= 0;
+      clip_ready_q <= 1'b0;
+      clip_valid_q <= 1'b0;
+    end else begin
+      clip_expected_q <= clamp(longint'(tail_error_in), -clip_bound, clip_bound);
+      clip_ready_q <= 1'b1;
+      clip_valid_q <= tail_error_valid;
+      if (restart) begin
+        clip_level_q <= 64'sd1 <<< (ERROR_W - 1 + EC_TAIL_LEVEL_SHIFT);
+      end else if (clip_valid_q) begin
+        clip_level_q <= clip_level_q + floor_div(
+            ((clip_expected_q < 0) ? -clip_expected_q : clip_expected_q) * (64'sd1 <<< EC_TAIL_LEVEL_SHIFT) -
+              clip_level_q,
+            EC_TAIL_LEVEL_SHIFT
+        );
+      end
+    end
+  end
+
+  a_tail_error_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) clip_ready_q |->
+      longint'(tail_error) == clip_expected_q);
+
   // Step of g: shift from the loop shift, K1 and mode of the error's cycle, bit length of the
-  // regressor in the next
+  // regressor in the next, at least K1 - 1
   logic [SHIFT_W-1:0] gain_shift_q;
   logic gain_train_q;
   logic [EC_TAIL_K1_W-1:0] gain_k1_q;
@@ -595,11 +635,17 @@ module dfy_echo_canceller_chk
     longint magnitude;
     longint product;
     int length;
+    int length_power;
     int step_shift;
     magnitude = (tail_regressor < 0) ? -longint'(tail_regressor) : longint'(tail_regressor);
     length = 0;
     for (int i = 0; i < UR_W; i++) if ((magnitude >> 4) >= (64'sd1 <<< i)) length = i + 1;
-    step_shift = int'(gain_shift_q) + 2 * length -
+    if (2 * length < int'(gain_k1_q) - int'(EC_TAIL_NORM_FLOOR)) begin
+      length_power = int'(gain_k1_q) - int'(EC_TAIL_NORM_FLOOR);
+    end else begin
+      length_power = 2 * length;
+    end
+    step_shift = int'(gain_shift_q) + length_power -
         (gain_train_q ? int'(EC_TAIL_NORM_TRAIN) : int'(EC_TAIL_NORM_TRACK));
     if (step_shift < int'(gain_k1_q) + int'(EC_TAIL_SHIFT_MARGIN)) begin
       step_shift = int'(gain_k1_q) + int'(EC_TAIL_SHIFT_MARGIN);
