@@ -113,6 +113,7 @@ module dfy_ec_tb;
   int tx_active_count = 0;
   int illegal_per_mille = 0;
   real noise_rms = 0.0;
+  real far_amp = 0.0;
   int random_residual = 0;
   int fixed_residual = 0;
   real err_gain = 1.0;
@@ -420,8 +421,12 @@ module dfy_ec_tb;
         echo_bus.residual <= SAMPLE_W'(int'($urandom_range(2 * random_residual)) - random_residual);
       end
       default: begin
-        echo_bus.residual <=
-            SAMPLE_W'(clip_signed(round_real(error_m + noise_rms * gaussian()), SAMPLE_W));
+        echo_bus.residual <= SAMPLE_W'(clip_signed(
+            round_real(
+                error_m + noise_rms * gaussian() + far_amp * real'(int'($urandom_range(2)) - 1)
+            ),
+            SAMPLE_W
+        ));
       end
     endcase
     if (measure) begin
@@ -680,6 +685,7 @@ module dfy_ec_tb;
       "ec_slip_overlap": test_slip_overlap();
       "ec_tail": test_tail();
       "ec_tail_decay": test_tail_decay();
+      "ec_tail_outlier": test_tail_outlier();
       "ec_track_slip": test_track_slip();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

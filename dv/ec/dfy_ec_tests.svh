@@ -902,6 +902,105 @@ task automatic test_tail_decay();
   decay_run(dfy_tb_pkg::ec_tail_word(400.0e3), -1, "400 kHz, negative run");
 endtask
 
+// A far end that starts inside echo training: a burst of large residuals must not throw g off,
+// and a lasting rise of the residual must still reach g
+task automatic test_tail_outlier();
+  localparam real corner_hz = 60.0e3;
+  localparam int Burst = 32;
+  localparam int Span = Burst + 16;
+  gear_table_t gears;
+  logic [31:0] word;
+  real pole;
+  real expected_gain;
+  real quiet_move;
+  real burst_move;
+  real gain_sum;
+  real gain_mean;
+  real relative;
+  longint gain_before;
+  longint history[Span];
+  real bound_after;
+
+  gears = gear_defaults(SCHED_EC_TRAIN);
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_DEF;
+  load_hp_echo(corner_hz, -30.0);
+  word = dfy_tb_pkg::ec_tail_word(corner_hz);
+  set_tail(word);
+  tx_on = 1'b1;
+  illegal_per_mille = 0;
+  noise_rms = 0.5;
+  far_amp = 0.0;
+  residual_source = RES_ECHO;
+  sat_count = 0;
+  tick(6 * int'(1.0 / (1.0 - tail_pole)));
+  for (int g = 0; g < GEAR_COUNT; g++) begin
+    set_mode(MODE_TRAIN, int'(gears[g].shift));
+    tick((gears[g].dwell != 0) ? int'(gears[g].dwell) << DWELL_UNIT_LOG2 : 16384);
+  end
+  pole = tail_pole_of(word);
+  expected_gain = tail_amp * 1024.0 * (1.0 - pole * pole) / (1.0 - pole * tail_pole);
+
+  // Largest move of g over the burst's span in quiet training, for scale
+  quiet_move = 0.0;
+  for (int c = 0; c < 8192; c++) begin
+    tick(1);
+    if (c >= Span) begin
+      real move;
+      move = real'(model_tail_gain - history[c%Span]);
+      if (move < 0.0) move = -move;
+      if (move > quiet_move) quiet_move = move;
+    end
+    history[c%Span] = model_tail_gain;
+  end
+
+  // Far end at 600 SAMPLE for Burst cycles, then the g step pipeline drains
+  gain_before = model_tail_gain;
+  far_amp = 600.0;
+  tick(Burst);
+  far_amp = 0.0;
+  tick(Span - Burst);
+  burst_move = real'(model_tail_gain - gain_before);
+  $display(
+      "ec_tail_outlier: corner %0.0f kHz, best g %0.0f: g moved %0.0f over a %0d-cycle far-end burst of 600 SAMPLE, at most %0.0f in quiet training over the same span",
+      corner_hz / 1.0e3, expected_gain, burst_move, Burst, quiet_move);
+  if (burst_move > 0.02 * (expected_gain < 0.0 ? -expected_gain : expected_gain) + quiet_move ||
+      -burst_move > 0.02 * (expected_gain < 0.0 ? -expected_gain : expected_gain) + quiet_move) begin
+    fail($sformatf("g moved %0.0f over the burst, more than 2 %% of %0.0f above the quiet %0.0f",
+                   burst_move, expected_gain, quiet_move));
+  end
+
+  // Lasting rise of the residual from 0.5 to 24 SAMPLE rms with g forced to 0: the bound must
+  // follow the errors, and g must return to its fit
+  noise_rms = 24.0;
+  force_tap(EC_TAIL_INDEX, 0);
+  tick(2048);
+  bound_after = real'(u_model.gain_level) / real'(1 << (EC_TAIL_LEVEL_SHIFT - EC_TAIL_CLIP_SHIFT));
+  tick(30720);
+  gain_sum = 0.0;
+  for (int c = 0; c < 16384; c++) begin
+    tick(1);
+    gain_sum += real'(model_tail_gain);
+  end
+  gain_mean = gain_sum / 16384.0;
+  relative  = (gain_mean - expected_gain) / expected_gain;
+  $display(
+      "ec_tail_outlier: residual noise raised to 24 SAMPLE rms, g forced to 0: error bound %0.1f SAMPLE after 2048 cycles, mean g %0.0f after 32768 cycles (%0.1f %% from the best)",
+      bound_after, gain_mean, 100.0 * relative);
+  if (bound_after < 2.0 * 24.0) begin
+    fail($sformatf("error bound %0.1f SAMPLE below twice the noise rms after the rise",
+                   bound_after));
+  end
+  if (relative > 0.1 || relative < -0.1) begin
+    fail($sformatf("mean g %0.0f after the rise, expected %0.0f within 10 %%", gain_mean,
+                   expected_gain));
+  end
+  if (sat_count != 0) fail("saturation in the outlier test");
+  noise_rms = 0.0;
+  set_mode(MODE_HOLD, 0);
+  clear_hp_echo();
+endtask
+
 // Tracking across slips: one coefficient read back per cycle, and every error paired with its
 // own sample
 task automatic track_slip_run(input int main_pos);
