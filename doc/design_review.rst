@@ -5,8 +5,9 @@ The plan was reviewed before any RTL by reviewers who had only the requirements 
 concrete cases through it and reported the faults they could show. A second reading of the plan added the
 cases R2-1 and R2-2. When the first build missed ERLE at two coupling corners, the echo tail section, the
 narrower chain and the output slip correction were reviewed the same way by one reviewer who had the
-requirements and the landed echo canceller (DR-13 to DR-16). The later normalization of the tail gain's step
-and the training wander floor of DR-17 came from simulation and have had no separate review. Each fix is
+requirements and the landed echo canceller (DR-13 to DR-16). The later normalization of the tail gain's step,
+the training wander floor of DR-17 and the error bound and step floor of DR-18 came from simulation and
+have had no separate review. Each fix is
 part of the specification. The last column names the test or run that covers the case, and says so plainly
 where that test is not written yet.
 
@@ -152,6 +153,20 @@ where that test is not written yet.
      - ``test-top-erle`` (taps and tail against the applied echo on every profile in both roles, four cases
        20 % off the corner) and ``make accept`` (every profile 20 % off). ``dfy_fe_wander_chk``
        (``a_bw_train_step``).
+   * - DR-18
+     - In the master, the far end starts about 30 symbols before the sequencer ends echo training, and the
+       residual then carries errors up to about 900 SAMPLE. The tail gain's step, normalized to the present
+       \|u\| of 1 to 5 symbols, took g from -0.008 to +0.199 in 6 symbols against a best of -0.148
+       (``holdover-p1``: ERLE 34.4 dB). In tracking, the same normalization scales every error by about
+       1 / \|u\|, and across master slips g strayed between -0.503 and +0.051.
+     - high
+     - g's error is bounded at 4 times a running mean of the bounded error magnitudes (at least 8 SAMPLE),
+       and the normalization takes 2E as at least K1 - 1, about the power of a typical u. The tracking step
+       of g is halved (offset 0). The stability bound of the delayed update is unchanged (echo canceller
+       document, tail gain update and loop delay of the tail gain).
+     - ``test-ec`` (``ec_tail_outlier``: far-end bursts at small \|u\| and a lasting rise of the error;
+       ``ec_tail``). ``test-top-holdover``, ``test-top-drift``, ``test-top-erle``.
+       ``dfy_echo_canceller_chk`` (``a_tail_error_bounded``, ``a_tail_step``).
    * - R2-1
      - The master trains at code 3 and the round trip then shrinks by 12 codes. The code wraps from 0 to 127,
        one far-end symbol is never sampled and the PCS loses its alignment with nothing marked at the ports.

@@ -14,26 +14,11 @@ Failing tests
   LSB, together about 1/12 LSB\ :sup:`2` (0.289 LSB rms) once the mean is removed, and at this echo level
   that alone limits its figure to 39.9 dB. The rest of the residual is about 0.12 LSB rms (47 dB). Taps and
   tail are -50.3 dB from the applied echo and the 80 taps -52.3 dB, and the model's checks pass.
-- ``test:holdover-p1`` With the partner's holdover error at its limit of one code (DR-7), the ERLE of the echo
-  taps and the tail section against the applied echo in window 4 is 34.4 dB against 40 dB (26.8 dB with the
-  earlier tracking gears). SNR (31 dB) and code changes (0 per 1e5 symbols) are on target. The taps are not
-  the cause: a least-squares fit of the 80 taps and the tail to the recorded echo reaches 67.6 dB, and the
-  snapshot taps with the best tail gain for them (-0.148) would give 42.3 dB. The snapshot's own tail gain
-  is -0.277 (+0.185 with the earlier gears). Most of that error comes from the start of window 4. The far
-  end starts about 30 symbols before the master leaves echo training, and in those symbols the residual
-  carries the far-end signal (errors up to about 900 SAMPLE). The taps hardly move, but the tail gain's
-  normalized training step is large while \|u\| is only 1 to 5 symbols, and g went from -0.008 to +0.199
-  in 6 symbols. Tracking then has to undo that. A build whose tracking step of g was 256 times smaller
-  (for this run only) kept g at +0.20 to the end (26.5 dB), so the tracking step only decides how g
-  recovers.
-- ``test:holdover-m1`` Same as ``holdover-p1``, 33.9 dB, tail gain -0.288, 42.5 dB with the best tail gain.
 - ``test:drift-wander`` A 4-code sinusoidal wander of the round trip with a period of 1e5 symbols: the sampling
-  phase lags by up to 4.07 codes against the test's own bound of 3 codes, and the ERLE is 37.6 dB. No link
-  loss or symbol error. The bound takes the dead band's 2.5 codes from a detector slope of 1.2 X per code,
-  but on ``len07_con4`` the code moved only once the phase was about 3.9 codes off, a slope of about 0.77.
-  The ERLE has the cause of ``holdover-p1``: the snapshot taps with the best tail gain reach 43.8 dB, and
-  the snapshot's own tail gain (-0.241 against -0.149) leaves 37.6 dB. With the earlier tracking gears the
-  taps could not follow the 10 code moves (37.0 dB, 37.0 dB with the best tail gain as well).
+  phase lags by up to 4.08 codes against the test's own bound of 3 codes. No link loss or symbol error. The
+  bound takes the dead band's 2.5 codes from a detector slope of 1.2 X per code, but on ``len07_con4`` the
+  code moved only once the phase was about 3.9 codes off, a slope of about 0.77. The ERLE is met (43.7 dB,
+  tail gain -0.152 against a best of -0.149) since the tail gain's error is bounded and its step floored.
 - ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 38.2 and
   23.9 dB after the two slips, no link loss, one symbol error, SNR 30.1 dB. With the earlier tracking gears
   (shift 16, a time constant of about 160,000 symbols at G = 0.61) the taps barely moved over the 17 codes

@@ -75,8 +75,7 @@ module dfy_ec_tail
     $error("dfy_ec_tail delay line shorter than the tracking lag");
   end
 
-  if (EC_TAIL_NORM_TRAIN > EC_TAIL_SHIFT_MARGIN || EC_TAIL_NORM_TRACK > EC_TAIL_SHIFT_MARGIN)
-  begin : g_offset_check
+  if (EC_TAIL_NORM_TRAIN > EC_TAIL_SHIFT_MARGIN) begin : g_offset_check
     $error("dfy_ec_tail step offset larger than the shift margin");
   end
 
@@ -286,10 +285,11 @@ module dfy_ec_tail
   // Regularized normalization: below the floor |u| counts as typical
   assign power = ((SUM_SHIFT_W'(length) << 1) < SUM_SHIFT_W'(floor1_q)) ? SUM_SHIFT_W'(floor1_q) :
       SUM_SHIFT_W'(length) << 1;
-  assign normalized = SUM_SHIFT_W'(shift1_q) + power;
-  assign offset = train1_q ? SUM_SHIFT_W'(EC_TAIL_NORM_TRAIN) : SUM_SHIFT_W'(EC_TAIL_NORM_TRACK);
+  assign normalized = SUM_SHIFT_W'(shift1_q) + power +
+      (train1_q ? '0 : SUM_SHIFT_W'(EC_TAIL_NORM_TRACK));
+  assign offset = train1_q ? SUM_SHIFT_W'(EC_TAIL_NORM_TRAIN) : '0;
 
-  // The cap is at least EC_TAIL_SHIFT_MARGIN, which is not below either offset, so
+  // The cap is at least EC_TAIL_SHIFT_MARGIN, which is not below the training offset, so
   // normalized - offset is only formed when it is not negative.
   always_comb begin
     if (normalized < SUM_SHIFT_W'(cap1_q) + offset) begin

@@ -42,9 +42,10 @@ package dfy_pkg;
   localparam int unsigned EC_TAIL_U_W = 30;
   localparam int unsigned EC_TAIL_U_FRAC = 12;
   localparam int unsigned EC_TAIL_SHIFT_MARGIN = 3;
-  // Offset of the tail gain's normalized step shift, larger in training where g's loop delay is short
+  // The tail gain's normalized step shift is lowered by NORM_TRAIN in training, where g's loop delay
+  // is short, and raised by NORM_TRACK in tracking, where the slicer error's slow part makes g wander
   localparam int unsigned EC_TAIL_NORM_TRAIN = 3;
-  localparam int unsigned EC_TAIL_NORM_TRACK = 0;
+  localparam int unsigned EC_TAIL_NORM_TRACK = 4;
   // The normalized step takes 2E as at least K1 minus this, about the bit length of u's mean power,
   // so a small |u| never gets a larger step than a typical one
   localparam int unsigned EC_TAIL_NORM_FLOOR = 1;

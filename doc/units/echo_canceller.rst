@@ -19,9 +19,9 @@ k reaches the estimate k clocks later, which is why the adaptation loop delay gr
 All 80 coefficients and the tail gain adapt every clock by delayed LMS. In training the error is the echo
 residual that the front end forms while the far end is silent. In tracking it is the slicer error, paired
 with the symbols of the sample that held the FFE main-tap cursor, also across the bubbles of forward slips.
-The step is a power of two set by the sequencer's gear (for the tail gain, scaled down by the present tail
-state and capped by the pole),
-a round-robin leakage pulls the coefficients toward zero at a programmable rate, and freeze, HOLD and a
+The step is a power of two set by the sequencer's gear. For the tail gain it is also scaled down by the
+present tail state and capped by the pole, and its error is bounded at a few times its own running mean.
+A round-robin leakage pulls the coefficients toward zero at a programmable rate, and freeze, HOLD and a
 silent local transmitter stop both.
 
 At a master slip the taps shift by one and the partial sums in flight move one stage, while the tail section
@@ -365,18 +365,27 @@ g adapts by delayed LMS on its true gradient, the tail state of the error's samp
 
 .. math::
 
-   \Delta g = e\; u_r[m]\; 2^{-\mathrm{shift}_g}, \qquad \mathrm{shift}_g = \max(\mathrm{loop.shift} + 2E - O,\
-   K_1 + \mathtt{EC\_TAIL\_SHIFT\_MARGIN}), \quad \mathtt{EC\_TAIL\_SHIFT\_MARGIN} = 3
+   \Delta g = e_b\; u_r[m]\; 2^{-\mathrm{shift}_g}, \qquad \mathrm{shift}_g = \max\big(\mathrm{loop.shift}
+   + \max(2E,\ K_1 - 1) + O,\ K_1 + \mathtt{EC\_TAIL\_SHIFT\_MARGIN}\big)
 
-with the offset O = ``EC_TAIL_NORM_TRAIN`` = 3 for a training step and O = ``EC_TAIL_NORM_TRACK`` = 1
-otherwise. A step is a training step when its error was selected in TRAIN, which is the flag T that also
-picks the taps' training regressor. Training allows the larger offset because g's loop delay is far shorter
-there (see `Loop delay and step range`_). E is the bit length of floor(\|u_r[m]\| / 16), the whole-symbol
-magnitude of the regressor used in that update. So 2^(E-1) <= \|u\| < 2^E symbols, and E = 0 for \|u\|
-below one symbol. For example, u_r = 3200 (200 symbols) gives E = 8, u_r = -24 (1.5 symbols) gives E = 1
-and u_r = 15 gives E = 0. The step is normalized to the present u by a power of two and still capped by the
-pole. Otherwise g has the same error, mode, validity, gate, force, snapshot and leakage as the taps. The
-product needs its own pipeline, so g's step reaches g two cycles after the taps' step of the same error:
+with ``EC_TAIL_SHIFT_MARGIN`` = 3, the offset O = -3 (``EC_TAIL_NORM_TRAIN`` = 3) for a training step and
+O = +4 (``EC_TAIL_NORM_TRACK`` = 4) otherwise, and e_b the bounded error (see `Error bound of g`_). A step
+is a training step when its error was selected in TRAIN, which is the flag T that also picks the taps'
+training regressor. Training allows the larger step because g's loop delay is far shorter there (see `Loop
+delay and step range`_), and tracking takes a much smaller one because the slicer error has a slow part
+that would make g wander. E is the bit length of floor(\|u_r[m]\| / 16), the whole-symbol magnitude of the
+regressor used in that update. So 2^(E-1) <= \|u\| < 2^E symbols, and E = 0 for \|u\| below one symbol.
+For example, u_r = 3200 (200 symbols) gives E = 8, u_r = -24 (1.5 symbols) gives E = 1 and u_r = 15 gives
+E = 0.
+
+The step is normalized to the present u by a power of two, but 2E counts as at least K1 - 1
+(``EC_TAIL_NORM_FLOOR`` = 1). The mean power of u is E[u^2] = (2/3) / (1 - a^2), about 2^K1 / 3, so K1 - 1
+is about the 2E of a typical \|u\| and a small \|u\| never gets a larger step than a typical one. Without
+the floor the step grows as 1 / \|u\| when u passes near zero. Every error is then amplified when \|u\|
+is small, and in tracking g's noise was 3 times larger (see `Why g's step is regularized and its error
+bounded`_). Otherwise g has the same error, mode, validity, gate, force, snapshot and leakage as the taps.
+The product needs its own pipeline, so g's step reaches g two cycles after the taps' step of the same
+error:
 
 .. list-table::
    :header-rows: 1
@@ -385,12 +394,12 @@ product needs its own pipeline, so g's step reaches g two cycles after the taps'
    * - Edge
      - Registers loaded
    * - c+1
-     - E_1 = e(c), M_1 = u_r[m] of the error's sample m (training m = c - 3, tracking m = c - 11 - p(c) -
-       G(c)), H_g1 = ``loop.shift`` and C_g1 = K1 + 3 with ``loop.shift`` and K1 of cycle c, T_g1 = T(c+1),
-       V_g1 = V(c+1)
+     - E_1 = e_b(c), M_1 = u_r[m] of the error's sample m (training m = c - 3, tracking m = c - 11 - p(c) -
+       G(c)), H_g1 = ``loop.shift``, C_g1 = K1 + 3 and F_g1 = max(K1 - 1, 0) with ``loop.shift`` and K1 of
+       cycle c, T_g1 = T(c+1), V_g1 = V(c+1)
    * - c+2
-     - P_g = E_1 M_1 (36 bits, the multiply alone in its cycle), H_g2 = max(H_g1 + 2E - O, C_g1) with E
-       from M_1 and O = 3 if T_g1, 1 otherwise, V_g2 = V_g1
+     - P_g = E_1 M_1 (36 bits, the multiply alone in its cycle), H_g2 = max(H_g1 + max(2E, F_g1) + O, C_g1)
+       with E from M_1 and O = -3 if T_g1, +4 otherwise, V_g2 = V_g1
    * - c+3
      - Δg = clamp_37(floor((P_g + 2^(h-19)) / 2^(h-18))) for h = H_g2 >= 19, clamp_37(P_g 2^(18-h)) for
        h <= 18, V_g3 = V_g2
@@ -416,10 +425,46 @@ the next G is built like a tap, with U_g(c) = A(c) and V_g3(c) and K1(c) != 0:
    24-bit range, so g takes the clamped word and the fraction bits clear.
 
 Then G(c+1) = the result. For example, in training at ``loop.shift`` = 7 and K1 = 6, an error of 40 SAMPLE
-with u_r = 3200 (E = 8) gives shift_g = max(20, 9) = 20, P_g = 128000 and Δg = floor((128000 + 2^1) / 2^2)
-= 32000, that is 7.8 LSB of g. In tracking the same numbers give shift_g = 22 and Δg =
-floor((128000 + 2^3) / 2^4) = 8000. The same error with u_r = 24 (E = 1) gives shift_g = max(6, 9) = 9 in
-training, so P_g = 960 and Δg = 960 x 2^9 = 491520, that is 120 LSB of g.
+(inside its bound) with u_r = 3200 (E = 8) gives shift_g = max(7 + 16 - 3, 9) = 20, P_g = 128000 and
+Δg = floor((128000 + 2^1) / 2^2) = 32000, that is 7.8 LSB of g. In tracking the same numbers give
+shift_g = 27 and Δg = floor((128000 + 2^8) / 2^9) = 250. The same error with u_r = 24 (E = 1) takes 2E
+as K1 - 1 = 5, so shift_g = max(9, 9) = 9 in training, P_g = 960 and Δg = 960 x 2^9 = 491520, that is 120
+LSB of g. In tracking at ``loop.shift`` = 11 it gives shift_g = 20 instead of 17 without the floor.
+
+Error bound of g
+~~~~~~~~~~~~~~~~
+
+The error of g's update is limited to a bound β that follows the error's own level. A level register Λ
+(22 bits, unsigned, ``EC_TAIL_LEVEL_SHIFT`` = 8 fraction bits, in SAMPLE) keeps a running mean of the
+bounded magnitudes over about 256 errors:
+
+.. math::
+
+   eta(c) = \max\Big(\Big\lfloor rac{\Lambda(c)}{64} \Big
+floor,\ 8\Big), \qquad
+   e_b(c) = \minig(\max(e(c), -eta(c)),\ eta(c)ig)
+
+.. math::
+
+   \Lambda(c+1) = \Lambda(c) + \Big\lfloor rac{256\, |E_1(c)| - \Lambda(c)}{256} \Big
+floor
+   \quad 	ext{if } V_{g1}(c)
+
+so β is 4 times the mean (``EC_TAIL_CLIP_SHIFT`` = 2) and at least ``EC_TAIL_CLIP_MIN`` = 8 SAMPLE. Λ holds
+when V_g1 is low. Reset and ``restart`` in cycle c load Λ(c+1) = 2^21, which gives β = 32768, so no error is
+bounded until the level has seen the errors. It then falls to their level within about 2,000 errors. Λ
+runs on every valid error, also while frozen or with the transmitter off. The taps always take e itself.
+E_1 is the bounded error, which the level takes one cycle later, so the bound of cycle c comes from
+the errors taken up to cycle c-2.
+
+For example, with Λ = 512 (a mean of 2 SAMPLE) β is 8, and an error of -900 enters g's product as -8. Λ
+then becomes 512 + floor((2048 - 512) / 256) = 518. For a Gaussian error the bound sits at about 3.2
+standard deviations, so it cuts less than 0.2 % of the errors. Because the level averages bounded
+magnitudes, a burst raises β by at most 3/256 per error (about 1.4 times over 30 errors), while a lasting
+rise of the error takes β along by a factor of 10 in about 200 errors. The change from the training
+residual to the slicer error at the start of window 4 is such a rise.
+
+
 
 Leakage
 ~~~~~~~
@@ -633,17 +678,19 @@ gain and is stable only while
    2^{-\mathrm{shift}_g}\, G\, u^2 < 2 \sin\frac{\pi}{2\,(2 L_g - 1)}
 
 for the present u. The power-of-two normalization keeps that product in a fixed range. With
-2^(E-1) <= \|u\| < 2^E and shift_g >= ``loop.shift`` + 2E - O,
+2^(E-1) <= \|u\| < 2^E and shift_g >= ``loop.shift`` + max(2E, K1 - 1) - O,
 
 .. math::
 
    2^{-\mathrm{shift}_g}\, G\, u^2 < 2^{-(\mathrm{loop.shift} - O)}\, G
 
-whatever u is, that is 2^-(shift-3) in training (G = 1) and 2^-(shift-1) G in tracking. The taps' own bound
-asks 2^-shift G < 1.5 x 2 sin(π / (2 (2 L_79 - 1))). In tracking, any gear that keeps the taps stable keeps
-g's product below twice that bound, which is inside g's bound. In training, g's bound is 7.3 times the taps',
-which leaves room for the offset 3. The smallest shift the taps allow there is 6, and it keeps g's product
-below 2^-3 = 0.125 against 0.209. The default training gears start at shift 7 (below 0.0625).
+whatever u is, that is 2^-(shift-3) in training (G = 1) and 2^-(shift+4) G in tracking. The floor of 2E
+only lowers the product. The taps' own bound asks 2^-shift G < 1.5 x 2 sin(π / (2 (2 L_79 - 1))). In
+tracking, any gear that keeps the taps stable keeps g's product below 1.5 / 16 of that bound, far inside
+g's bound.
+In training, g's bound is 7.3 times the taps', which leaves room for the offset 3. The smallest shift the
+taps allow there is 6, and it keeps g's product below 2^-3 = 0.125 against 0.209. The default training
+gears start at shift 7 (below 0.0625).
 
 .. list-table::
    :header-rows: 1
@@ -663,22 +710,31 @@ below 2^-3 = 0.125 against 0.209. The default training gears start at shift 7 (b
      - 16
      - 0.101
      - 91
-     - 0.052
+     - 0.0016
    * - Tracking, p = 3
      - 19
      - 0.085
      - 94
-     - 0.050
+     - 0.0016
    * - Tracking, p = 15
      - 31
      - 0.051
      - 106
-     - 0.045
+     - 0.0014
 
-Tracking at p = 15 has the least margin (1.15x), and training at shift 6 the next least (1.67x). Wherever
-the pole does not cap the step, the product lies between 2^-(shift+2-O) G and 2^-(shift-O) G. So in
-tracking g converges at about the rate of a tap at the same gear, and in training about four times faster,
-whatever the corner.
+Training at shift 6 has the least margin (1.67x), and tracking keeps at least 36x. Wherever neither the pole
+nor the floor caps the step, the product lies between 2^-(shift+2+O) G and 2^-(shift+O) G. So in training
+g converges about four times faster than a tap at the same gear, and in tracking about 30 to 100 times
+slower, whatever the corner. At G = 0.61 and shift 11 that is a time constant of about 1e5 symbols.
+
+The error bound scales each error by a factor between 0 and 1, so it can only lower the product of a
+step. With a factor that changes from step to step the bound above is no proof, so we ran the delayed loop
+of g alone in the NumPy model at the fastest step allowed, training at shift 6 with L_g = 8, at the 4, 60
+and 400 kHz corners. The level was started low so that the bound was active, g started at 33 times its
+target, and a 100-symbol burst of 50 times the noise came after 20,000 symbols. In all three runs g settled
+at its target within the 60,000 symbols and stayed within its noise afterwards. The same runs in tracking
+at shift 11, G = 32 and L_g = 31 settled as well, both with the offset +4 and with the offset 1 of the
+earlier rule.
 
 The second term caps the step from the pole. The regressor power is E[u^2] = (2/3) / (1 - a^2), about 910
 symbols^2 at the 4 kHz corner, and shift_g >= K1 + 3 keeps μ (2/3) <= 0.1 (1 - a^2) for the worst pole of a
@@ -690,6 +746,68 @@ training wander shift at K1 - 2 or above while the tail section is on, which put
 times the coupling corner (Front end, Training wander and the echo tail section). With the floor,
 the taps and tail of ``make test-top-erle`` came within -43.9 to -54.2 dB of the applied echo on all 16
 nominal cases, against -19.7 dB at worst without it. K1 = 0 leaves the wander loop as it was.
+
+Why g's step is regularized and its error bounded
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the master, the far end starts about 30 symbols before the sequencer sees it and ends echo training.
+In those symbols the training residual carries the far-end signal, with errors up to about 900 SAMPLE,
+while \|u\| may be only a few symbols. A step normalized to the present u alone is then very large. On
+``len07_con4`` (K1 = 7) g went from -0.008 to +0.199 in 6 symbols against a best of about -0.148, and
+tracking had to undo it. The error bound stops this. β stays near 4 times the training residual's mean
+(at least 8 SAMPLE) and can grow only by 3/256 per error, so over the 30 symbols the far end enters g's
+product at a few SAMPLE instead of hundreds. The taps keep the full error, but their step is 2^-13 and
+does not depend on u.
+
+The floor of 2E deals with the other half of the problem. A step normalized to a small \|u\| scales every
+error by about 1 / \|u\|, so g's steps at small \|u\| carry most of its noise. We ran g's loop alone in the
+NumPy model with the master's figures on ``len07_con4`` (slicer error 12 Z rms, G = 0.61, K1 = 7, p = 3).
+The spread of g (in ADC LSB per symbol of u, the unit of the testbench's figures) was 0.029 with the old
+rule and 0.010 with the floor, against a best of about -0.15. With 2,000 of every 20,000 symbols at 5
+times the noise, as after a slip, g strayed up to 0.32 from its best with the old rule and 0.074 with the
+floor. The old rule's spread matches what the master's runs showed across slips.
+
+The tracking step of g is 2^-4 of the normalized one. With the bound, the floor and a tracking offset of 0
+(half the earlier step), ``drift-crossing`` still took g from -0.157 at the end of echo training to -0.25
+within 50,000 symbols of tracking, at a steady rate for 6,000 symbols at a time and with no slip in between.
+That comes from a slow part of the slicer error, which the product with u does not average out within a
+time constant of about 10,000 symbols. With the offset +4 the time constant is about 1e5 symbols at
+G = 0.61, and a slow error moves g 16 times less. g has no reason to move fast in tracking. The tail of
+the echo hardly changes with the sampling phase, and echo training leaves g close to its best now that the
+far end's start cannot throw it off.
+
+In the NumPy model's echo training (``train_echo``, 1.2e5 to 2.07e5 symbols) on six profiles, the floor
+and the bound left the ERLE within 1.3 dB of the old rule (50.6 to 62.4 dB) and the taps and tail within
+1.2 dB (-47.1 to -68.0 dB against the applied echo). With a far end of 225 LSB on the last 30 symbols of
+the same runs, g moved by at most 0.0008 with the bound, against up to 0.39 with the old rule:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Profile (K1)
+     - g trained
+     - g after the far end, old rule
+     - g after the far end, new rule
+   * - len07_con4 (7)
+     - -0.153
+     - -0.226
+     - -0.154
+   * - len15_con4 (5)
+     - -0.870
+     - -1.201
+     - -0.871
+   * - len01_con2 (11)
+     - -0.0048
+     - +0.0225
+     - -0.0046
+   * - len12_con2 (10)
+     - -0.109
+     - -0.086
+     - -0.109
+
+These g values are in LSB per symbol, as the model reports them, and the far end is random ternary
+symbols added to the echo.
 
 Master slips
 ------------
@@ -859,8 +977,11 @@ Checker
    * - ``a_tail_regressor_aligned``
      - every u_r used in an update of g equals the checker's rounded tail state of the same error sample
    * - ``a_tail_step``
-     - Δg equals the rounded, clamped e M_1 2^-shift_g, with shift_g from ``loop.shift``, K1 and the mode of
-       the error's cycle and E from M_1
+     - Δg equals the rounded, clamped E_1 M_1 2^-shift_g, with shift_g from ``loop.shift``, K1 and the mode of
+       the error's cycle and E from M_1, floored at K1 - 1
+   * - ``a_tail_error_bounded``
+     - E_1 equals the error of the cycle before, clamped to β from the checker's own level of the bounded
+       errors
    * - ``a_force_wins``, ``a_force_gain_wins``
      - a force to tap i or to g shows in the next cycle, whatever else happened
    * - ``a_freeze_keeps_state``, ``a_tx_off_keeps_taps``, ``a_no_update_when_off``, ``a_gain_gated``
@@ -880,7 +1001,7 @@ Verification
 The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly, runs a cycle-level model
 written from this document next to the unit and compares ``estimate``, ``read_data``, ``sat_event`` and
 ``tx_illegal`` in every cycle. The checker is bound in every run. Each test runs from random initial state
-(``+verilator+rand+reset+2``) with seed 7. All 13 unit tests pass on this version.
+(``+verilator+rand+reset+2``) with seed 7. All 14 unit tests pass on this version.
 
 .. list-table::
    :header-rows: 1
@@ -939,20 +1060,28 @@ written from this document next to the unit and compares ``estimate``, ``read_da
      - echo with a one-pole high-pass tail at 4 kHz and at 400 kHz, 30 dB below the main echo past the 80
        taps; the default training gears with the taps alone, then again with ``EC_TAIL`` from the corner,
        measured over 65536 samples of the final gear
-     - ERLE 28.9 dB with the taps alone and 61.8 dB with the tail section at 4 kHz, 32.6 and 60.6 dB at
-       400 kHz (target 40 dB); mean g within 1.0 % and 0.0 % of the best gain for the register's pole; g
+     - ERLE 28.9 dB with the taps alone and 62.1 dB with the tail section at 4 kHz, 32.6 and 60.8 dB at
+       400 kHz (target 40 dB); mean g within 1.2 % and 0.0 % of the best gain for the register's pole; g
        never reaches its accumulator limit (peak 4464 and 101410)
    * - ``ec_tail_decay``
      - u driven to +2600 symbols (4 kHz) and -28 symbols (400 kHz) by constant symbols, then the transmitter
        off; g raised to 2^21 before u reaches 0, so any remainder shows in the estimate
      - u exactly 0 after 23187 and 342 cycles, every estimate equal to the direct form, and to the taps alone
        for the 89 and 86 cycles after the transmitter resumes
+   * - ``ec_tail_outlier``
+     - tail at 60 kHz trained through the default gears, then 8 times a far end of 600 SAMPLE (random
+       ternary) on the residual for 32 cycles at the last gear, each starting while \|u\| is below 3 symbols;
+       then the residual noise raised from 0.5 to 24 SAMPLE rms with g forced to 0
+     - g moves by at most 2 LSB over a burst (best g -3138, at most 7 LSB over the same span in quiet
+       training; pass limit 2 % of the best plus the quiet move). The previous rule moved it by up to 1313
+       LSB. The bound reaches 88.8 SAMPLE within 2048 cycles of the rise (pass limit 48) and mean g returns
+       to within 0.7 % of the best
    * - ``ec_track_slip``
      - master tracking (shift 12, G_z = 4, p = 3 and 15) with the tail section at 150 kHz and leakage, 24 slips
        per run in opposite pairs 2, 5 and 40 cycles apart, with their bubbles; a snapshot and one coefficient
        read (all 81 in turn) every cycle
      - every tracking error paired with its own sample (5790 per run), every tracking regressor the symbol of
-       that sample, every word read equal to the model; ERLE 49.3 and 49.1 dB
+       that sample, every word read equal to the model; ERLE 49.3 and 49.0 dB
 
 The top-level echo tests ran with the checkers bound and no assertion fired. The figures are for the step
 of g normalized to the present u and the 36-bit G, with the previous version's in parentheses. The

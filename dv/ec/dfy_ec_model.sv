@@ -484,7 +484,7 @@ module dfy_ec_model
       gain_e = clamp(error_value, -gain_bound, gain_bound);
       gain_u = train ? tail_r_line[LAT_FE_RESIDUAL+1] : tail_r_line[ErrorPath+1+p+int'(bubble)];
       gain_shift1 = int'(shift);
-      gain_offset1 = train ? int'(EC_TAIL_NORM_TRAIN) : int'(EC_TAIL_NORM_TRACK);
+      gain_offset1 = train ? int'(EC_TAIL_NORM_TRAIN) : -int'(EC_TAIL_NORM_TRACK);
       gain_cap1 = k1 + EC_TAIL_SHIFT_MARGIN;
       gain_floor1 = max_int(k1 - int'(EC_TAIL_NORM_FLOOR), 0);
       gain_valid1 = train || (track && err_valid);

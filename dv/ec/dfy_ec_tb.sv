@@ -295,6 +295,7 @@ module dfy_ec_tb;
     longint m;
     real echo_m;
     real error_m;
+    real far_m;
     int code;
     int value;
     int slot;
@@ -421,11 +422,10 @@ module dfy_ec_tb;
         echo_bus.residual <= SAMPLE_W'(int'($urandom_range(2 * random_residual)) - random_residual);
       end
       default: begin
+        // The far end draws its symbol only while it is on, so other tests keep their random stream
+        far_m = (far_amp != 0.0) ? far_amp * real'(int'($urandom_range(2)) - 1) : 0.0;
         echo_bus.residual <= SAMPLE_W'(clip_signed(
-            round_real(
-                error_m + noise_rms * gaussian() + far_amp * real'(int'($urandom_range(2)) - 1)
-            ),
-            SAMPLE_W
+            round_real(error_m + noise_rms * gaussian() + far_m), SAMPLE_W
         ));
       end
     endcase

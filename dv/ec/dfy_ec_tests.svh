@@ -908,6 +908,7 @@ task automatic test_tail_outlier();
   localparam real corner_hz = 60.0e3;
   localparam int Burst = 32;
   localparam int Span = Burst + 16;
+  localparam int Bursts = 8;
   gear_table_t gears;
   logic [31:0] word;
   real pole;
@@ -954,19 +955,30 @@ task automatic test_tail_outlier();
     history[c%Span] = model_tail_gain;
   end
 
-  // Far end at 600 SAMPLE for Burst cycles, then the g step pipeline drains
-  gain_before = model_tail_gain;
-  far_amp = 600.0;
-  tick(Burst);
-  far_amp = 0.0;
-  tick(Span - Burst);
-  burst_move = real'(model_tail_gain - gain_before);
+  // Far end at 600 SAMPLE for Burst cycles, each time while |u| is below 3 symbols where the
+  // normalized step is largest, then the g step pipeline drains
+  burst_move = 0.0;
+  for (int b = 0; b < Bursts; b++) begin
+    real move;
+    tick(4096);
+    while (model_tail_state >= 3 * (1 << EC_TAIL_U_FRAC) ||
+           -model_tail_state >= 3 * (1 << EC_TAIL_U_FRAC)) begin
+      tick(1);
+    end
+    gain_before = model_tail_gain;
+    far_amp = 600.0;
+    tick(Burst);
+    far_amp = 0.0;
+    tick(Span - Burst);
+    move = real'(model_tail_gain - gain_before);
+    if (move < 0.0) move = -move;
+    if (move > burst_move) burst_move = move;
+  end
   $display(
-      "ec_tail_outlier: corner %0.0f kHz, best g %0.0f: g moved %0.0f over a %0d-cycle far-end burst of 600 SAMPLE, at most %0.0f in quiet training over the same span",
-      corner_hz / 1.0e3, expected_gain, burst_move, Burst, quiet_move);
-  if (burst_move > 0.02 * (expected_gain < 0.0 ? -expected_gain : expected_gain) + quiet_move ||
-      -burst_move > 0.02 * (expected_gain < 0.0 ? -expected_gain : expected_gain) + quiet_move) begin
-    fail($sformatf("g moved %0.0f over the burst, more than 2 %% of %0.0f above the quiet %0.0f",
+      "ec_tail_outlier: corner %0.0f kHz, best g %0.0f: g moved at most %0.0f over %0d far-end bursts of 600 SAMPLE for %0d cycles, at most %0.0f in quiet training over the same span",
+      corner_hz / 1.0e3, expected_gain, burst_move, Bursts, Burst, quiet_move);
+  if (burst_move > 0.02 * (expected_gain < 0.0 ? -expected_gain : expected_gain) + quiet_move) begin
+    fail($sformatf("g moved %0.0f over a burst, more than 2 %% of %0.0f above the quiet %0.0f",
                    burst_move, expected_gain, quiet_move));
   end
 

@@ -16,7 +16,7 @@ EC_TAIL_K1_BITS = 4
 EC_TAIL_K2_BITS = 5
 EC_TAIL_SHIFT_MARGIN = 3
 EC_TAIL_OFFSET_TRAIN = 3
-EC_TAIL_OFFSET_TRACK = 1
+EC_TAIL_OFFSET_TRACK = -4
 # 2 E of the normalized step is taken as at least K1 minus this
 EC_TAIL_NORM_FLOOR = 1
 # Error bound of g: 2^CLIP_SHIFT times the mean magnitude of the bounded errors, at least CLIP_MIN
@@ -112,7 +112,7 @@ class TailPole:
         """shift_g = max(shift + max(2 E, K1 - 1) - O, K1 + margin), E the bit length of whole symbols
         in |u_r|.
 
-        O is 3 for a training step and 1 for a tracking step.
+        O is 3 for a training step and -4 for a tracking step.
         """
         offset = EC_TAIL_OFFSET_TRAIN if training else EC_TAIL_OFFSET_TRACK
         power = np.maximum(2 * magnitude_bits(u), self.k1 - EC_TAIL_NORM_FLOOR)

@@ -646,7 +646,7 @@ module dfy_echo_canceller_chk
       length_power = 2 * length;
     end
     step_shift = int'(gain_shift_q) + length_power -
-        (gain_train_q ? int'(EC_TAIL_NORM_TRAIN) : int'(EC_TAIL_NORM_TRACK));
+        (gain_train_q ? int'(EC_TAIL_NORM_TRAIN) : -int'(EC_TAIL_NORM_TRACK));
     if (step_shift < int'(gain_k1_q) + int'(EC_TAIL_SHIFT_MARGIN)) begin
       step_shift = int'(gain_k1_q) + int'(EC_TAIL_SHIFT_MARGIN);
     end
