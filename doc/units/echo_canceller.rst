@@ -440,15 +440,13 @@ bounded magnitudes over about 256 errors:
 
 .. math::
 
-   eta(c) = \max\Big(\Big\lfloor rac{\Lambda(c)}{64} \Big
-floor,\ 8\Big), \qquad
-   e_b(c) = \minig(\max(e(c), -eta(c)),\ eta(c)ig)
+   \beta(c) = \max\Big(\Big\lfloor \frac{\Lambda(c)}{64} \Big\rfloor,\ 8\Big), \qquad
+   e_b(c) = \min\big(\max(e(c), -\beta(c)),\ \beta(c)\big)
 
 .. math::
 
-   \Lambda(c+1) = \Lambda(c) + \Big\lfloor rac{256\, |E_1(c)| - \Lambda(c)}{256} \Big
-floor
-   \quad 	ext{if } V_{g1}(c)
+   \Lambda(c+1) = \Lambda(c) + \Big\lfloor \frac{256\, |E_1(c)| - \Lambda(c)}{256} \Big\rfloor
+   \quad \text{if } V_{g1}(c)
 
 so β is 4 times the mean (``EC_TAIL_CLIP_SHIFT`` = 2) and at least ``EC_TAIL_CLIP_MIN`` = 8 SAMPLE. Λ holds
 when V_g1 is low. Reset and ``restart`` in cycle c load Λ(c+1) = 2^21, which gives β = 32768, so no error is
@@ -463,8 +461,6 @@ standard deviations, so it cuts less than 0.2 % of the errors. Because the level
 magnitudes, a burst raises β by at most 3/256 per error (about 1.4 times over 30 errors), while a lasting
 rise of the error takes β along by a factor of 10 in about 200 errors. The change from the training
 residual to the slicer error at the start of window 4 is such a rise.
-
-
 
 Leakage
 ~~~~~~~
