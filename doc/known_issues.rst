@@ -17,14 +17,15 @@ Failing tests
 - ``test:drift-wander`` A 4-code sinusoidal wander of the round trip with a period of 1e5 symbols: the sampling
   phase lags by up to 4.08 codes against the test's own bound of 3 codes. No link loss or symbol error. The
   bound takes the dead band's 2.5 codes from a detector slope of 1.2 X per code, but on ``len07_con4`` the
-  code moved only once the phase was about 3.9 codes off, a slope of about 0.77. The ERLE is met (43.7 dB,
-  tail gain -0.152 against a best of -0.149) since the tail gain's error is bounded and its step floored.
-- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 38.2 and
-  23.9 dB after the two slips, no link loss, one symbol error, SNR 30.1 dB. With the earlier tracking gears
-  (shift 16, a time constant of about 160,000 symbols at G = 0.61) the taps barely moved over the 17 codes
-  and the ERLE was 10.4 and 14.1 dB. The tail gain is the main cause now: after the second slip it is
-  -0.482 against a best -0.143, and the snapshot taps reach 35.2 dB with the best tail gain. The wrap
-  hysteresis adds to it. It holds the code at 127 until the phase is 8 codes beyond and then walks 8 codes
+  code moved only once the phase was about 3.9 codes off, a slope of about 0.77. The ERLE is met (42.1 dB)
+  since the tail gain's error is bounded and its step floored. The tail gain ends at -0.113 against a best
+  of -0.149 for the snapshot taps, which would give 43.7 dB.
+- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 38.4 and
+  35.4 dB after the two slips, no link loss, one symbol error, SNR 30.0 dB. With the earlier tracking gears (shift 16, a time constant of about 160,000
+  symbols at G = 0.61) the taps barely moved over the 17 codes and the ERLE was 10.4 and 14.1 dB, and
+  before the tail gain's error was bounded it was 38.2 and 23.9 dB. The tail gain is no longer the cause.
+  It is -0.165 after both slips, and after the second slip the best tail gain for the snapshot taps
+  (-0.147) gives 35.4 dB as well. The wrap hysteresis is the main cause now. It holds the code at 127 until the phase is 8 codes beyond and then walks 8 codes
   at once, a step of about -12 dB of the echo. With the full-duplex hysteresis set to 0 in a run with the
   earlier settling time of 2,000 symbols, so that the dead band alone guarded the wrap, the taps with the
   best tail gain gave 34.7 dB after the second slip instead of 28.2 dB.

@@ -428,11 +428,11 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        programmed one. ``make test`` runs the 16 nominal cases and the mismatched corners of
        ``slave-len10_con3`` and ``master-len15_con4``, ``make accept`` all 48. These runs are not shortened,
        because the canceller's slow modes need the 2e5 symbols. With the training wander floor of the front
-       end, ``make test-top-erle`` gave an ERLE of 41.4 to 52.5 dB on 15 of 16 nominal cases and 39.2 dB on
-       the slave at 4 kHz (the rounding floor of the residual alone limits that case to 39.9 dB), the 80
-       taps -48.4 to -57.4 dB from the applied response and taps and tail in the model -43.9 to -54.2 dB on
-       all 16. The four
-       mismatched-corner cases met both targets (ERLE 44.5 to 51.6 dB, taps and tail -45.6 to -52.4 dB). Of
+       end and the error bound and step floor of the tail gain (DR-18), ``make test-top-erle`` gave an ERLE
+       of 41.4 to 52.6 dB on 15 of 16 nominal cases and 39.2 dB on the slave at 4 kHz (the rounding floor of
+       the residual alone limits that case to 39.9 dB), the 80 taps -49.7 to -59.9 dB from the applied
+       response and taps and tail in the model -44.7 to -58.6 dB on all 16. The four mismatched-corner cases
+       met both targets (ERLE 44.8 to 51.7 dB, taps and tail -43.7 to -52.6 dB). Of
        the 32 mismatched-corner runs of ``make accept``, run as single targets, all met the taps and tail
        target (-44.6 to -55.8 dB) and 30 the ERLE, with the two slave runs at 4 kHz at 39.2 and 39.3 dB.
      - Use case 2

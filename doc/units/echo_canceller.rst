@@ -739,8 +739,8 @@ given K1. It binds only while \|u\| is small, where the normalized step would be
 In training, g adapts on the same residual as the front end's training wander correction, and a wander
 loop far above the coupling corner takes the slow error that g needs. The front end therefore keeps the
 training wander shift at K1 - 2 or above while the tail section is on, which puts its corner within a few
-times the coupling corner (Front end, Training wander and the echo tail section). With the floor,
-the taps and tail of ``make test-top-erle`` came within -43.9 to -54.2 dB of the applied echo on all 16
+times the coupling corner (Front end, Training wander and the echo tail section). With the wander floor,
+and with g's error bound and step floor below, the taps and tail of ``make test-top-erle`` came within -44.7 to -58.6 dB of the applied echo on all 16
 nominal cases, against -19.7 dB at worst without it. K1 = 0 leaves the wander loop as it was.
 
 Why g's step is regularized and its error bounded
@@ -1112,6 +1112,30 @@ others are from the offset 1 in both modes:
    * - ``make test-top-regs``
      - pass, with ``EC_TAIL`` in the read and write table (reset 0, bits 0x00011F0F)
 
+With g's error bound, the floor of 2E and the tracking offset +4, we ran the runs below with the checkers
+bound. No assertion fired. The previous version's figures are in parentheses, and the best tail gain is
+the least-squares one for the snapshot taps over the test's measurement window. Tail gains are in ADC LSB
+per symbol of u.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Result
+   * - ``make test-top-erle`` (20 cases)
+     - ERLE 41.4 to 52.6 dB on 15 of the 16 nominal cases and 39.2 dB on erle-slave-len01_con2 (39.2 dB),
+       44.8 to 51.7 dB on the four cases 20 % off the corner; taps and tail -44.7 to -58.6 dB (-43.9 to
+       -54.2 dB) against the applied echo on the nominal cases and -43.7 to -52.6 dB on the others
+   * - ``holdover-p1``, ``holdover-m1``
+     - ERLE 42.3 and 42.4 dB (34.4 and 33.9 dB), g -0.162 in both (-0.277 and -0.288), best g -0.148
+       (42.6 dB)
+   * - ``drift-wander``
+     - ERLE 42.1 dB (37.6 dB), g -0.113 (-0.241), best g -0.149 (43.7 dB)
+   * - ``drift-crossing``
+     - ERLE 38.4 and 35.4 dB after the two slips (38.2 and 23.9 dB), g -0.165 after both (-0.482 after the
+       second), best g after the second slip -0.147 (35.4 dB)
+
 Implementation
 --------------
 
@@ -1153,6 +1177,10 @@ placement:
      - 66,595
      - 7,312
      - 832 cells per tap with the tail section, against the budget of 740
+
+The error bound of g (the 22-bit level, the bound's compare and the clamp of the error) came after these
+figures and has not been synthesized. It adds 26 flops (the level and the registered floor of 2E) to
+``dfy_ec_tail``.
 
 The coefficient bank builds the operand of each tap's adder, and then the slip shift, the clamp, restart
 and force of each tap's next value, as one AND-OR per bit over shared buses. A sum is clamped where it is

@@ -96,9 +96,9 @@ run on this tree (all 32, as single targets).
 | Same runs: slicer SNR, lock point against the model's Mueller-Muller prediction | >= 21 dB, 1 code | 33.1 dB, within 0.1 code | `test-top-ppm` |
 | ERLE (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 42.2 and 50.3 dB | `test-top-echo` |
 | ERLE at the 150 and 300 kHz corners, echo taps against the applied response | >= 40 dB, <= -35 dB | 44.6 and 51.9 dB, -48.4 and -57.4 dB | `test-top-corner` |
-| ERLE, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 41.4 to 52.5 dB on 15 of 16, 39.2 dB on the slave at 4 kHz (missed, the rounding floor of the testbench's residual limits it to 39.9 dB) | `test-top-erle` |
-| Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -48.4 to -57.4 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
-| Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -43.9 to -54.2 dB | `test-top-erle` |
+| ERLE, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 41.4 to 52.6 dB on 15 of 16, 39.2 dB on the slave at 4 kHz (missed, the rounding floor of the testbench's residual limits it to 39.9 dB) | `test-top-erle` |
+| Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -49.7 to -59.9 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
+| Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -44.7 to -58.6 dB | `test-top-erle` |
 | Real corner 20 % above and below the programmed one: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | taps and tail -44.6 to -55.8 dB on all 32, ERLE 41.1 to 52.5 dB on 30, 39.2 and 39.3 dB on the slave at 4 kHz (missed) | `test-top-erle` (four cases), `make accept` (ERLE runs only) |
 | Slave cold start from random state at -200, 0 and +200 ppm: symbols to `link_ok` | <= 150,000 | 101,904 | `test-top-cold` |
 | Link loss after a 20 dB burst, a 1 ms open cable and an echo-path step, both roles | <= 2,000 symbols | 546 to 681, retrain without reset | `test-top-disturb` |
