@@ -29,11 +29,12 @@ Failing tests
   at once, a step of about -12 dB of the echo. With the full-duplex hysteresis set to 0 in a run with the
   earlier settling time of 2,000 symbols, so that the dead band alone guarded the wrap, the taps with the
   best tail gain gave 34.7 dB after the second slip instead of 28.2 dB.
-- ``test:drift-revolutions`` (``make accept``) Eight slips at one code per 1,000 symbols: ERLE 25.7 to 39.1 dB
-  after the slips against 40 dB, with the tail gain between -0.503 and +0.051 against a best of about
-  -0.148. No link loss, 3 symbol errors (at most 32 allowed), SNR 28.5 dB over the run. At this rate the
-  taps lag the drift by about 5 codes, about -16 dB of the echo, so the ERLE can only return once the
-  drift stops. The earlier tracking gears gave 3 link losses and an SNR of 12.8 dB.
+- ``test:drift-revolutions`` (``make accept``) Eight slips at one code per 1,000 symbols: ERLE 34.5 to 40.6 dB
+  after the slips against 40 dB (met after one of them). No link loss, 3 symbol errors (at most 32
+  allowed), SNR 28.4 dB over the run. The tail gain stays between -0.179 and -0.170 against a best of
+  about -0.148 (it was -0.503 to +0.051, with ERLE 25.7 to 39.1 dB, before its error was bounded). At this
+  rate the taps lag the drift by about 5 codes, about -16 dB of the echo, so the ERLE can only return once
+  the drift stops. The earlier tracking gears gave 3 link losses and an SNR of 12.8 dB.
 
 All 32 ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
 (``corner_m20``) the programmed one were run on this tree, as single make targets. Taps and tail came within

@@ -1135,6 +1135,8 @@ per symbol of u.
    * - ``drift-crossing``
      - ERLE 38.4 and 35.4 dB after the two slips (38.2 and 23.9 dB), g -0.165 after both (-0.482 after the
        second), best g after the second slip -0.147 (35.4 dB)
+   * - ``drift-revolutions`` (``make accept``)
+     - ERLE 34.5 to 40.6 dB after the eight slips (25.7 to 39.1 dB), g -0.179 to -0.170 (-0.503 to +0.051)
 
 Implementation
 --------------
