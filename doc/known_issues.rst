@@ -77,8 +77,9 @@ Features and tests not run
   above); its use case 1 cases at 1e6 symbols were run on an earlier build only for ``steady-slave-len07_con4``
   and ``steady-master-len15_con4`` (both on target); the 1e6-symbol ``ppm`` and ``test-top-disturb-long``
   runs and ``drift-slow`` were not run. ``drift-revolutions`` was run alone (see above).
-- The tail gain's normalized step came from simulation after the design review of the tail section, and has
-  had no review of its own.
+- The tail gain's normalized step, the floor of that normalization and the bound on its error came from
+  simulation after the design review of the tail section, and have had no review of their own. The error
+  bound has not been through ``make synth``, ``make coverage`` or ``make mutants``.
 - After a 20 dB burst that still covers the start of window 1 (``loss_burst``), the slave does not qualify in
   that schedule, so ``link_ok`` returns only after the next schedule restart (about 233k symbols after the
   burst, 102k after the restart, inside the 150,000 of the specification). The slave does not lock at a wrong
