@@ -761,7 +761,8 @@ NumPy model with the master's figures on ``len07_con4`` (slicer error 12 Z rms, 
 The spread of g (in ADC LSB per symbol of u, the unit of the testbench's figures) was 0.029 with the old
 rule and 0.010 with the floor, against a best of about -0.15. With 2,000 of every 20,000 symbols at 5
 times the noise, as after a slip, g strayed up to 0.32 from its best with the old rule and 0.074 with the
-floor. The old rule's spread matches what the master's runs showed across slips.
+floor. The old rule's figure is about what ``drift-revolutions`` showed across its slips (-0.503 to
++0.051). Both rules were run here with the tracking offset 1.
 
 The tracking step of g is 2^-4 of the normalized one. With the bound, the floor and a tracking offset of 0
 (half the earlier step), ``drift-crossing`` still took g from -0.157 at the end of echo training to -0.25
@@ -770,12 +771,14 @@ That comes from a slow part of the slicer error, which the product with u does n
 time constant of about 10,000 symbols. With the offset +4 the time constant is about 1e5 symbols at
 G = 0.61, and a slow error moves g 16 times less. g has no reason to move fast in tracking. The tail of
 the echo hardly changes with the sampling phase, and echo training leaves g close to its best now that the
-far end's start cannot throw it off.
+far end's start cannot throw it off. The slow step does not remove the drift, though. In ``drift-wander``
+g still went from about -0.16 to -0.113 over 2e5 symbols against a best of -0.149, which costs 1.6 dB of
+ERLE there (42.1 against 43.7 dB).
 
 In the NumPy model's echo training (``train_echo``, 1.2e5 to 2.07e5 symbols) on six profiles, the floor
 and the bound left the ERLE within 1.3 dB of the old rule (50.6 to 62.4 dB) and the taps and tail within
 1.2 dB (-47.1 to -68.0 dB against the applied echo). With a far end of 225 LSB on the last 30 symbols of
-the same runs, g moved by at most 0.0008 with the bound, against up to 0.39 with the old rule:
+the same runs, g moved by at most 0.0008 with the bound, against up to 0.35 with the old rule:
 
 .. list-table::
    :header-rows: 1
