@@ -772,7 +772,7 @@ time constant of about 10,000 symbols. With the offset +4 the time constant is a
 G = 0.61, and a slow error moves g 16 times less. g has no reason to move fast in tracking. The tail of
 the echo hardly changes with the sampling phase, and echo training leaves g close to its best now that the
 far end's start cannot throw it off. The slow step does not remove the drift, though. In ``drift-wander``
-g still went from about -0.16 to -0.113 over 2e5 symbols against a best of -0.149, which costs 1.6 dB of
+g still ended at -0.113 after 2e5 symbols of tracking against a best of -0.149, which costs 1.6 dB of
 ERLE there (42.1 against 43.7 dB).
 
 In the NumPy model's echo training (``train_echo``, 1.2e5 to 2.07e5 symbols) on six profiles, the floor
