@@ -318,7 +318,7 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        taps and the tail section against the applied echo at least 40 dB (as in ``cold_start_master``), and
        zero code changes, because the far end stays inside the dead band of 2 codes.
      - Use case 3, use case 2
-     - DR-7
+     - DR-7, DR-18
    * - ``role_change``
      - ``test-top-role``
      - Slave at +200 and -200 ppm on ``len07_con4`` with the link up. ``role_master`` goes high and the cable
