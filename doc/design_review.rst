@@ -9,7 +9,8 @@ requirements and the landed echo canceller (DR-13 to DR-16). The rules that chan
 the same way by one reviewer with the requirements and the plan (DR-18 to DR-20). They are the normalized step
 of the tail gain, the training wander floor of DR-17, the echo tracking gears at shift 11, the FFE and DFE
 gear rows, and the sequencer's WAIT rule after a retrain with the delayed ``tx_settled`` term of
-``far_present``. Each fix is part of the specification. The last column names the test or run that covers the
+``far_present``. The error bound and step floor of the tail gain (DR-21) came from simulation after that
+review and have had no separate review. Each fix is part of the specification. The last column names the test or run that covers the
 case, and says so plainly where that test is not written yet.
 
 .. list-table::
@@ -191,6 +192,20 @@ case, and says so plainly where that test is not written yet.
        gain rather than from the taps'.
      - No test covers it yet. A ``test-ec`` case with leakage on in TRACK would check that g keeps its
        value.
+   * - DR-21
+     - In the master, the far end starts about 30 symbols before the sequencer ends echo training, and the
+       residual then carries errors up to about 900 SAMPLE. The tail gain's step, normalized to the present
+       \|u\| of 1 to 5 symbols, took g from -0.008 to +0.199 in 6 symbols against a best of -0.148
+       (``holdover-p1``: ERLE 34.4 dB). In tracking, the same normalization scales every error by about
+       1 / \|u\|, and across master slips g strayed between -0.503 and +0.051.
+     - high
+     - g's error is bounded at 4 times a running mean of the bounded error magnitudes (at least 8 SAMPLE),
+       and the normalization takes 2E as at least K1 - 1, about the power of a typical u. The tracking step
+       of g is 2^-4 of the normalized one (offset +4). The stability bound of the delayed update is
+       unchanged (echo canceller document, tail gain update and loop delay of the tail gain).
+     - ``test-ec`` (``ec_tail_outlier``: far-end bursts at small \|u\| and a lasting rise of the error;
+       ``ec_tail``). ``test-top-holdover``, ``test-top-drift``, ``test-top-erle``.
+       ``dfy_echo_canceller_chk`` (``a_tail_error_bounded``, ``a_tail_step``).
    * - R2-1
      - The master trains at code 3 and the round trip then shrinks by 12 codes. The code wraps from 0 to 127,
        one far-end symbol is never sampled and the PCS loses its alignment with nothing marked at the ports.

@@ -9,44 +9,31 @@ check target. Figures were taken from ``make test`` on this tree unless a line s
 Failing tests
 -------------
 
-- ``test:holdover-p1`` With the partner's holdover error at its limit of one code (DR-7), the ERLE of the echo
-  taps and the tail section against the applied echo in window 4 is 34.4 dB against 40 dB (26.8 dB with the
-  earlier tracking gears). SNR (31 dB) and code changes (0 per 1e5 symbols) are on target. The taps are not
-  the cause: a least-squares fit of the 80 taps and the tail to the recorded echo reaches 67.6 dB, and the
-  snapshot taps with the best tail gain for them (-0.148) would give 42.3 dB. The snapshot's own tail gain
-  is -0.277 (+0.185 with the earlier gears). Most of that error comes from the start of window 4. The far
-  end starts about 30 symbols before the master leaves echo training, and in those symbols the residual
-  carries the far-end signal (errors up to about 900 SAMPLE). The taps hardly move, but the tail gain's
-  normalized training step is large while \|u\| is only 1 to 5 symbols, and g went from -0.008 to +0.199
-  in 6 symbols. Tracking then has to undo that. A build whose tracking step of g was 256 times smaller
-  (for this run only) kept g at +0.20 to the end (26.5 dB), so the tracking step only decides how g
-  recovers.
-- ``test:holdover-m1`` Same as ``holdover-p1``, 33.9 dB, tail gain -0.288, 42.5 dB with the best tail gain.
 - ``test:drift-wander`` A 4-code sinusoidal wander of the round trip with a period of 1e5 symbols: the sampling
-  phase lags by up to 4.07 codes against the test's own bound of 3 codes, and the ERLE is 37.6 dB. No link
-  loss or symbol error. The bound takes the dead band's 2.5 codes from a detector slope of 1.2 X per code,
-  but on ``len07_con4`` the code moved only once the phase was about 3.9 codes off, a slope of about 0.77.
-  The ERLE has the cause of ``holdover-p1``: the snapshot taps with the best tail gain reach 43.8 dB, and
-  the snapshot's own tail gain (-0.241 against -0.149) leaves 37.6 dB. With the earlier tracking gears the
-  taps could not follow the 10 code moves (37.0 dB, 37.0 dB with the best tail gain as well).
-- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 38.2 and
-  23.9 dB after the two slips, no link loss, one symbol error, SNR 30.1 dB. With the earlier tracking gears
-  (shift 16, a time constant of about 160,000 symbols at G = 0.61) the taps barely moved over the 17 codes
-  and the ERLE was 10.4 and 14.1 dB. The tail gain is the main cause now: after the second slip it is
-  -0.482 against a best -0.143, and the snapshot taps reach 35.2 dB with the best tail gain. The wrap
-  hysteresis adds to it. It holds the code at 127 until the phase is 8 codes beyond and then walks 8 codes
+  phase lags by up to 4.08 codes against the test's own bound of 3 codes. No link loss or symbol error. The
+  bound takes the dead band's 2.5 codes from a detector slope of 1.2 X per code, but on ``len07_con4`` the
+  code moved only once the phase was about 3.9 codes off, a slope of about 0.77. The ERLE is met (42.1 dB)
+  since the tail gain's error is bounded and its step floored. The tail gain ends at -0.113 against a best
+  of -0.149 for the snapshot taps, which would give 43.7 dB.
+- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 38.4 and
+  35.4 dB after the two slips, no link loss, one symbol error, SNR 30.0 dB. With the earlier tracking gears (shift 16, a time constant of about 160,000
+  symbols at G = 0.61) the taps barely moved over the 17 codes and the ERLE was 10.4 and 14.1 dB, and
+  before the tail gain's error was bounded it was 38.2 and 23.9 dB. The tail gain is no longer the cause.
+  It is -0.165 after both slips, and after the second slip the best tail gain for the snapshot taps
+  (-0.147) gives 35.4 dB as well. The wrap hysteresis is the main cause now. It holds the code at 127 until the phase is 8 codes beyond and then walks 8 codes
   at once, a step of about -12 dB of the echo. With the full-duplex hysteresis set to 0 in a run with the
   earlier settling time of 2,000 symbols, so that the dead band alone guarded the wrap, the taps with the
   best tail gain gave 34.7 dB after the second slip instead of 28.2 dB.
-- ``test:drift-revolutions`` (``make accept``) Eight slips at one code per 1,000 symbols: ERLE 25.7 to 39.1 dB
-  after the slips against 40 dB, with the tail gain between -0.503 and +0.051 against a best of about
-  -0.148. No link loss, 3 symbol errors (at most 32 allowed), SNR 28.5 dB over the run. At this rate the
-  taps lag the drift by about 5 codes, about -16 dB of the echo, so the ERLE can only return once the
-  drift stops. The earlier tracking gears gave 3 link losses and an SNR of 12.8 dB.
+- ``test:drift-revolutions`` (``make accept``) Eight slips at one code per 1,000 symbols: ERLE 34.5 to 40.6 dB
+  after the slips against 40 dB (met after one of them). No link loss, 3 symbol errors (at most 32
+  allowed), SNR 28.4 dB over the run. The tail gain stays between -0.179 and -0.170 against a best of
+  about -0.148 (it was -0.503 to +0.051, with ERLE 25.7 to 39.1 dB, before its error was bounded). At this
+  rate the taps lag the drift by about 5 codes, about -16 dB of the echo, so the ERLE can only return once
+  the drift stops. The earlier tracking gears gave 3 link losses and an SNR of 12.8 dB.
 
 All 32 ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
-(``corner_m20``) the programmed one were run on this tree, as single make targets, while the ERLE was still
-taken on the slicer input. Taps and tail came within -44.6 to -55.8 dB of the applied echo in all of them,
+(``corner_m20``) the programmed one were run as single make targets on a build before the tail gain's error
+bound (DR-21), while the ERLE was still taken on the slicer input. Taps and tail came within -44.6 to -55.8 dB of the applied echo in all of them,
 and the ERLE was 41.1 to 52.5 dB in 30. The two slave runs on ``len01_con2`` were run again with the ERLE at
 the echo subtraction and now pass (46.3 dB for ``corner_m20`` and 45.9 dB for ``corner_p20``, against 39.3 and
 39.2 dB on the slicer input). The other 28 have not been run with the new measurement.
@@ -110,8 +97,9 @@ Features and tests not run
   above); its use case 1 cases at 1e6 symbols were run on an earlier build only for ``steady-slave-len07_con4``
   and ``steady-master-len15_con4`` (both on target); the 1e6-symbol ``ppm`` and ``test-top-disturb-long``
   runs and ``drift-slow`` were not run. ``drift-revolutions`` was run alone (see above).
-- The tail gain's normalized step came from simulation after the design review of the tail section, and has
-  had no review of its own.
+- The tail gain's normalized step, the floor of that normalization and the bound on its error came from
+  simulation after the design review of the tail section, and have had no review of their own. The error
+  bound has not been through ``make synth``, ``make coverage`` or ``make mutants``.
 - After a 20 dB burst that still covers the start of window 1 (``loss_burst``), the slave does not qualify in
   that schedule, so ``link_ok`` returns only after the next schedule restart (about 233k symbols after the
   burst, 102k after the restart, inside the 150,000 of the specification). The slave does not lock at a wrong

@@ -340,7 +340,7 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        taps and the tail section against the applied echo at least 40 dB (as in ``cold_start_master``), and
        zero code changes, because the far end stays inside the dead band of 2 codes.
      - Use case 3, use case 2
-     - DR-7
+     - DR-7, DR-21
    * - ``role_change``
      - ``test-top-role``
      - Slave at +200 and -200 ppm on ``len07_con4`` with the link up. ``role_master`` goes high and the cable
@@ -463,13 +463,15 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        (``-corner_p20``, ``EC_TAIL`` from corner / 1.2) and 20 % below (``-corner_m20``, corner / 0.8) the
        programmed one. ``make test`` runs the 16 nominal cases and the mismatched corners of
        ``slave-len10_con3`` and ``master-len15_con4``, ``make accept`` all 48. These runs are not shortened,
-       because the canceller's slow modes need the 2e5 symbols. ``make test-top-erle`` gave an ERLE of 46.2
-       to 57.8 dB on the 16 nominal cases (39.2 to 52.5 dB on the slicer input, lowest on the slave at
-       4 kHz), the 80 taps -48.4 to -57.4 dB from the applied response and taps and tail in the model -43.9
-       to -54.2 dB. The four mismatched-corner cases gave 49.0 to 55.7 dB, taps and tail -45.6 to -52.4 dB.
-       Of the 32 mismatched-corner runs of ``make accept``, run as single targets when the ERLE was still
-       taken on the slicer input, all met the taps and tail target (-44.6 to -55.8 dB) and 30 the ERLE. The
-       other two, the slave at 4 kHz, were run again and pass with 46.3 and 45.9 dB.
+       because the canceller's slow modes need the 2e5 symbols. With the training wander floor of the front
+       end and the error bound and step floor of the tail gain (DR-21), ``make test-top-erle`` gave an ERLE at
+       the echo subtraction of 46.2 to 57.8 dB on the 16 nominal cases (39.2 to 52.5 dB on the slicer input,
+       lowest on the slave at 4 kHz), the 80 taps -49.7 to -59.9 dB from the applied response and taps and
+       tail in the model -44.7 to -58.6 dB. The four mismatched-corner cases met both targets. Of the 32
+       mismatched-corner runs of ``make accept``, run as single targets before the error bound of the tail
+       gain and while the ERLE was still taken on the slicer input, all met the taps and tail target (-44.6 to
+       -55.8 dB) and 30 the ERLE. The other two, the slave at 4 kHz, were run again with the ERLE at the echo
+       subtraction and pass with 46.3 and 45.9 dB.
      - Use case 2
      - DR-5, DR-6
 
