@@ -207,6 +207,7 @@ package dfy_pkg;
     logic [PI_W-1:0] force_code;
     logic [PI_W-1:0] hysteresis;
     logic [3:0]      dead_band;
+    logic [3:0]      freq_limit;
     logic [15:0]     search_dwell;
   } tr_cfg_t;
 
@@ -383,6 +384,11 @@ package dfy_pkg;
   localparam int unsigned TR_CFG_HYST_LSB = 0;
   localparam int unsigned TR_CFG_DEAD_BAND_LSB = 8;
   localparam int unsigned TR_DEAD_BAND_W = 4;
+  localparam int unsigned TR_CFG_FREQ_LIMIT_LSB = 12;
+  localparam int unsigned TR_FREQ_LIMIT_W = 4;
+
+  // One step of the frequency limit is 2^17 LSB of freq, 61 ppm
+  localparam int unsigned TR_FREQ_LIMIT_SHIFT = 17;
   localparam int unsigned TR_CFG_SEARCH_DWELL_LSB = 16;
   localparam int unsigned TR_SEARCH_DWELL_W = 16;
   localparam int unsigned MSE_SHIFT_W = 4;
@@ -414,7 +420,8 @@ package dfy_pkg;
   localparam logic [X_W-2:0] AGC_TARGET_DEF = 9'd100;
   localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_INIT_DEF = 14'd1024;
   localparam logic [PI_W-1:0] TR_HYST_DEF = 7'd8;
-  localparam logic [3:0] TR_DEAD_BAND_DEF = 4'd2;
+  localparam logic [3:0] TR_DEAD_BAND_DEF = 4'd1;
+  localparam logic [3:0] TR_FREQ_LIMIT_DEF = 4'd7;
   localparam logic [15:0] TR_SEARCH_DWELL_DEF = 16'd512;
   localparam logic [SHIFT_W-1:0] LEAK_SHIFT_DEF = 5'd0;
   localparam logic [15:0] LEAK_INTERVAL_DEF = 16'd256;

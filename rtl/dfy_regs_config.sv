@@ -114,6 +114,7 @@ module dfy_regs_config
       tr_cfg.force_code <= '0;
       tr_cfg.hysteresis <= TR_HYST_DEF;
       tr_cfg.dead_band <= TR_DEAD_BAND_DEF;
+      tr_cfg.freq_limit <= TR_FREQ_LIMIT_DEF;
       tr_cfg.search_dwell <= TR_SEARCH_DWELL_DEF;
 
       for (int s = 0; s < NUM_SCHED; s++) begin
@@ -208,6 +209,7 @@ module dfy_regs_config
         ): begin
           tr_cfg.hysteresis <= wdata[TR_CFG_HYST_LSB+:PI_W];
           tr_cfg.dead_band <= wdata[TR_CFG_DEAD_BAND_LSB+:TR_DEAD_BAND_W];
+          tr_cfg.freq_limit <= wdata[TR_CFG_FREQ_LIMIT_LSB+:TR_FREQ_LIMIT_W];
           tr_cfg.search_dwell <= wdata[TR_CFG_SEARCH_DWELL_LSB+:TR_SEARCH_DWELL_W];
         end
         reg_word(REG_SEQ_TIMEOUT_ECHO): seq_cfg.win_timeout_echo <= wdata[DWELL_W-1:0];
@@ -286,6 +288,7 @@ module dfy_regs_config
       ): begin
         rdata[TR_CFG_HYST_LSB+:PI_W] = tr_cfg.hysteresis;
         rdata[TR_CFG_DEAD_BAND_LSB+:TR_DEAD_BAND_W] = tr_cfg.dead_band;
+        rdata[TR_CFG_FREQ_LIMIT_LSB+:TR_FREQ_LIMIT_W] = tr_cfg.freq_limit;
         rdata[TR_CFG_SEARCH_DWELL_LSB+:TR_SEARCH_DWELL_W] = tr_cfg.search_dwell;
       end
       reg_word(REG_SEQ_TIMEOUT_ECHO): rdata[DWELL_W-1:0] = seq_cfg.win_timeout_echo;

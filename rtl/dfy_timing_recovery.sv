@@ -2,6 +2,8 @@
 // The detector compares the front-end output with the final decisions, so no adaptive
 // tap sits inside the loop. The slew limiter follows the phase of the loop filter one
 // step per clock, unless a force or the master's coarse search owns the code target.
+// The master's wrap hysteresis only acts while the loop updates without the dead band,
+// because that is the only case in which the code can dither across the wrap.
 module dfy_timing_recovery
   import dfy_pkg::*;
 (
@@ -47,7 +49,7 @@ module dfy_timing_recovery
   assign phase_load = !tracking;
   assign update_en = tracking && !timing.freeze && (timing.mode != MODE_HOLD);
   assign dead_band_en = tracking && master && (timing.mode == MODE_TRACK_FD);
-  assign hysteresis_en = tracking && master;
+  assign hysteresis_en = tracking && master && (timing.mode == MODE_TRACK) && !timing.freeze;
 
   always_comb begin
     if (forced) target_code = cfg.tr.force_code;
@@ -79,6 +81,7 @@ module dfy_timing_recovery
       .update_en (update_en),
       .kp_shift  (timing.kp_shift),
       .ki_shift  (timing.ki_shift),
+      .freq_limit(cfg.tr.freq_limit),
       .clear_int (timing.clear_int),
       .cold_start(timing.cold_start),
       .phase_load(phase_load),

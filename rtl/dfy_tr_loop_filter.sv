@@ -1,8 +1,9 @@
 // Proportional-integral loop filter and modular phase register of the timing loop.
 // The first stage scales the detector error by 2^-kp_shift and 2^-ki_shift, the
 // second adds them to the phase and the frequency. The phase wraps modulo one UI and
-// only the frequency saturates. While the slew limiter holds the code against the
-// phase, the frequency holds and the phase leaks toward the code instead of winding up.
+// only the frequency saturates, at its full range or at the programmed limit. While the
+// slew limiter holds the code against the phase, the frequency holds and the phase leaks
+// toward the code instead of winding up.
 module dfy_tr_loop_filter
   import dfy_pkg::*;
 #(
@@ -15,6 +16,7 @@ module dfy_tr_loop_filter
     input  logic                      update_en,
     input  logic        [SHIFT_W-1:0] kp_shift,
     input  logic        [SHIFT_W-1:0] ki_shift,
+    input  logic [TR_FREQ_LIMIT_W-1:0] freq_limit,
     input  logic                      clear_int,
     input  logic                      cold_start,
     input  logic                      phase_load,
@@ -55,6 +57,8 @@ module dfy_tr_loop_filter
   logic signed [PHASE_ACC_W-1:0] leak;
   logic signed [PHASE_ACC_W-1:0] advance;
   logic signed [       FREQ_W:0] freq_sum;
+  logic signed [       FREQ_W:0] freq_high;
+  logic signed [       FREQ_W:0] freq_low;
   logic                          freq_sat;
 
   // Stage 1: gain shifts
@@ -89,7 +93,19 @@ module dfy_tr_loop_filter
   assign freq_clear = clear_int || cold_start;
   assign freq_hold  = phase_load || code_held;
   assign freq_sum   = (FREQ_W + 1)'(freq) + (FREQ_W + 1)'(inc_q);
-  assign freq_sat   = (freq_sum > FREQ_MAX) || (freq_sum < FREQ_MIN);
+
+  // Programmed limit, or the full range for a limit of 0
+  always_comb begin
+    if (freq_limit == '0) begin
+      freq_high = FREQ_MAX;
+      freq_low  = FREQ_MIN;
+    end else begin
+      freq_high = (FREQ_W + 1)'({freq_limit, TR_FREQ_LIMIT_SHIFT'(0)});
+      freq_low  = -(FREQ_W + 1)'({freq_limit, TR_FREQ_LIMIT_SHIFT'(0)});
+    end
+  end
+
+  assign freq_sat = (freq_sum > freq_high) || (freq_sum < freq_low);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -97,8 +113,8 @@ module dfy_tr_loop_filter
     end else if (freq_clear) begin
       freq <= '0;
     end else if (!freq_hold) begin
-      if (freq_sum > FREQ_MAX) freq <= FREQ_W'(FREQ_MAX);
-      else if (freq_sum < FREQ_MIN) freq <= FREQ_W'(FREQ_MIN);
+      if (freq_sum > freq_high) freq <= FREQ_W'(freq_high);
+      else if (freq_sum < freq_low) freq <= FREQ_W'(freq_low);
       else freq <= FREQ_W'(freq_sum);
     end
   end
@@ -117,7 +133,8 @@ module dfy_tr_loop_filter
     end
   end
 
-  assign phase_code = phase[PHASE_ACC_W-1-:PI_W];
+  // Round to the nearest code, so the dead band is the same width on both sides
+  assign phase_code = phase[PHASE_ACC_W-1-:PI_W] + PI_W'(phase[STEP_FRAC_W-1]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) sat_event <= 1'b0;

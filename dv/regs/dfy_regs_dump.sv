@@ -158,6 +158,7 @@ module dfy_regs_dump;
     field("AGC_CFG_GAIN_INIT", AGC_CFG_GAIN_INIT_LSB, AGC_GAIN_W);
     field("TR_CFG_HYSTERESIS", TR_CFG_HYST_LSB, PI_W);
     field("TR_CFG_DEAD_BAND", TR_CFG_DEAD_BAND_LSB, TR_DEAD_BAND_W);
+    field("TR_CFG_FREQ_LIMIT", TR_CFG_FREQ_LIMIT_LSB, TR_FREQ_LIMIT_W);
     field("TR_CFG_SEARCH_DWELL", TR_CFG_SEARCH_DWELL_LSB, TR_SEARCH_DWELL_W);
     show("SEQ_TIMEOUT_MASK", mask(0, DWELL_W));
     show("MSE_CFG_SHIFT_MASK", mask(0, MSE_SHIFT_W));
@@ -196,6 +197,7 @@ module dfy_regs_dump;
     show("TR_CFG_RESET",
          word_t'(TR_HYST_DEF) << TR_CFG_HYST_LSB |
                          word_t'(TR_DEAD_BAND_DEF) << TR_CFG_DEAD_BAND_LSB |
+                         word_t'(TR_FREQ_LIMIT_DEF) << TR_CFG_FREQ_LIMIT_LSB |
                          word_t'(TR_SEARCH_DWELL_DEF) << TR_CFG_SEARCH_DWELL_LSB);
     show("SEQ_TIMEOUT_ECHO_RESET", word_t'(TIMEOUT_ECHO_DEF));
     show("SEQ_TIMEOUT_ACQ_RESET", word_t'(TIMEOUT_ACQ_DEF));

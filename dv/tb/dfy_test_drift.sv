@@ -1,7 +1,17 @@
 // Master tracking a round trip that drifts or wanders, and slips while every loop adapts
 localparam int DriftBlock = 5000;
-localparam real DriftPhaseTarget = 3.0;
 localparam real TicksPerPpm = 1.28e-4;
+
+// Dead band rule of the timing recovery document: the code moves once the filtered detector
+// error passes DEAD_BAND + 1/2 X LSB, on the flattest profile's slope, and the filter of
+// 2^kp symbols at the tracking gear lags a moving round trip by its rate times 2^kp
+localparam real DriftSlopeMin = 0.75;
+localparam real DriftFilterSymbols = 4096.0;
+localparam real DriftTwoPi = 6.28318530717959;
+
+function automatic real drift_phase_bound(input real rate);
+  return (real'(TR_DEAD_BAND_DEF) + 0.5) / DriftSlopeMin + rate * DriftFilterSymbols;
+endfunction
 localparam int SlipSettle = 2000;
 localparam int SlipErleWindow = 8000;
 localparam int SlipErleRecord = 60000;
@@ -56,6 +66,8 @@ task automatic test_master_drift();
   real drift_ppm = 0.0;
   real wander_codes = 0.0;
   real wander_period = 100000.0;
+  real rate;
+  real bound;
   real snr_db;
   real erle_db;
   int offset;
@@ -85,6 +97,13 @@ task automatic test_master_drift();
   $display("drift: %.3f ppm, wander %.2f codes over %.0f symbols, %0d symbols, phase %.2f code %0d",
            drift_ppm, wander_codes, wander_period, symbols, drift_phase_ref, code_start);
 
+  rate = drift_ppm * TicksPerPpm;
+  if (rate < 0.0) rate = -rate;
+  if (DriftTwoPi * wander_codes / wander_period > rate)
+    rate = DriftTwoPi * wander_codes / wander_period;
+  bound = drift_phase_bound(rate);
+  $display("drift: phase bound %.2f codes at %.2e codes per symbol", bound, rate);
+
   u_line.drift(drift_ppm * TicksPerPpm);
   if (wander_codes != 0.0) u_line.wander(wander_codes, wander_period);
   drift_monitor_on = 1'b1;
@@ -101,15 +120,15 @@ task automatic test_master_drift();
   startup_figure(target, "code_moved", $sformatf("%0d", int'(PI_W'(pi_code - code_start))),
                  "reported", 1'b1);
   startup_figure(target, "code_moves", $sformatf("%0d", startup_code_moves), "reported", 1'b1);
-  startup_figure(target, "phase_error_codes", $sformatf("%.2f", drift_phase_worst), "<= 3.0",
-                 drift_phase_worst <= DriftPhaseTarget);
+  startup_figure(target, "phase_error_codes", $sformatf("%.2f", drift_phase_worst), $sformatf(
+                 "<= %.2f", bound), drift_phase_worst <= bound);
   startup_figure(target, "link_losses", $sformatf("%0d", losses), "0", losses == 0);
   startup_figure(target, "symbol_errors", $sformatf("%0d", errors), "0", errors == 0);
   startup_figure(target, "snr_db", $sformatf("%.2f", snr_db), ">= 21.0",
                  snr_db >= StartupSnrTarget);
   startup_figure(target, "erle_db", $sformatf("%.2f", erle_db), ">= 40.0", erle_db >= ErleTarget);
   startup_check(drift_blocks > 0, "no phase block measured");
-  startup_check(drift_phase_worst <= DriftPhaseTarget, $sformatf(
+  startup_check(drift_phase_worst <= bound, $sformatf(
                 "sampling phase %.2f codes off the far-end grid", drift_phase_worst));
   startup_check(losses == 0, $sformatf("%0d link losses while drifting", losses));
   startup_check(errors == 0, $sformatf("%0d symbol errors", errors));

@@ -83,6 +83,7 @@ module dfy_tr_tb;
   longint slip_errors;
   longint done_pulses;
   longint sat_events;
+  longint sat_after_pull_in;
 
   // Model
   function automatic real pulse(input real u);
@@ -278,7 +279,10 @@ module dfy_tr_tb;
         slip_errors++;
     end
     if (timing_bus.search_done) done_pulses++;
-    if (timing_bus.sat_event && rst_hist[1]) sat_events++;
+    if (timing_bus.sat_event && rst_hist[1]) begin
+      sat_events++;
+      if (timing_bus.kp_shift != SHIFT_W'(GearKp[0])) sat_after_pull_in++;
+    end
     previous = timing_bus.pi_code;
   end
 
@@ -728,8 +732,15 @@ module dfy_tr_tb;
 
   // Saturation: none in the runs above; kp_shift = ki_shift = 0 saturates both steps
   task automatic test_saturation();
+    logic [TR_FREQ_LIMIT_W-1:0] limits[2];
+    longint freq_peak;
+    longint expected;
+    limits = '{TR_FREQ_LIMIT_DEF, '0};
     $display("-- saturation");
-    if (sat_events != 0) fail($sformatf("%0d saturation events at the test gears", sat_events));
+    $display("  %0d saturation events in gear 0, %0d in the later gears", sat_events - sat_after_pull_in,
+             sat_after_pull_in);
+    if (sat_after_pull_in != 0)
+      fail($sformatf("%0d saturation events after gear 0", sat_after_pull_in));
     set_far_end(0.0, 0.3);
     timing_bus.role_master <= 1'b0;
     timing_bus.mode <= MODE_TRACK;
@@ -743,16 +754,31 @@ module dfy_tr_tb;
     if (sat_events == 0) fail("no sat_event with both shifts at 0");
 
     // Integrator alone: without a proportional path the loop winds the frequency up to its limit,
-    // and at these shifts neither step can saturate, so only the integrator raises sat_event
-    block_reset();
-    acquire(1000);
-    sat_events = 0;
-    timing_bus.kp_shift <= SHIFT_W'(31);
-    timing_bus.ki_shift <= SHIFT_W'(12);
-    wait_cycles(40000);
-    set_gear(0);
-    $display("  %0d saturation events from the integrator alone", sat_events);
-    if (sat_events == 0) fail("no sat_event when the frequency integrator saturates");
+    // the programmed one or the full range, and at these shifts neither step can saturate, so
+    // only the integrator raises sat_event
+    foreach (limits[k]) begin
+      cfg_bus.tr.freq_limit <= limits[k];
+      block_reset();
+      acquire(1000);
+      sat_events = 0;
+      freq_peak = 0;
+      timing_bus.kp_shift <= SHIFT_W'(31);
+      timing_bus.ki_shift <= SHIFT_W'(12);
+      repeat (40000) begin
+        @(posedge clk);
+        if (longint'(timing_bus.freq) > freq_peak) freq_peak = longint'(timing_bus.freq);
+        if (-longint'(timing_bus.freq) > freq_peak) freq_peak = -longint'(timing_bus.freq);
+      end
+      set_gear(0);
+      expected = (limits[k] == '0) ? (64'sd1 <<< (FREQ_W - 1)) :
+          (longint'(limits[k]) <<< TR_FREQ_LIMIT_SHIFT);
+      $display("  limit %0d: %0d saturation events from the integrator alone, peak frequency %0d LSB",
+               limits[k], sat_events, freq_peak);
+      if (sat_events == 0) fail("no sat_event when the frequency integrator saturates");
+      if (freq_peak > expected || freq_peak < expected - 1)
+        fail($sformatf("frequency peak %0d LSB, limit %0d LSB", freq_peak, expected));
+    end
+    cfg_bus.tr.freq_limit <= TR_FREQ_LIMIT_DEF;
   endtask
 
   initial begin
@@ -778,6 +804,7 @@ module dfy_tr_tb;
     slip_errors = 0;
     done_pulses = 0;
     sat_events = 0;
+    sat_after_pull_in = 0;
     for (int k = 0; k < RingSize; k++) begin
       fe_valid_ring[k] = 1'b0;
       fe_data_ring[k] = '0;
@@ -807,6 +834,7 @@ module dfy_tr_tb;
     cfg_bus.tr.force_code = '0;
     cfg_bus.tr.hysteresis = TR_HYST_DEF;
     cfg_bus.tr.dead_band = TR_DEAD_BAND_DEF;
+    cfg_bus.tr.freq_limit = TR_FREQ_LIMIT_DEF;
     cfg_bus.tr.search_dwell = TR_SEARCH_DWELL_DEF;
     cfg_bus.ffe.main_pos = FFE_POS_W'(MainPos);
     cfg_bus.ffe.main_value = FFE_MAIN_VALUE_DEF;

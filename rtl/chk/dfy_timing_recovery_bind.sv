@@ -22,6 +22,7 @@ bind dfy_timing_recovery dfy_timing_recovery_chk #(
     .prop        (u_loop_filter.prop_q),
     .inc         (u_loop_filter.inc_q),
     .freq        (timing.freq),
+    .freq_limit  (cfg.tr.freq_limit),
     .freq_hold   (u_loop_filter.freq_hold),
     .freq_clear  (u_loop_filter.freq_clear),
     .accumulate  (u_search.accumulate),

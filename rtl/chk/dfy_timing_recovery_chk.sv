@@ -27,6 +27,7 @@ module dfy_timing_recovery_chk
     input logic signed [   PROP_W-1:0] prop,
     input logic signed [   FREQ_W-1:0] inc,
     input logic signed [   FREQ_W-1:0] freq,
+    input logic [TR_FREQ_LIMIT_W-1:0] freq_limit,
     input logic                        freq_hold,
     input logic                        freq_clear,
     input logic                        accumulate,
@@ -56,6 +57,7 @@ module dfy_timing_recovery_chk
   logic        [          4:0] seen_pipe       [ALIGN_LAT];
   logic                        history_known;
   logic signed [      X_W-1:0] expected_cursor;
+  longint                      freq_high;
 
   function automatic longint clamp(input longint value, input longint low, input longint high);
     if (value > high) return high;
@@ -195,6 +197,9 @@ module dfy_timing_recovery_chk
       scaled_step($past(det_error), $past(ki_shift)), FreqMin, FreqMax
   ) : 0));
 
+  // Programmed frequency limit, full range for 0
+  assign freq_high = (freq_limit == '0) ? FreqMax : longint'(freq_limit) <<< TR_FREQ_LIMIT_SHIFT;
+
   a_freq_no_wrap :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
       unit_run
@@ -203,7 +208,9 @@ module dfy_timing_recovery_chk
   ) && !$past(
       freq_hold
   ) |-> longint'(freq) == clamp(
-      longint'($past(freq)) + longint'($past(inc)), FreqMin, FreqMax
+      longint'($past(freq)) + longint'($past(inc)),
+      ($past(freq_limit) == '0) ? FreqMin : -$past(freq_high),
+      $past(freq_high)
   ));
 
   a_freq_hold :
