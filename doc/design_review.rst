@@ -6,7 +6,8 @@ concrete cases through it and reported the faults they could show. A second read
 cases R2-1 and R2-2. When the first build missed ERLE at two coupling corners, the echo tail section, the
 narrower chain and the output slip correction were reviewed the same way by one reviewer who had the
 requirements and the landed echo canceller (DR-13 to DR-16). The later normalization of the tail gain's step
-came from simulation and has had no separate review. Each fix is part of the specification. The last column names the test or run that covers
+came from simulation and has had no separate review, and so did the timing rules DR-17 to DR-19, which
+came from measurements on the channel profiles. Each fix is part of the specification. The last column names the test or run that covers
 the case, and says so plainly where that test is not written yet.
 
 .. list-table::
@@ -139,6 +140,34 @@ the case, and says so plainly where that test is not written yet.
      - One correction unit at the output keeps a term for each direction and stays exact when they overlap.
      - ``test-ec`` (``ec_slip_overlap``: every estimate equals the direct form across a forward slip followed by
        a backward slip 2, 5 and 40 clocks later, and the reverse).
+   * - DR-17
+     - The dead band counted in X LSBs of detector error with a truncated phase code and a default of 2. On
+       ``len07_con4`` (slope 0.77 X per code) the master moved its code in full duplex only once the phase was
+       3.9 codes off, against a bound of 3.
+     - medium
+     - The phase code is rounded, so the code moves once the filtered error reaches ``DEAD_BAND`` + 1/2 in
+       either direction, and the default of 1 is set for the flattest profile (0.75 X per code, 2.0 codes).
+     - ``test-top-drift`` (``drift-wander``: phase within (``DEAD_BAND`` + 1/2) / 0.75 + r 4096 codes).
+       ``test-top-holdover`` (no code change for a far end one code away). ``drift-slow`` in ``make accept``.
+   * - DR-18
+     - In full duplex the wrap hysteresis held the code at 127 or 0 until the phase was 8 codes beyond and
+       then walked 8 codes at once, about -12 dB of the echo, about 16,000 symbols of canceller recovery.
+     - medium
+     - The hysteresis acts only in TRACK without freeze. In TRACK_FD the dead band guards the wrap, and a code
+       held at the wrap at the end of window 2 crosses in HOLD, before the master retrains its echo in
+       window 3.
+     - ``test-tr`` (no slip on the wrap in TRACK with hysteresis 8). ``test-top-drift``
+       (``drift-crossing``) and ``drift-revolutions`` in ``make accept`` (slips as planned, ERLE after each
+       slip).
+   * - DR-19
+     - A 20 dB burst over the start of the slave's acquisition drove the frequency integrator to about
+       -2,680 ppm in gear 0, out of reach of the later gears, and the link returned only after the next
+       schedule restart.
+     - medium
+     - The frequency is clipped to ``TR_CFG.FREQ_LIMIT`` (default +/-427 ppm) and every clipped update
+       counts in ``CNT_SAT_TR``.
+     - ``test-tr`` (the integrator stops at the limit with a saturation event). ``test-top-ppm``,
+       ``test-top-cold`` (pull-in at +/-200 ppm). ``test-top-disturb`` (``loss_burst``).
    * - R2-1
      - The master trains at code 3 and the round trip then shrinks by 12 codes. The code wraps from 0 to 127,
        one far-end symbol is never sampled and the PCS loses its alignment with nothing marked at the ports.

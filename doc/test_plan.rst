@@ -316,7 +316,8 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        the slave tracks again. So the far end reappears in window 4 one code from the phase the master
        acquired. In 1e5 symbols of window 4: zero symbol errors, slicer SNR at least 21 dB, ERLE of the echo
        taps and the tail section against the applied echo at least 40 dB (as in ``cold_start_master``), and
-       zero code changes, because the far end stays inside the dead band of 2 codes.
+       zero code changes, because a far end one code away stays inside the dead band (2.0 codes on the
+       flattest profile with the default ``DEAD_BAND``, see the timing recovery document).
      - Use case 3, use case 2
      - DR-7
    * - ``role_change``
@@ -354,26 +355,27 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      - Master cold start on ``len07_con4``, then a round trip that moves on its own in window 4: a sinusoidal
        wander of 4 codes over 1e5 symbols for 2e5 symbols (``drift-wander``), and a steady drift of 0.05 ppm
        for 1e6 symbols (``drift-slow``, in ``test-top-drift-long``, not part of ``make test``). In every block
-       of 5,000 symbols the mean sampling phase stays within 3 codes of the phase before the drift (the dead
-       band holds the code until about 2.5 codes), no link loss, zero symbol errors, slicer SNR at least
-       21 dB and ERLE at least 40 dB at the end.
+       of 5,000 symbols the mean sampling phase stays within the dead band's bound of the phase before the
+       drift, (``DEAD_BAND`` + 1/2) / 0.75 + r 4096 codes for a round trip moving at up to r codes per
+       symbol (3.03 codes for the wander, 2.03 for the drift), no link loss, zero symbol errors, slicer SNR
+       at least 21 dB and ERLE at least 40 dB at the end.
      - Use case 3
-     - DR-7
+     - DR-7, DR-17
    * - ``master_slips``
      - ``test-top-drift``
      - Master cold start on ``len07_con4`` with every loop adapting, then the round trip drifts until the
        next slip of a plan, stops, and the ERLE of a snapshot over the 8,000 symbols after a settling time
        of 20,000 must be at least 40 dB. With a loop-timed partner a slip needs a full UI change of the
        round trip after training, so in the field the round trip stands nearly still around a slip. The
-       settling time is four time constants of the tracking gear at this profile's G (0.61), because at the
-       wrap the hysteresis lets the code walk 8 codes at once, about -12 dB of the echo. ``drift-crossing`` starts from a lock point a few codes below the
-       wrap (far-end phase 0.83 UI) and drifts at 2 ppm for one forward slip and one backward slip back.
+       settling time is four time constants of the tracking gear at this profile's G (0.61). In full duplex a
+       crossing is a single code step, because the dead band alone guards the wrap there.
+       ``drift-crossing`` starts from a lock point a few codes below the wrap (far-end phase 0.83 UI) and drifts at 2 ppm for one forward slip and one backward slip back.
        ``drift-revolutions`` (in ``test-top-drift-long``, not part of ``make test``) drifts at one code per
        1,000 symbols for two net revolutions down, four up and two down. The slips seen at ``pi_code`` from
        the start of the plan must follow it and equal the moves of ``CNT_SLIP_*``, with no link loss, at
        most 8 symbol errors per backward slip and a slicer SNR of at least 21 dB over the run.
      - Use case 3
-     - DR-4, R2-1
+     - DR-4, DR-18, R2-1
    * - ``apb_chain``
      - ``test-top-force``
      - Pairs of transfers to ``IRQ_ENABLE`` whose second setup phase is the cycle right after the first

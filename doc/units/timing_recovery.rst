@@ -50,8 +50,8 @@ Ports
        ``pi_code``, ``freq``, ``search_done``, ``slip_fwd``, ``slip_bwd``, ``sat_event`` out, all registered
    * - ``cfg``
      - ``dfy_cfg_if.tr_unit``
-     - ``tr.force_en``, ``tr.force_code``, ``tr.hysteresis``, ``tr.dead_band``, ``tr.search_dwell`` and
-       ``ffe.main_pos``
+     - ``tr.force_en``, ``tr.force_code``, ``tr.hysteresis``, ``tr.dead_band``, ``tr.freq_limit``,
+       ``tr.search_dwell`` and ``ffe.main_pos``
 
 Modes
 -----
@@ -77,7 +77,8 @@ pauses the search.
    * - HOLD, or ``freeze``
      - holdover; no loop updates, the frequency holds and still advances the phase
 
-In the master the wrap hysteresis applies in every mode except force and search.
+In the master the wrap hysteresis applies only in TRACK without ``freeze``, the one case in which the
+loop updates and no dead band holds the code.
 
 Detector
 --------
@@ -132,17 +133,25 @@ the slew limiter (below), and dev the signed 31-bit value of (phase - pi_code * 
 
     freq  <- 0                                 on clear_int or cold_start
     freq  <- freq                              on force, search or held
-    freq  <- sat24(freq + inc)                 otherwise
+    freq  <- clip(freq + inc, L)               otherwise
     phase <- code_next * 2^24                  on force, search or cold_start
     phase <- phase + prop - floor(dev / 2^kp)  when held
     phase <- phase + freq + prop               otherwise (mod 2^31)
 
-code_next is the value ``pi_code`` takes at the same edge. The phase code (phase / 2^24, rounded down)
-is the target of the slew limiter when the loop owns the code.
+code_next is the value ``pi_code`` takes at the same edge. The phase code, phase / 2^24 rounded to the
+nearest code (a fraction of one half rounds up), is the target of the slew limiter when the loop owns the
+code. We round rather than truncate so that the dead band below is equally wide on both sides.
 
-The frequency range is +/-3906 ppm and the slew limit allows 7812 ppm, so the default gears set the lock
-range. The detector has one stable zero per UI, so the loop pulls in from any phase. Pull-in on the gear
-schedule is tested at +/-200 ppm.
+clip(v, L) limits v to [-L, L] with L = ``freq_limit`` x 2^17 LSB, or to the full range [-2^23, 2^23 - 1]
+when ``freq_limit`` is 0. One step of the field is 61.0 ppm and the default of 7 gives +/-427 ppm
+(917,504 LSB), a little above the specification's pull-in range of +/-200 ppm. The limit keeps a loop that
+integrates a disturbance from walking far outside the range any partner can have. Without it, a 20 dB
+burst over the start of a slave's acquisition took the integrator to about -2,680 ppm in gear 0, and the
+later gears could not pull it back. The full range is +/-3906 ppm and the slew limit allows 7812 ppm. The
+detector has one stable zero per UI, so the loop pulls in from any phase. Pull-in on the gear schedule is
+tested at +/-200 ppm. Note that gear 0 can reach the default limit for a few hundred cycles when it starts
+far from the lock point (the unit test at +200 ppm does), so a few saturation events during a pull-in are
+normal.
 
 For a detector slope Kd in X per code the loop gains per clock are Kd 2^-kp and Kd 2^-ki, so the natural
 frequency is sqrt(Kd 2^-ki) rad per clock and the damping sqrt(Kd) 2^(ki/2 - kp - 1). The gears below
@@ -207,25 +216,86 @@ the magnitude is the distance or 128 minus it. During the coarse search it walks
 never crosses the wrap. The code holds instead of moving when either rule applies:
 
 - dead band: master in TRACK_FD, and magnitude <= ``dead_band``;
-- wrap hysteresis: master outside force and search, the step would cross 127/0, and magnitude <=
+- wrap hysteresis: master in TRACK without ``freeze``, the step would cross 127/0, and magnitude <=
   ``hysteresis``.
 
 The flag held is set for one cycle after a cycle in which the code wanted to move and a rule kept it. While
 held, the phase leaks toward the code with the time constant of the proportional gain, so the loop does not
 wind up against a held code. The phase then settles at the mean detector error away from the code (in codes
-per X LSB, because the leak and the proportional step use the same shift). A held code therefore moves once
-the mean detector error exceeds the dead band or the hysteresis, counted in X LSBs. With Kd = 1.2 the
-default dead band of 2 keeps the code until the sampling phase is about 2.5 codes off, and the default
-hysteresis of 8 lets the master cross the wrap when the best phase lies about 7 codes beyond it. A slow
-drift then moves the code in single steps, and dither around a phase on the wrap causes no slips. Values of
-``hysteresis`` above 63 are not supported.
+per X LSB, because the leak and the proportional step use the same shift), filtered with a time constant of
+2^kp symbols (4,096 at gear 3).
 
-Both rules count in X LSBs of mean detector error, so their width in codes depends on the slope at lock. On
-the channel profiles the slope is lower than the testbench pulse's. The master on ``len07_con4`` moves its
-code in full duplex only once the phase is about 3.9 codes off, which is a slope of about 0.77 X per code.
-Note that a crossing held by the hysteresis ends with a walk of about ``hysteresis`` codes in as many
-clocks. In the master that moves the sampled echo by about -12 dB of the echo for the default of 8, and
-the echo canceller needs about 16,000 symbols at G = 0.61 to return to 40 dB.
+Dead band
+~~~~~~~~~
+
+Each code step in full duplex moves the master's sampled echo by about -30 dB of the echo, and the echo
+canceller needs several thousand symbols to follow it, so the master should step only when the far end
+has really moved. With the rounded phase code the rule above reads: a held code moves once the filtered
+detector error reaches ``dead_band`` + 1/2 X LSB in either direction. For a detector slope Kd (X per code
+at lock) that is a sampling phase (``dead_band`` + 1/2) / Kd codes away from the lock point. A round trip
+that moves r codes per symbol adds the lag of the filter, so the rule we specify is::
+
+    |sampling phase - lock point| <= (dead_band + 1/2) / Kd + r 2^kp        codes
+
+The slope depends on the pulse shape. The model gives these values at the lock point and the AGC gain of
+each profile:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Pulse
+     - Kd (X per code)
+     - Dead band of 1 (codes)
+   * - ``len05_con2``, ``len10_con3``
+     - 0.75
+     - 2.0
+   * - ``len07_con4``
+     - 0.79 (0.77 measured)
+     - 1.9
+   * - ``len15_con3``, ``len15_con4``
+     - 0.80
+     - 1.9
+   * - ``len01_con2``, ``len03_con3``, ``len12_con2``
+     - 0.84 to 0.85
+     - 1.8
+   * - unit testbench pulse
+     - 1.2
+     - 1.25
+
+Because the slope varies by only +/-6 % over the profiles, we set the default for the flattest one rather
+than estimate the slope in the loop, which would need a divide or a calibration step. The default
+``dead_band`` of 1 keeps the sampling phase within 2.0 codes of the lock point plus the lag on every
+profile. For verification the bound is (``dead_band`` + 1/2) / 0.75 + r 4096 codes, for example 3.03 codes
+for a wander of 4 codes over 1e5 symbols (r up to 2.51e-4) and 2.03 codes for a drift of 0.05 ppm
+(r = 6.4e-6).
+
+The band must also keep the code still when the far end does not move. A far end one code away (the
+partner's holdover limit) gives 0.75 to 0.85 X, 0.65 X inside the threshold. The filtered detector noise
+is 0.06 to 0.3 X on the profiles (the model's ISI alone, 0.13 X on ``len07_con4``), so the code does not
+dither. The earlier default of 2 moved the code only at 2.5 X, which is 3.3 codes on the flattest profile.
+
+Wrap hysteresis
+~~~~~~~~~~~~~~~
+
+In TRACK the code follows the phase without a dead band, so a lock point on the wrap would dither across
+it and slip every few hundred symbols. There the hysteresis holds the code at 127 or 0 until the phase is
+more than ``hysteresis`` codes beyond (default 8). It is off in every other mode:
+
+- In TRACK_FD the dead band already guards the wrap. After a step the filtered error must swing by
+  2 ``dead_band`` X LSB (about 2.5 codes) before the code steps back, which the noise above cannot do. A
+  crossing is then one step like any other. The hysteresis used to hold the code at the wrap and then let
+  it walk 8 codes at once, about -12 dB of the echo, which cost the canceller about 16,000 symbols.
+- In HOLD and ``freeze`` the loop makes no updates, so nothing can dither.
+
+The price is one slip when the master leaves window 2. A master whose lock point lies within about
+``hysteresis`` codes beyond the wrap ends window 2 with its code held at 127 or 0. At the start of window 3
+(HOLD) the code walks to the phase code, up to ``hysteresis`` codes in as many clocks, and slips once. The
+master then trains its echo at the new code in window 3, so window 4 starts on a trained echo, and at most
+the rest of the offset (the phase settles at Kd times the offset, not the offset) is left to the dead band.
+We prefer this to the other choices. Keeping the hysteresis in TRACK_FD would keep the 8-code walk at every
+crossing, and keeping it in HOLD would carry the offset into window 4, where the code would walk away from
+the echo it was trained on. Values of ``hysteresis`` above 63 are not supported.
 
 Slips
 ~~~~~
@@ -298,7 +368,8 @@ Reset
 
 ``pi_code`` is never loaded in a soft reset, so the PHY clock generation only sees the jump from the block
 reset. The unit accepts a sample and a decision in the first cycle after either reset. ``sat_event`` is high
-for one cycle for every clock in which a step, the frequency or the search energy saturated. For a step it
+for one cycle for every clock in which a step, the frequency (at its limit or its full range) or the search
+energy saturated. For a step it
 comes two cycles after the detector error, for the frequency and the energy in the cycle that shows the
 clipped value.
 
@@ -314,7 +385,8 @@ Checker
 ``rst_n`` and holds during a soft reset; that slips come only in the master, exactly on the 127/0 crossings
 and never together; that ``err.valid`` follows the FE valid by ``LAT_FFE_PIPE`` + ``LAT_DFE`` cycles and
 the cursor equals the sample ``main_pos`` valid samples behind it; that the steps equal the saturated shift
-of the detector error; that the frequency and the search energy saturate instead of wrapping; and that
+of the detector error; that the frequency is clipped to ``freq_limit`` (or its full range) and the search
+energy saturates instead of wrapping; and that
 ``sat_event`` stays low from the third cycle of a force.
 
 Size
@@ -370,11 +442,12 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
    * - Master on the wrap, hysteresis 0 and 8
      - slips without hysteresis, none with it
      - 148 and 0 slips in 40,000 symbols
-   * - Master with 2 ppm drift, TRACK and TRACK_FD
+   * - Master with 2 ppm drift, TRACK and TRACK_FD, ``dead_band`` 2
      - TRACK_FD follows the drift in single steps, phase error below 6 codes
-     - 402 and 10 code changes (drift 10.2 codes), peak 2.72 codes
+     - 362 and 9 code changes (drift 10.2 codes), peak 3.12 codes
    * - Saturation
-     - none at the test gears, events with both shifts at 0
-     - pass
+     - none after gear 0, events with both shifts at 0, the integrator alone stops exactly at the default
+       limit and at the full range for ``freq_limit`` 0
+     - 192 events in gear 0 (pull-in at +200 ppm), none later; peaks 917,504 and 8,388,608 LSB
 
 The run covers 1.76 million cycles and 723 wraps with the slew assertion on, in about 5 s.

@@ -12,7 +12,8 @@ from dfy_channel import ADC_SCALE, TICKS_PER_UI
 CODES = 128
 DFE_PAD = 32
 STEP_LIMIT = 64.0
-FREQUENCY_LIMIT = 0.5
+FREQUENCY_LSB = 2.0**-24
+FREQUENCY_LIMIT_SHIFT = 17
 
 # Sample of cycle t: decision on the error bus in t + 13 + p, phase in t + 15 + p, code in t + 16 + p
 PHASE_LATENCY = 15
@@ -30,6 +31,15 @@ def timing_gears(package=PACKAGE):
     raise ValueError(f"no SCHED_TR row in {package}")
 
 
+def frequency_limit(package=PACKAGE):
+    """Frequency limit in codes per clock from the package's TR_FREQ_LIMIT_DEF, full range for 0."""
+    match = re.search(r"TR_FREQ_LIMIT_DEF\s*=\s*4'd(\d+)", package.read_text())
+    if not match:
+        raise ValueError(f"no TR_FREQ_LIMIT_DEF in {package}")
+    steps = int(match.group(1))
+    return 0.5 if steps == 0 else steps * 2.0**FREQUENCY_LIMIT_SHIFT * FREQUENCY_LSB
+
+
 @dataclass
 class TimingRun:
     codes: np.ndarray
@@ -43,12 +53,13 @@ def run_slave_timing(profile, scenario, count, ppm, pull_in, gear, seed=1):
     """Slave in TRACK on fixed equalizer coefficients: gear 0 for pull_in cycles, then the given gear.
 
     The loop has the timing unit's structure in double precision: e[n] = x[n] d[n-1] - x[n-1] d[n] on the
-    FE output at the FFE main tap, phase += freq + e 2^-kp and freq += e 2^-ki on the next edges, and
-    pi_code one step per clock toward the phase. The slave's clock phase is its code, so the sample of
+    FE output at the FFE main tap, phase += freq + e 2^-kp and freq += e 2^-ki (within the default
+    frequency limit) on the next edges, and pi_code one step per clock toward the phase rounded to a code. The slave's clock phase is its code, so the sample of
     cycle t is taken 128 t + (sum of code steps) ticks after the start.
     """
     rng = np.random.default_rng(seed)
     gears = timing_gears()
+    limit = frequency_limit()
     p = scenario.ffe_main_pos
     level = scenario.slicer_level
     threshold = level // 2
@@ -96,9 +107,9 @@ def run_slave_timing(profile, scenario, count, ppm, pull_in, gear, seed=1):
         if source >= 0 and detector_valid[source]:
             proportional = min(max(detector[source] * 2.0**-kp, -STEP_LIMIT), STEP_LIMIT)
             integral = detector[source] * 2.0**-ki
-        target = int(np.floor(phase)) % CODES
+        target = int(np.floor(phase + 0.5)) % CODES
         phase = (phase + frequency + proportional) % CODES
-        frequency = min(max(frequency + integral, -FREQUENCY_LIMIT), FREQUENCY_LIMIT)
+        frequency = min(max(frequency + integral, -limit), limit)
 
         # Slew limiter toward the phase code of the previous cycle, shortest way round
         distance = (target - code) % CODES
