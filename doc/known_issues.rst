@@ -34,27 +34,26 @@ least-squares fit within 7,000 symbols.
   (for this run only) kept g at +0.20 to the end (26.5 dB), so the tracking step only decides how g
   recovers.
 - ``test:holdover-m1`` Same as ``holdover-p1``, 33.9 dB, tail gain -0.288, 42.5 dB with the best tail gain.
-- ``test:drift-wander`` A 4-code sinusoidal wander of the round trip with a period of 1e5 symbols: the sampling
-  phase lags by up to 4.07 codes against the test's own bound of 3 codes, and the ERLE is 37.6 dB. No link
-  loss or symbol error. The bound takes the dead band's 2.5 codes from a detector slope of 1.2 X per code,
-  but on ``len07_con4`` the code moved only once the phase was about 3.9 codes off, a slope of about 0.77.
-  The ERLE has the cause of ``holdover-p1``: the snapshot taps with the best tail gain reach 43.8 dB, and
-  the snapshot's own tail gain (-0.241 against -0.149) leaves 37.6 dB. With the earlier tracking gears the
-  taps could not follow the 10 code moves (37.0 dB, 37.0 dB with the best tail gain as well).
-- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 38.2 and
-  23.9 dB after the two slips, no link loss, one symbol error, SNR 30.1 dB. With the earlier tracking gears
-  (shift 16, a time constant of about 160,000 symbols at G = 0.61) the taps barely moved over the 17 codes
-  and the ERLE was 10.4 and 14.1 dB. The tail gain is the main cause now: after the second slip it is
-  -0.482 against a best -0.143, and the snapshot taps reach 35.2 dB with the best tail gain. The wrap
-  hysteresis adds to it. It holds the code at 127 until the phase is 8 codes beyond and then walks 8 codes
-  at once, a step of about -12 dB of the echo. With the full-duplex hysteresis set to 0 in a run with the
-  earlier settling time of 2,000 symbols, so that the dead band alone guarded the wrap, the taps with the
-  best tail gain gave 34.7 dB after the second slip instead of 28.2 dB.
-- ``test:drift-revolutions`` (``make accept``) Eight slips at one code per 1,000 symbols: ERLE 25.7 to 39.1 dB
-  after the slips against 40 dB, with the tail gain between -0.503 and +0.051 against a best of about
-  -0.148. No link loss, 3 symbol errors (at most 32 allowed), SNR 28.5 dB over the run. At this rate the
-  taps lag the drift by about 5 codes, about -16 dB of the echo, so the ERLE can only return once the
-  drift stops. The earlier tracking gears gave 3 link losses and an SNR of 12.8 dB.
+- ``test:drift-wander`` A 4-code sinusoidal wander of the round trip with a period of 1e5 symbols: ERLE
+  35.6 dB against 40 dB, with the snapshot's tail gain at -0.273 against a best of about -0.149 (the cause of
+  ``holdover-p1``). The sampling phase stays within 2.58 codes against the dead band's bound of 3.03 codes,
+  with 18 code moves, no link loss and no symbol error. With the earlier dead band of 2 the phase lagged by
+  4.07 codes and the ERLE was 37.6 dB with 10 code moves.
+- ``test:drift-slow`` (``make accept``) A drift of 0.05 ppm over 1e6 symbols: ERLE 29.8 dB against 40 dB at
+  the end, with the tail gain at +0.104 against a best of about -0.148. The sampling phase stays within
+  1.91 codes against the bound of 2.03 codes (3.73 codes with the earlier dead band of 2), with 5 code moves,
+  no link loss, no symbol error and an SNR of 31.2 dB.
+- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 38.7 and
+  38.0 dB after the two slips, no link loss, one symbol error, SNR 30.8 dB. In full duplex the crossing is
+  now a single code step. With the earlier hysteresis in full duplex the code walked 8 codes at once at each
+  crossing and the ERLE was 38.2 and 23.9 dB. After the second slip the tail gain (-0.144) is close to its
+  best value (about -0.143), so that miss does not come from the tail gain. We have not split it further.
+- ``test:drift-revolutions`` (``make accept``) Eight slips at one code per 1,000 symbols: ERLE 23.5 to 38.5 dB
+  after the slips against 40 dB, with the tail gain between -0.565 and +0.092 against a best of about
+  -0.148. No link loss, 3 symbol errors (at most 32 allowed), SNR 28.9 dB over the run, slips as planned. At
+  this rate the taps lag the drift by about 5 codes, about -16 dB of the echo, so the ERLE can only return
+  once the drift stops. With the hysteresis still active in full duplex the run gave 25.7 to 39.1 dB, and
+  the earlier tracking gears gave 3 link losses and an SNR of 12.8 dB.
 
 The ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
 (``corner_m20``) the programmed one, listed below, miss at the slow corners for the same reason and more so,
@@ -104,21 +103,21 @@ Features and tests not run
 - ``make accept`` has not been run in full on this tree. Its ERLE runs with the corner 20 % off were run (see
   above); its use case 1 cases at 1e6 symbols were run on an earlier build only for ``steady-slave-len07_con4``
   and ``steady-master-len15_con4`` (both on target); the 1e6-symbol ``ppm`` and ``test-top-disturb-long``
-  runs and ``drift-slow`` were not run. ``drift-revolutions`` was run alone (see above).
+  runs were not run. ``drift-slow`` and ``drift-revolutions`` were run alone (see above).
 - The tail gain's normalized step came from simulation after the design review of the tail section, and has
   had no review of its own.
 - After a 20 dB burst that still covers the start of window 1 (``loss_burst``), the slave does not qualify in
-  that schedule, so ``link_ok`` returns only after the next schedule restart (about 233k symbols after the
-  burst, 102k after the restart, inside the 150,000 of the specification). The slave does not lock at a wrong
-  phase but at a wrong frequency. The burst (rms 3.5 times the ADC full scale) clips about three quarters of the
-  samples. The AGC scales the clipped samples to about the outer slicer levels (level 440 to 475), so the MSE
-  falls to 5,000 to 7,500 during the burst and acquisition moves to ACQ_DD 600 symbols after ACQ_BLIND. The
-  timing loop spends its whole gear 0 (2,048 symbols) on detector errors from the burst, and its integrator
-  walks to -5.76e6 LSB (about -2,680 ppm) within 1,400 symbols. Gears 1 to 3 cannot pull back from there, so
-  ``pi_code`` turns by about 0.34 code per symbol to the end of window 1. The MSE of 7,000 to 18,000 still meets
-  ``DD_THRESH`` and acquisition counts as done, holdover runs on that frequency, and the link fails
+  that schedule, so ``link_ok`` returns only after the next schedule restart (232,548 symbols after the
+  burst, 101,886 after the restart, inside the 150,000 of the specification). The slave does not lock at a
+  wrong phase but at a wrong frequency. The burst (rms 3.5 times the ADC full scale) clips about three
+  quarters of the samples. The AGC scales the clipped samples to about the outer slicer levels (level 440 to
+  475), so the MSE falls to 5,000 to 7,500 during the burst and acquisition moves to ACQ_DD 600 symbols
+  after ACQ_BLIND. The timing loop spends its whole gear 0 (2,048 symbols) on detector errors from the
+  burst. Its integrator walked to about -2,680 ppm within 1,400 symbols before the frequency limit of the
+  timing loop was added. With the default limit of +/-427 ppm the link still returns only in the schedule
+  after the retrain, with the same figures, so the limit alone does not fix this case. We have not traced
+  the loop with the limit in place. The earlier trace showed the MSE of 7,000 to 18,000 still meeting
+  ``DD_THRESH``, so acquisition counts as done, holdover runs on the wrong frequency, and the link fails
   ``QUALIFY_TIMEOUT`` in window 4. The warm retrain keeps the integrator, and the next schedule, without a
-  burst, pulls in from it on gear 0. The figures come from a trace of the sequencer and the timing loop filter
-  in ``loss_burst``, which is not part of the suite. We see no small fix inside the sequencer. Its MSE
-  cannot tell the clipped burst from a far end, and neither the ADC clip flag nor the loop frequency reaches it
-  now.
+  burst, pulls in from it on gear 0. We see no small fix inside the sequencer. Its MSE cannot tell the
+  clipped burst from a far end, and neither the ADC clip flag nor the loop frequency reaches it now.

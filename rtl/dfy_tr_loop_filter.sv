@@ -9,23 +9,23 @@ module dfy_tr_loop_filter
 #(
     parameter int unsigned ERROR_W = X_W + 2
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      det_valid,
-    input  logic signed [ERROR_W-1:0] det_error,
-    input  logic                      update_en,
-    input  logic        [SHIFT_W-1:0] kp_shift,
-    input  logic        [SHIFT_W-1:0] ki_shift,
-    input  logic [TR_FREQ_LIMIT_W-1:0] freq_limit,
-    input  logic                      clear_int,
-    input  logic                      cold_start,
-    input  logic                      phase_load,
-    input  logic                      code_held,
-    input  logic        [   PI_W-1:0] pi_code,
-    input  logic        [   PI_W-1:0] code_next,
-    output logic        [   PI_W-1:0] phase_code,
-    output logic signed [ FREQ_W-1:0] freq,
-    output logic                      sat_event
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              det_valid,
+    input  logic signed [        ERROR_W-1:0] det_error,
+    input  logic                              update_en,
+    input  logic        [        SHIFT_W-1:0] kp_shift,
+    input  logic        [        SHIFT_W-1:0] ki_shift,
+    input  logic        [TR_FREQ_LIMIT_W-1:0] freq_limit,
+    input  logic                              clear_int,
+    input  logic                              cold_start,
+    input  logic                              phase_load,
+    input  logic                              code_held,
+    input  logic        [           PI_W-1:0] pi_code,
+    input  logic        [           PI_W-1:0] code_next,
+    output logic        [           PI_W-1:0] phase_code,
+    output logic signed [         FREQ_W-1:0] freq,
+    output logic                              sat_event
 );
 
   localparam int unsigned STEP_FRAC_W = PHASE_FRAC_W + FREQ_FRAC_W;

@@ -737,8 +737,8 @@ module dfy_tr_tb;
     longint expected;
     limits = '{TR_FREQ_LIMIT_DEF, '0};
     $display("-- saturation");
-    $display("  %0d saturation events in gear 0, %0d in the later gears", sat_events - sat_after_pull_in,
-             sat_after_pull_in);
+    $display("  %0d saturation events in gear 0, %0d in the later gears",
+             sat_events - sat_after_pull_in, sat_after_pull_in);
     if (sat_after_pull_in != 0)
       fail($sformatf("%0d saturation events after gear 0", sat_after_pull_in));
     set_far_end(0.0, 0.3);
@@ -761,7 +761,7 @@ module dfy_tr_tb;
       block_reset();
       acquire(1000);
       sat_events = 0;
-      freq_peak = 0;
+      freq_peak  = 0;
       timing_bus.kp_shift <= SHIFT_W'(31);
       timing_bus.ki_shift <= SHIFT_W'(12);
       repeat (40000) begin
@@ -772,8 +772,9 @@ module dfy_tr_tb;
       set_gear(0);
       expected = (limits[k] == '0) ? (64'sd1 <<< (FREQ_W - 1)) :
           (longint'(limits[k]) <<< TR_FREQ_LIMIT_SHIFT);
-      $display("  limit %0d: %0d saturation events from the integrator alone, peak frequency %0d LSB",
-               limits[k], sat_events, freq_peak);
+      $display(
+          "  limit %0d: %0d saturation events from the integrator alone, peak frequency %0d LSB",
+          limits[k], sat_events, freq_peak);
       if (sat_events == 0) fail("no sat_event when the frequency integrator saturates");
       if (freq_peak > expected || freq_peak < expected - 1)
         fail($sformatf("frequency peak %0d LSB, limit %0d LSB", freq_peak, expected));

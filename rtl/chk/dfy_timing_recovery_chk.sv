@@ -7,34 +7,34 @@ module dfy_timing_recovery_chk
     parameter int unsigned SQUARE_W = 2 * X_W,
     parameter int unsigned ENERGY_W = 32
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        dsp_rst_n,
-    input logic                        sample_valid,
-    input logic signed [      X_W-1:0] sample_data,
-    input logic                        err_valid,
-    input logic        [FFE_POS_W-1:0] main_pos,
-    input logic                        role_master,
-    input logic        [     PI_W-1:0] pi_code,
-    input logic                        slip_fwd,
-    input logic                        slip_bwd,
-    input logic signed [      X_W-1:0] cursor,
-    input logic                        det_valid,
-    input logic signed [  ERROR_W-1:0] det_error,
-    input logic                        step_en,
-    input logic        [  SHIFT_W-1:0] kp_shift,
-    input logic        [  SHIFT_W-1:0] ki_shift,
-    input logic signed [   PROP_W-1:0] prop,
-    input logic signed [   FREQ_W-1:0] inc,
-    input logic signed [   FREQ_W-1:0] freq,
-    input logic [TR_FREQ_LIMIT_W-1:0] freq_limit,
-    input logic                        freq_hold,
-    input logic                        freq_clear,
-    input logic                        accumulate,
-    input logic        [ SQUARE_W-1:0] square,
-    input logic        [ ENERGY_W-1:0] energy,
-    input logic                        force_en,
-    input logic                        sat_event
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              dsp_rst_n,
+    input logic                              sample_valid,
+    input logic signed [            X_W-1:0] sample_data,
+    input logic                              err_valid,
+    input logic        [      FFE_POS_W-1:0] main_pos,
+    input logic                              role_master,
+    input logic        [           PI_W-1:0] pi_code,
+    input logic                              slip_fwd,
+    input logic                              slip_bwd,
+    input logic signed [            X_W-1:0] cursor,
+    input logic                              det_valid,
+    input logic signed [        ERROR_W-1:0] det_error,
+    input logic                              step_en,
+    input logic        [        SHIFT_W-1:0] kp_shift,
+    input logic        [        SHIFT_W-1:0] ki_shift,
+    input logic signed [         PROP_W-1:0] prop,
+    input logic signed [         FREQ_W-1:0] inc,
+    input logic signed [         FREQ_W-1:0] freq,
+    input logic        [TR_FREQ_LIMIT_W-1:0] freq_limit,
+    input logic                              freq_hold,
+    input logic                              freq_clear,
+    input logic                              accumulate,
+    input logic        [       SQUARE_W-1:0] square,
+    input logic        [       ENERGY_W-1:0] energy,
+    input logic                              force_en,
+    input logic                              sat_event
 );
 
   localparam int unsigned ALIGN_LAT = LAT_FFE_PIPE + LAT_DFE;
@@ -208,9 +208,18 @@ module dfy_timing_recovery_chk
   ) && !$past(
       freq_hold
   ) |-> longint'(freq) == clamp(
-      longint'($past(freq)) + longint'($past(inc)),
-      ($past(freq_limit) == '0) ? FreqMin : -$past(freq_high),
-      $past(freq_high)
+      longint'($past(
+          freq
+      )) + longint'($past(
+          inc
+      )),
+      ($past(
+          freq_limit
+      ) == '0) ? FreqMin : -$past(
+          freq_high
+      ),
+      $past(
+          freq_high)
   ));
 
   a_freq_hold :
