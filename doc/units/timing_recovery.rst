@@ -423,16 +423,16 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
      - peak 0.75 codes, 120 wraps
    * - Slave at -200 ppm, 600,000 symbols
      - same
-     - peak 1.05 codes, 120 wraps
+     - peak 0.85 codes, 120 wraps
    * - Freeze and HOLD, 20,000 symbols each
      - frequency unchanged, phase error below 8 codes
-     - peak 0.83 and 1.08 codes
+     - peak 0.82 and 1.07 codes
    * - ``clear_int``, ``cold_start``
      - frequency and phase fraction cleared, lock regained
      - pass
    * - Soft reset, forces at 1, 40, 64, 100, soft reset within a forced walk, block reset, at +200 ppm
      - code held in soft reset, forces reached and held, lock regained
-     - peak 0.73 codes after lock
+     - peak 0.80 codes after lock
    * - Master search, dwell 4096
      - model energy of the choice at least 95 % of the best, one ``search_done``, no slip
      - code 108, model best 100 (99.4 %)
@@ -441,7 +441,7 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
      - pass
    * - Master on the wrap, hysteresis 0 and 8
      - slips without hysteresis, none with it
-     - 148 and 0 slips in 40,000 symbols
+     - 130 and 0 slips in 40,000 symbols
    * - Master with 2 ppm drift, TRACK and TRACK_FD, ``dead_band`` 2
      - TRACK_FD follows the drift in single steps, phase error below 6 codes
      - 362 and 9 code changes (drift 10.2 codes), peak 3.12 codes
@@ -450,4 +450,4 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
        limit and at the full range for ``freq_limit`` 0
      - 192 events in gear 0 (pull-in at +200 ppm), none later; peaks 917,504 and 8,388,608 LSB
 
-The run covers 1.76 million cycles and 723 wraps with the slew assertion on, in about 5 s.
+The run covers 1.86 million cycles and 1,013 wraps with the slew assertion on, in about 5 s.
