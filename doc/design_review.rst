@@ -164,7 +164,7 @@ the case, and says so plainly where that test is not written yet.
        -2,680 ppm in gear 0, out of reach of the later gears, and the link returned only after the next
        schedule restart.
      - medium
-     - The frequency is clipped to ``TR_CFG.FREQ_LIMIT`` (default +/-427 ppm) and every clipped update
+     - The frequency is clipped to ``TR_CFG.FREQ_LIMIT`` (default +/-244 ppm) and every clipped update
        counts in ``CNT_SAT_TR``.
      - ``test-tr`` (the integrator stops at the limit with a saturation event). ``test-top-ppm``,
        ``test-top-cold`` (pull-in at +/-200 ppm). ``test-top-disturb`` (``loss_burst``).

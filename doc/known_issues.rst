@@ -106,18 +106,11 @@ Features and tests not run
   runs were not run. ``drift-slow`` and ``drift-revolutions`` were run alone (see above).
 - The tail gain's normalized step came from simulation after the design review of the tail section, and has
   had no review of its own.
-- After a 20 dB burst that still covers the start of window 1 (``loss_burst``), the slave does not qualify in
-  that schedule, so ``link_ok`` returns only after the next schedule restart (232,548 symbols after the
-  burst, 101,886 after the restart, inside the 150,000 of the specification). The slave does not lock at a
-  wrong phase but at a wrong frequency. The burst (rms 3.5 times the ADC full scale) clips about three
-  quarters of the samples. The AGC scales the clipped samples to about the outer slicer levels (level 440 to
-  475), so the MSE falls to 5,000 to 7,500 during the burst and acquisition moves to ACQ_DD 600 symbols
-  after ACQ_BLIND. The timing loop spends its whole gear 0 (2,048 symbols) on detector errors from the
-  burst. Its integrator walked to about -2,680 ppm within 1,400 symbols before the frequency limit of the
-  timing loop was added. With the default limit of +/-427 ppm the link still returns only in the schedule
-  after the retrain, with the same figures, so the limit alone does not fix this case. We have not traced
-  the loop with the limit in place. The earlier trace showed the MSE of 7,000 to 18,000 still meeting
-  ``DD_THRESH``, so acquisition counts as done, holdover runs on the wrong frequency, and the link fails
-  ``QUALIFY_TIMEOUT`` in window 4. The warm retrain keeps the integrator, and the next schedule, without a
-  burst, pulls in from it on gear 0. We see no small fix inside the sequencer. Its MSE cannot tell the
-  clipped burst from a far end, and neither the ADC clip flag nor the loop frequency reaches it now.
+- The timing loop's gears 1 to 3 can hold a wrong frequency while the FFE and the DFE adapt along with the
+  turning code. After the 20 dB burst of ``loss_burst`` over the start of window 1, a frequency limit of
+  305 ppm left the slave at about -240 ppm until the next schedule, and a limit of 427 ppm at the limit.
+  The default limit of 244 ppm sits just above that state, and with it the slave pulls in during gear 3 and
+  qualifies in the same schedule (102,523 symbols after the burst, and 102,486 and 102,493 with two other
+  seeds, against 232,548 without a limit). The sequencer still cannot tell the clipped burst from a far
+  end, so a disturbance of another shape could find the same state. The figures with limits of 5 and 7 come
+  from diagnostic builds with a trace of the loop frequency, which is not part of the suite.

@@ -150,7 +150,7 @@ Register map
    * - 0x05C
      - ``TR_CFG``
      - RW
-     - 0x02007108
+     - 0x02004108
      - ``HYSTERESIS`` [6:0], ``DEAD_BAND`` [11:8], ``FREQ_LIMIT`` [15:12], ``SEARCH_DWELL`` [31:16]
    * - 0x060
      - ``SEQ_TIMEOUT_ECHO``
@@ -388,7 +388,7 @@ quantities of the unit documents.
      - 1
      - Master dead band on code changes in full-duplex tracking, in X LSBs of filtered detector error
    * - ``TR_CFG.FREQ_LIMIT`` [15:12]
-     - 7
+     - 4
      - Timing frequency limit in steps of 2^17 LSB of ``FREQ`` (61.0 ppm), 0 for the full range
    * - ``TR_CFG.SEARCH_DWELL`` [31:16]
      - 512

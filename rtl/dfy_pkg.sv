@@ -421,7 +421,7 @@ package dfy_pkg;
   localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_INIT_DEF = 14'd1024;
   localparam logic [PI_W-1:0] TR_HYST_DEF = 7'd8;
   localparam logic [3:0] TR_DEAD_BAND_DEF = 4'd1;
-  localparam logic [3:0] TR_FREQ_LIMIT_DEF = 4'd7;
+  localparam logic [3:0] TR_FREQ_LIMIT_DEF = 4'd4;
   localparam logic [15:0] TR_SEARCH_DWELL_DEF = 16'd512;
   localparam logic [SHIFT_W-1:0] LEAK_SHIFT_DEF = 5'd0;
   localparam logic [15:0] LEAK_INTERVAL_DEF = 16'd256;

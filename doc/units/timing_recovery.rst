@@ -143,11 +143,15 @@ nearest code (a fraction of one half rounds up), is the target of the slew limit
 code. We round rather than truncate so that the dead band below is equally wide on both sides.
 
 clip(v, L) limits v to [-L, L] with L = ``freq_limit`` x 2^17 LSB, or to the full range [-2^23, 2^23 - 1]
-when ``freq_limit`` is 0. One step of the field is 61.0 ppm and the default of 7 gives +/-427 ppm
-(917,504 LSB), a little above the specification's pull-in range of +/-200 ppm. The limit keeps a loop that
+when ``freq_limit`` is 0. One step of the field is 61.0 ppm and the default of 4 gives +/-244 ppm
+(524,288 LSB), a little above the specification's pull-in range of +/-200 ppm. The limit keeps a loop that
 integrates a disturbance from walking far outside the range any partner can have. Without it, a 20 dB
 burst over the start of a slave's acquisition took the integrator to about -2,680 ppm in gear 0, and the
-later gears could not pull it back. The full range is +/-3906 ppm and the slew limit allows 7812 ppm. The
+later gears could not pull it back. They cannot pull back from much less either. While the FFE and the
+DFE adapt along with a turning code, gears 1 to 3 can hold the frequency near -240 ppm (the code turns by
+0.03 code per symbol). With a limit of 7 (427 ppm) that burst left the frequency at the limit, and with 5
+(305 ppm) at about -240 ppm, both until the next schedule. With 4 the loop pulled in during gear 3 and the
+link came up in the same schedule, with the test's seed and two others. The full range is +/-3906 ppm and the slew limit allows 7812 ppm. The
 detector has one stable zero per UI, so the loop pulls in from any phase. Pull-in on the gear schedule is
 tested at +/-200 ppm. Note that gear 0 can reach the default limit for a few hundred cycles when it starts
 far from the lock point (the unit test at +200 ppm does), so a few saturation events during a pull-in are
@@ -432,7 +436,7 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
      - pass
    * - Soft reset, forces at 1, 40, 64, 100, soft reset within a forced walk, block reset, at +200 ppm
      - code held in soft reset, forces reached and held, lock regained
-     - peak 0.80 codes after lock
+     - peak 0.79 codes after lock
    * - Master search, dwell 4096
      - model energy of the choice at least 95 % of the best, one ``search_done``, no slip
      - code 108, model best 100 (99.4 %)
@@ -441,13 +445,13 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
      - pass
    * - Master on the wrap, hysteresis 0 and 8
      - slips without hysteresis, none with it
-     - 130 and 0 slips in 40,000 symbols
+     - 158 and 0 slips in 40,000 symbols
    * - Master with 2 ppm drift, TRACK and TRACK_FD, ``dead_band`` 2
      - TRACK_FD follows the drift in single steps, phase error below 6 codes
-     - 362 and 9 code changes (drift 10.2 codes), peak 3.12 codes
+     - 414 and 9 code changes (drift 10.2 codes), peak 3.12 codes
    * - Saturation
      - none after gear 0, events with both shifts at 0, the integrator alone stops exactly at the default
        limit and at the full range for ``freq_limit`` 0
-     - 192 events in gear 0 (pull-in at +200 ppm), none later; peaks 917,504 and 8,388,608 LSB
+     - 519 events in gear 0 (pull-in at +200 ppm), none later; peaks 524,288 and 8,388,608 LSB
 
-The run covers 1.86 million cycles and 1,013 wraps with the slew assertion on, in about 5 s.
+The run covers 1.86 million cycles and 1,065 wraps with the slew assertion on, in about 5 s.

@@ -102,7 +102,7 @@ run on this tree (29 of 32 finished).
 | Real corner 20 % above and below the programmed one: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | both met on 20 of the 29 cases run, ERLE 38.2 to 52.5 dB, misses at the 4, 8 and 20 kHz corners | `test-top-erle` (four cases), `make accept` (ERLE runs only) |
 | Slave cold start from random state at -200, 0 and +200 ppm: symbols to `link_ok` | <= 150,000 | 101,904 | `test-top-cold` |
 | Link loss after a 20 dB burst, a 1 ms open cable and an echo-path step, both roles | <= 2,000 symbols | 546 to 681, retrain without reset | `test-top-disturb` |
-| Same runs: `link_ok` after the schedule restarts | <= 150,000 symbols | 101,885 to 101,903 | `test-top-disturb` |
+| Same runs: `link_ok` after the schedule restarts | <= 150,000 symbols | 101,887 to 101,925 | `test-top-disturb` |
 | Role change after a loss at +/-200 ppm (DR-9): cold start, relink, slicer SNR | as specified, <= 150,000, >= 21 dB | met, 101,900 and 101,903, 31.3 and 31.4 dB | `test-top-role` |
 | Forces out of range into every loop: stored value, saturation count, interrupt | as specified | met | `test-top-force` |
 | Master slips: symbols lost on a forward slip, placeholders on a backward slip | 0, 1 | 0, 1 | `test-top-slip` |
