@@ -156,7 +156,8 @@ the case, and says so plainly where that test is not written yet.
      - The hysteresis acts only in TRACK without freeze. In TRACK_FD the dead band guards the wrap, and a code
        held at the wrap at the end of window 2 crosses in HOLD, before the master retrains its echo in
        window 3.
-     - ``test-tr`` (no slip on the wrap in TRACK with hysteresis 8). ``test-top-drift``
+     - ``test-tr`` (no slip on the wrap in TRACK with hysteresis 8 or in TRACK_FD, one crossing in HOLD
+       from a code held at 127). ``test-top-drift``
        (``drift-crossing``) and ``drift-revolutions`` in ``make accept`` (slips as planned, ERLE after each
        slip).
    * - DR-19

@@ -35,7 +35,7 @@ least-squares fit within 7,000 symbols.
   recovers.
 - ``test:holdover-m1`` Same as ``holdover-p1``, 33.9 dB, tail gain -0.288, 42.5 dB with the best tail gain.
 - ``test:drift-wander`` A 4-code sinusoidal wander of the round trip with a period of 1e5 symbols: ERLE
-  35.6 dB against 40 dB, with the snapshot's tail gain at -0.273 against a best of about -0.149 (the cause of
+  35.1 dB against 40 dB, with the snapshot's tail gain at -0.281 against a best of about -0.149 (the cause of
   ``holdover-p1``). The sampling phase stays within 2.58 codes against the dead band's bound of 3.03 codes,
   with 18 code moves, no link loss and no symbol error. With the earlier dead band of 2 the phase lagged by
   4.07 codes and the ERLE was 37.6 dB with 10 code moves.
@@ -43,10 +43,10 @@ least-squares fit within 7,000 symbols.
   the end, with the tail gain at +0.104 against a best of about -0.148. The sampling phase stays within
   1.91 codes against the bound of 2.03 codes (3.73 codes with the earlier dead band of 2), with 5 code moves,
   no link loss, no symbol error and an SNR of 31.2 dB.
-- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 38.7 and
+- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 39.6 and
   38.0 dB after the two slips, no link loss, one symbol error, SNR 30.8 dB. In full duplex the crossing is
   now a single code step. With the earlier hysteresis in full duplex the code walked 8 codes at once at each
-  crossing and the ERLE was 38.2 and 23.9 dB. After the second slip the tail gain (-0.144) is close to its
+  crossing and the ERLE was 38.2 and 23.9 dB. After the second slip the tail gain (-0.150) is close to its
   best value (about -0.143), so that miss does not come from the tail gain. We have not split it further.
 - ``test:drift-revolutions`` (``make accept``) Eight slips at one code per 1,000 symbols: ERLE 23.5 to 38.5 dB
   after the slips against 40 dB, with the tail gain between -0.565 and +0.092 against a best of about

@@ -151,11 +151,12 @@ later gears could not pull it back. They cannot pull back from much less either.
 DFE adapt along with a turning code, gears 1 to 3 can hold the frequency near -240 ppm (the code turns by
 0.03 code per symbol). With a limit of 7 (427 ppm) that burst left the frequency at the limit, and with 5
 (305 ppm) at about -240 ppm, both until the next schedule. With 4 the loop pulled in during gear 3 and the
-link came up in the same schedule, with the test's seed and two others. The full range is +/-3906 ppm and the slew limit allows 7812 ppm. The
-detector has one stable zero per UI, so the loop pulls in from any phase. Pull-in on the gear schedule is
-tested at +/-200 ppm. Note that gear 0 can reach the default limit for a few hundred cycles when it starts
-far from the lock point (the unit test at +200 ppm does), so a few saturation events during a pull-in are
-normal.
+link came up in the same schedule, with the test's seed and two others.
+
+The full range is +/-3906 ppm and the slew limit allows 7812 ppm. The detector has one stable zero per
+UI, so the loop pulls in from any phase. Pull-in on the gear schedule is tested at +/-200 ppm. Note that
+gear 0 can reach the default limit for a few hundred cycles when it starts far from the lock point (the
+unit test at +200 ppm does), so a few saturation events during a pull-in are normal.
 
 For a detector slope Kd in X per code the loop gains per clock are Kd 2^-kp and Kd 2^-ki, so the natural
 frequency is sqrt(Kd 2^-ki) rad per clock and the damping sqrt(Kd) 2^(ki/2 - kp - 1). The gears below
@@ -277,7 +278,8 @@ for a wander of 4 codes over 1e5 symbols (r up to 2.51e-4) and 2.03 codes for a 
 The band must also keep the code still when the far end does not move. A far end one code away (the
 partner's holdover limit) gives 0.75 to 0.85 X, 0.65 X inside the threshold. The filtered detector noise
 is 0.06 to 0.3 X on the profiles (the model's ISI alone, 0.13 X on ``len07_con4``), so the code does not
-dither. The earlier default of 2 moved the code only at 2.5 X, which is 3.3 codes on the flattest profile.
+dither. The earlier default of 2 with a truncated phase code moved the code at 3 X upward and 2 X
+downward, 4.0 and 2.7 codes on the flattest profile.
 
 Wrap hysteresis
 ~~~~~~~~~~~~~~~
@@ -373,9 +375,8 @@ Reset
 ``pi_code`` is never loaded in a soft reset, so the PHY clock generation only sees the jump from the block
 reset. The unit accepts a sample and a decision in the first cycle after either reset. ``sat_event`` is high
 for one cycle for every clock in which a step, the frequency (at its limit or its full range) or the search
-energy saturated. For a step it
-comes two cycles after the detector error, for the frequency and the energy in the cycle that shows the
-clipped value.
+energy saturated. For a step it comes two cycles after the detector error, for the frequency and the
+energy in the cycle that shows the clipped value.
 
 ``force_en`` itself never raises ``sat_event``, because every 7-bit ``force_code`` is a valid target and
 nothing is clamped. While the code is forced the loop makes no steps, the frequency holds and the search is
@@ -390,8 +391,7 @@ Checker
 and never together; that ``err.valid`` follows the FE valid by ``LAT_FFE_PIPE`` + ``LAT_DFE`` cycles and
 the cursor equals the sample ``main_pos`` valid samples behind it; that the steps equal the saturated shift
 of the detector error; that the frequency is clipped to ``freq_limit`` (or its full range) and the search
-energy saturates instead of wrapping; and that
-``sat_event`` stays low from the third cycle of a force.
+energy saturates instead of wrapping; and that ``sat_event`` stays low from the third cycle of a force.
 
 Size
 ----
@@ -439,13 +439,17 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
      - peak 0.79 codes after lock
    * - Master search, dwell 4096
      - model energy of the choice at least 95 % of the best, one ``search_done``, no slip
-     - code 108, model best 100 (99.4 %)
+     - code 100, model best 100
    * - Forced crossings
      - master two forward and one backward slip, slave none
      - pass
    * - Master on the wrap, hysteresis 0 and 8
      - slips without hysteresis, none with it
      - 158 and 0 slips in 40,000 symbols
+   * - Master on the wrap in TRACK_FD, hysteresis 8; lock point 3 codes beyond the wrap held at 127 in
+       TRACK, then HOLD
+     - at most one slip in TRACK_FD; in HOLD one forward slip to a code from 1 to 8
+     - 0 slips in 40,000 symbols; code 4 after one slip
    * - Master with 2 ppm drift, TRACK and TRACK_FD, ``dead_band`` 2
      - TRACK_FD follows the drift in single steps, phase error below 6 codes
      - 414 and 9 code changes (drift 10.2 codes), peak 3.12 codes

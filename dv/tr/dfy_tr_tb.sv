@@ -694,6 +694,47 @@ module dfy_tr_tb;
     cfg_bus.tr.hysteresis <= TR_HYST_DEF;
   endtask
 
+  // Wrap hysteresis off outside TRACK: in TRACK_FD the dead band alone keeps a lock point on the
+  // wrap from dithering across it, and in HOLD a code held at the wrap crosses at once
+  task automatic test_wrap_modes();
+    longint slips;
+    longint forward;
+    $display("-- master on the wrap in TRACK_FD and HOLD");
+    set_far_end(0.0, $ceil(lock_offset) - lock_offset);
+    timing_bus.role_master <= 1'b1;
+    timing_bus.mode <= MODE_TRACK;
+    block_reset();
+    acquire(2000);
+    timing_bus.mode <= MODE_TRACK_FD;
+    slips = slips_fwd + slips_bwd;
+    stats_start();
+    wait_cycles(40000);
+    stats_on = 1'b0;
+    slips = slips_fwd + slips_bwd - slips;
+    $display("  TRACK_FD: %0d slips in 40000 cycles, phase error peak %0.2f codes", slips,
+             stat_peak);
+    if (slips > 1) fail($sformatf("%0d slips on the wrap in TRACK_FD", slips));
+
+    // Lock point 3 codes beyond the wrap, approached from below and held at 127 in TRACK
+    set_far_end(0.0, $ceil(lock_offset) - lock_offset + 3.0 / Steps);
+    timing_bus.mode <= MODE_TRACK;
+    force_code(7'd118, 10);
+    set_gear(3);
+    cfg_bus.tr.force_en <= 1'b0;
+    forward = slips_fwd;
+    wait_cycles(30000);
+    $display("  TRACK: code %0d, %0d forward slips", timing_bus.pi_code, slips_fwd - forward);
+    if (timing_bus.pi_code != CodeMax || slips_fwd != forward)
+      fail("TRACK: code not held at 127 by the hysteresis");
+    timing_bus.mode <= MODE_HOLD;
+    wait_cycles(100);
+    $display("  HOLD: code %0d, %0d forward slips", timing_bus.pi_code, slips_fwd - forward);
+    if (slips_fwd != forward + 1) fail("HOLD: held code did not cross the wrap once");
+    if (timing_bus.pi_code == '0 || timing_bus.pi_code > PI_W'(8))
+      fail($sformatf("HOLD: code %0d after the crossing", timing_bus.pi_code));
+    timing_bus.mode <= MODE_TRACK;
+  endtask
+
   // Master TRACK_FD with a slow drift (2 ppm): the code follows in single steps
   // without dither, and the phase error stays within the dead band plus the lag
   task automatic test_dead_band();
@@ -853,6 +894,7 @@ module dfy_tr_tb;
     test_search();
     test_forced_slips();
     test_hysteresis();
+    test_wrap_modes();
     test_dead_band();
     test_saturation();
 
