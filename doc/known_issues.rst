@@ -48,9 +48,9 @@ least-squares fit within 7,000 symbols.
   now a single code step. With the earlier hysteresis in full duplex the code walked 8 codes at once at each
   crossing and the ERLE was 38.2 and 23.9 dB. After the second slip the tail gain (-0.150) is close to its
   best value (about -0.143), so that miss does not come from the tail gain. We have not split it further.
-- ``test:drift-revolutions`` (``make accept``) Eight slips at one code per 1,000 symbols: ERLE 23.5 to 38.5 dB
-  after the slips against 40 dB, with the tail gain between -0.565 and +0.092 against a best of about
-  -0.148. No link loss, 3 symbol errors (at most 32 allowed), SNR 28.9 dB over the run, slips as planned. At
+- ``test:drift-revolutions`` (``make accept``) Eight slips at one code per 1,000 symbols: ERLE 23.5 to 38.8 dB
+  after the slips against 40 dB, with the tail gain between -0.553 and +0.091 against a best of about
+  -0.148. No link loss, 4 symbol errors (at most 32 allowed), SNR 28.9 dB over the run, slips as planned. At
   this rate the taps lag the drift by about 5 codes, about -16 dB of the echo, so the ERLE can only return
   once the drift stops. With the hysteresis still active in full duplex the run gave 25.7 to 39.1 dB, and
   the earlier tracking gears gave 3 link losses and an SNR of 12.8 dB.
