@@ -233,9 +233,9 @@ echo tail section`_). With K1 = ``cfg.ec.tail_k1`` in the update cycle,
 
 .. math::
 
-   s_t = \max(s,\ K_1 - 2) \quad (K_1 > 2), \qquad s_t = s \quad (K_1 \le 2)
+   s_t = \max(s,\ \min(K_1 - 2,\ 10)) \quad (K_1 > 2), \qquad s_t = s \quad (K_1 \le 2)
 
-where 2 is ``EC_TAIL_WANDER_OCTAVES``. K1 = 0 is the tail section switched off, so the floor only acts
+where 2 is ``EC_TAIL_WANDER_OCTAVES`` and 10 is ``EC_TAIL_WANDER_SHIFT_MAX``. K1 = 0 is the tail section switched off, so the floor only acts
 while the tail gain adapts. The tracking mode always uses s. The corrections move by 2^-s_t and 2^-s
 of their error, in SAMPLE units for bt and Z units for ``bw_slicer``. Restart clears both. A force loads
 acc_s when ``force_index`` bit 0 is 0 and acc_t when it is 1, and the other accumulator updates as usual.
@@ -486,6 +486,33 @@ A much higher floor does not work. The step scaler rounds halves up, and above s
 error LSB to every step on average (the mean c of the reference model), so the loop settles with a mean
 residual of -0.5 SAMPLE. g tries to cancel that constant through the slow excursions of u and wanders
 by about 0.01 LSB. The floor K1 - 2 stays at or below 10 up to K1 = 12, which is a corner of about 3 kHz.
+Below 1.79 kHz software programs K1 = 13 to 15, so the floor stops at 10 there. The wander corner is then
+about 10 kHz whatever the coupling corner, and it is the slow error between the tail pole and 10 kHz that g
+adapts on.
+
+The cap came from the model's echo training on ``len01_con2`` with its coupling corner moved below 1.79
+kHz (``echo-model --corner-hz``, which moves the line and ``EC_TAIL`` together). Each entry gives the ERLE
+and the error of taps and tail against the applied echo for seeds 1 and 2:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Training shift
+     - 1.5 kHz (K1 = 13)
+     - 600 Hz (K1 = 14)
+     - 300 Hz (K1 = 15)
+   * - floor K1 - 2
+     - 41.0 and 29.2 dB, -29.9 and -41.2 dB
+     - 44.3 and 36.6 dB, -36.0 and -19.5 dB
+     - 42.2 and 46.7 dB, -37.6 and -29.6 dB
+   * - floor min(K1 - 2, 10)
+     - 52.0 and 52.0 dB, -64.6 and -73.7 dB
+     - 52.0 and 52.1 dB, -66.9 and -60.9 dB
+     - 52.0 and 52.1 dB, -65.2 and -75.8 dB
+
+Up to K1 = 12 the cap changes nothing, so every profile's figures in this section stand.
+``make test`` repeats four of these runs (``test-model-wander``).
 
 We picked the floor from runs of the model's echo training as ``dfy_model.py echo-model`` runs it (2.07e5
 of the model's own transmit symbols, the ``echo_train`` gears, ``EC_TAIL`` from the corner), with the

@@ -292,6 +292,11 @@ def command_erle(args):
 def command_echo_model(args):
     report = Report("echo-model")
     profile = Profile(args.profile)
+    if args.corner_hz is not None:
+        if args.rec:
+            report.fail("--corner-hz needs a synthetic run")
+            return report.finish()
+        profile.hp_corner_hz = args.corner_hz
     if args.rec:
         adc = read_columns(pathlib.Path(args.rec) / "adc.txt", 3)
         tx_symbols, echo = adc[:, 1], adc[:, 2]
@@ -305,14 +310,16 @@ def command_echo_model(args):
     erle = 10 * np.log10(np.var(echo[window]) / np.var(residual[window]))
     tail = profile.echo_lags(0)[EC_TAPS + 2 :]
     print(f"echo-model {profile.name}: {len(echo)} symbols, gears {gear_cycles} then gear 3, "
-          f"EC_TAIL {tail_word:#x}")
+          f"corner {profile.hp_corner_hz:.0f} Hz, EC_TAIL {tail_word:#x}, seed {args.seed}")
     report.info("echo beyond the taps", f"{np.sqrt(2 / 3 * np.sum(tail**2)):.3f} LSB rms")
     report.info("residual", f"{np.std(residual[window]):.3f} LSB rms")
     if not args.rec:
         # The synthetic echo is the slave's (phase 0) behind the default bulk delay
         applied = profile.echo_lags(0)[EC_BULK:]
         block = block_response(taps, tail_gain, TailPole(tail_word), len(applied))
-        report.info("taps and tail against applied echo", f"{normalized_error_db(block, applied):.2f} dB")
+        tap_error = normalized_error_db(block, applied)
+        report.figure("taps and tail against applied echo", tap_error, f"<= {TAP_ERROR_TARGET_DB:.0f} dB",
+                      tap_error <= TAP_ERROR_TARGET_DB)
         report.info("tail gain", f"{tail_gain:.4f} LSB")
     report.figure("model ERLE", erle, f">= {ERLE_TARGET_DB:.0f} dB", erle >= ERLE_TARGET_DB)
     return report.finish()
@@ -586,6 +593,8 @@ def main():
     echo_model.add_argument("--ec-tail", default="auto", help="EC_TAIL word, auto (from the corner) or off")
     echo_model.add_argument("--tail-corner-div", type=float, default=1.0,
                             help="with auto, program the corner divided by this (1.2 for corner_p20)")
+    echo_model.add_argument("--corner-hz", type=float, default=None,
+                            help="move the profile's coupling corner, line and EC_TAIL alike")
     echo_model.set_defaults(run=command_echo_model)
 
     steady = commands.add_parser("check-steady", help="full-duplex tracking: RTL slicer SNR against the model")

@@ -1,4 +1,4 @@
-// Wander-loop step checks: the training step uses the shift floor from the tail pole
+// Wander-loop step checks: the training step uses the shift floor from the tail pole, capped at 10
 module dfy_fe_wander_chk
   import dfy_pkg::*;
 #(
@@ -17,12 +17,17 @@ module dfy_fe_wander_chk
   localparam int unsigned PRE_SHIFT = BW_ACC_W - SAMPLE_W;
 
   int unsigned expected_shift;
+  int expected_floor;
   longint expected_step;
 
   always_comb begin
+    expected_floor = int'(tail_k1) - int'(EC_TAIL_WANDER_OCTAVES);
+    if (expected_floor > int'(EC_TAIL_WANDER_SHIFT_MAX)) begin
+      expected_floor = int'(EC_TAIL_WANDER_SHIFT_MAX);
+    end
     expected_shift = int'(shift);
-    if (int'(tail_k1) - int'(EC_TAIL_WANDER_OCTAVES) > int'(expected_shift)) begin
-      expected_shift = int'(tail_k1) - int'(EC_TAIL_WANDER_OCTAVES);
+    if (expected_floor > int'(expected_shift)) begin
+      expected_shift = expected_floor;
     end
     if (expected_shift == 0) begin
       expected_step = longint'(residual) * (64'sd1 <<< PRE_SHIFT);
