@@ -43,6 +43,11 @@ module dfy_seq_fsm
   localparam logic [GEAR_IDX_W-1:0] LAST_GEAR = GEAR_IDX_W'(GEAR_COUNT - 1);
   localparam logic [TIME_W-1:0] SEARCH_GUARD = TIME_W'(4);
   localparam int unsigned QUIET_HOLDOFF_LOG2 = 3;
+  // Window 1 fails on a far end only once it has been heard over our own transmitter for twice the
+  // activity span. When window 2 follows window 1 at once, tx_active still holds for up to
+  // TX_ACTIVE_WINDOW cycles after our last symbol, while the partner's signal is already in the energy.
+  localparam int unsigned FAR_OVERLAP_CYCLES = 2 * TX_ACTIVE_WINDOW;
+  localparam int unsigned FAR_OVERLAP_W = $clog2(FAR_OVERLAP_CYCLES + 1);
 
   // Loop masks by loop_e
   localparam logic [NUM_LOOPS-1:0] MASK_EC = NUM_LOOPS'(1) << LOOP_EC;
@@ -55,57 +60,61 @@ module dfy_seq_fsm
   localparam logic [NUM_LOOPS-1:0] MASK_WARM = MASK_FFE | MASK_DFE | MASK_AGC | MASK_BW |
       (NUM_LOOPS'(1) << LOOP_OFS);
 
-  logic                       role_valid;
-  logic                       phase_found;
-  logic                       phase_found_next;
-  logic                       done_q;
-  logic                       done_now;
-  logic                       echo_quiet;
-  logic                       manual_link;
-  logic                       manual_link_next;
-  logic       [   TIME_W-1:0] state_timer;
-  logic       [   TIME_W-1:0] timeout_limit;
-  logic       [   TIME_W-1:0] quiet_holdoff;
-  logic       [   TIME_W-1:0] qual_count;
-  logic       [   TIME_W-1:0] loss_count;
-  logic       [   TIME_W-1:0] qual_limit;
-  logic       [   TIME_W-1:0] loss_limit;
-  logic                       timeout_hit;
-  logic                       qual_hit;
-  logic                       loss_hit;
-  logic                       qual_counting;
-  logic                       loss_counting;
+  logic                           role_valid;
+  logic                           phase_found;
+  logic                           phase_found_next;
+  logic                           done_q;
+  logic                           done_now;
+  logic                           echo_quiet;
+  logic                           manual_link;
+  logic                           manual_link_next;
+  logic       [       TIME_W-1:0] state_timer;
+  logic       [       TIME_W-1:0] timeout_limit;
+  logic       [       TIME_W-1:0] quiet_holdoff;
+  logic       [       TIME_W-1:0] qual_count;
+  logic       [       TIME_W-1:0] loss_count;
+  logic       [       TIME_W-1:0] qual_limit;
+  logic       [       TIME_W-1:0] loss_limit;
+  logic                           timeout_hit;
+  logic                           qual_hit;
+  logic                           loss_hit;
+  logic                           qual_counting;
+  logic                           loss_counting;
 
-  logic                       energy_high;
-  logic                       energy_low;
-  logic                       mse_below_dd;
-  logic                       mse_below_qual;
+  logic                           energy_high;
+  logic                           energy_low;
+  logic                           mse_below_dd;
+  logic                           mse_below_qual;
   // The transmitter of window 2 stays active for 32 cycles after it stops, so RESUME
   // waits for it to go quiet before it takes activity as the start of window 4
-  logic                       resume_armed;
+  logic                           resume_armed;
   // After a retrain the transmitter of the window in which it started still reads as active, so the
   // master takes activity in WAIT as window 1 only once it has seen it low there. A start from IDLE or
   // MANUAL is armed at once.
-  logic                       wait_armed;
-  logic       [          1:0] settled_delay;
-  logic                       loss_condition;
-  logic                       far_present;
-  logic                       echo_done;
-  logic                       acq_done;
-  logic                       search_ok;
+  logic                           wait_armed;
+  logic       [              1:0] settled_delay;
+  logic                           loss_condition;
+  logic                           far_present;
+  logic                           echo_done;
+  logic                           acq_done;
+  logic                           search_ok;
 
-  seq_state_e                 state_next;
-  logic                       state_change;
-  logic                       training_start;
-  logic                       retrain;
-  logic                       cold;
-  logic                       role_next;
-  logic                       manual_enter;
-  logic       [   FAIL_W-1:0] fail_next;
-  loop_mode_e [NUM_LOOPS-1:0] modes_next;
+  seq_state_e                     state_next;
+  logic                           state_change;
+  logic                           training_start;
+  logic                           retrain;
+  logic                           cold;
+  logic                           role_next;
+  logic                           manual_enter;
+  logic       [       FAIL_W-1:0] fail_next;
+  loop_mode_e [    NUM_LOOPS-1:0] modes_next;
+
+  logic                           window1;
+  logic       [FAR_OVERLAP_W-1:0] far_overlap;
+  logic                           far_overlap_hit;
 
   // Gear tables are read by the gear schedulers
-  logic                       unused_gears;
+  logic                           unused_gears;
   assign unused_gears = ^seq.gears;
 
   // Threshold flags, registered
@@ -143,6 +152,22 @@ module dfy_seq_fsm
   assign acq_done = (state == SEQ_ACQ_DD) && mse_below_dd && (gear_tr == LAST_GEAR) &&
       (gear_ffe == LAST_GEAR);
   assign search_ok = search_done && (state_timer >= SEARCH_GUARD);
+
+  // Far end over our own transmitter in window 1
+  assign window1 = (state == SEQ_ECHO_TRAIN) && !phase_found;
+  assign far_overlap_hit = far_overlap == FAR_OVERLAP_W'(FAR_OVERLAP_CYCLES);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      far_overlap <= '0;
+    end else if (window1 && tx_active && far_present) begin
+      if (!far_overlap_hit) begin
+        far_overlap <= far_overlap + 1'b1;
+      end
+    end else begin
+      far_overlap <= '0;
+    end
+  end
 
   always_comb begin
     case (state)
@@ -221,14 +246,17 @@ module dfy_seq_fsm
         end
 
         SEQ_ECHO_TRAIN, SEQ_HOLDOVER: begin
-          if (!phase_found && (state == SEQ_ECHO_TRAIN) && !tx_active && far_present) begin
-            state_next = SEQ_SEARCH;
-          end else if (far_present && echo_done) begin
-            if (state == SEQ_HOLDOVER) begin
-              state_next = SEQ_RESUME;
-            end else if (phase_found) begin
-              state_next = SEQ_QUALIFY;
+          // Window 1 has no far-end exit in full duplex, trained or not, because only window 3 counts
+          if (window1) begin
+            if (!tx_active && far_present) begin
+              state_next = SEQ_SEARCH;
+            end else if (far_overlap_hit) begin
+              fail_next[FAIL_FAR_END_IN_ECHO] = 1'b1;
+            end else if (timeout_hit) begin
+              fail_next[FAIL_ECHO_TIMEOUT] = 1'b1;
             end
+          end else if (far_present && echo_done) begin
+            state_next = (state == SEQ_HOLDOVER) ? SEQ_RESUME : SEQ_QUALIFY;
           end else if (far_present && !done_q) begin
             fail_next[tx_active?FAIL_FAR_END_IN_ECHO : FAIL_ECHO_TIMEOUT] = 1'b1;
           end else if (timeout_hit) begin

@@ -272,7 +272,7 @@ PHY control outside the block.
      - master 1
      - echo_done
      - transmitter off and ``far_present`` to SEARCH, trained or not (window 3 trains the echo again);
-       ``far_present`` while transmitting and not done: FAR_END_IN_ECHO; timeout: ECHO_TIMEOUT
+       far_overlap, trained or not: FAR_END_IN_ECHO; timeout: ECHO_TIMEOUT
    * - ECHO_TRAIN
      - master 3
      - echo_done
@@ -316,6 +316,7 @@ PHY control outside the block.
 The conditions are:
 
 - echo_done = ``echo_quiet`` and the echo canceller on gear 3 of ``SCHED_EC_TRAIN``.
+- far_overlap = in window 1, ``far_present`` and ``tx_active`` high together in 64 consecutive cycles.
 - acq_done = in ACQ_DD, MSE < ``DD_THRESH``, and the FFE and timing loops on gear 3. The slave must reach
   timing gear 3 before its transmitter starts, because window 2 runs on the frequency held at that gear.
 - qualified = MSE < ``QUAL_THRESH`` and level >= ``LEVEL_MIN`` in max(1, 16 x ``QUAL_TIME``) consecutive
@@ -326,6 +327,23 @@ The conditions are:
 
 A failure (the outcomes in capitals above) pulses its bit of ``status.fail_event`` and starts a retrain in
 the same edge.
+
+Window 1 needs its own far-end rule, because the schedule can reach full duplex while the master still
+takes itself to be in window 1. A master that retrains in a quiet stretch at the end of window 2 (an
+acquisition timeout, or a software retrain) sees its transmitter low in WAIT at once and takes window 3 as
+window 1. A master whose far end stays silent through window 2 never leaves window 1 before window 3 either.
+In both cases the echo is done when the partner starts window 4, and an exit that waited for the echo to be
+done would leave the canceller and the training wander loop adapting on the far-end signal until the PHY
+control restarts the schedule. So a far end heard over our own transmitter ends window 1 as
+FAR_END_IN_ECHO, trained or not, and the retrain waits in WAIT until the transmitter goes quiet in the
+restart gap. There ``tx_settled`` cannot rise in time, because it needs 128 quiet cycles, so the next
+window 1 starts cleanly.
+
+The rule counts 64 cycles rather than one, which is twice the activity span. When window 2 follows window 1
+without a gap, ``tx_active`` still reads high for up to 32 cycles after our last symbol, while the
+partner's signal is already in the energy. Without the count, every normal window 1 would end in
+FAR_END_IN_ECHO at that boundary. Window 3 and HOLDOVER keep the immediate rule, because there a done echo
+and a far end is the normal way into the next window.
 
 The master's rule in WAIT is there because a retrain starts inside a transmit window. After a loss in
 window 4 the transmitter still reads as active for 32 cycles, and after a failure in window 1 or 3 until the
@@ -440,4 +458,5 @@ once trained, error amplitude from the loop modes, a search that finishes) and c
 of both roles through the four windows, loss and retrain, a role change as a cold start, a retrain request
 meeting a loss, a far end during echo training, an echo timeout, disable, manual modes and gears, and the
 elastic buffer against a queue model under random slips and bubbles, with the checker bound. It is not
-part of the committed test suite. The thresholds and dwells have not been run against the real loops.
+part of the committed test suite. The window-1 far-end rule is covered at the top level by ``test-top-far``
+(``far_retrain_gap`` and ``far_silent_window2``). The thresholds and dwells have not been run against the real loops.

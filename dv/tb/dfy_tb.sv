@@ -340,7 +340,9 @@ module dfy_tb
       "cold_start_slave", "cold_start_master", "loss_burst", "loss_open", "loss_echo_step", "loss_none":
       test_startup(test);
       "steady": test_steady();
-      "holdover_master", "role_change", "far_silent", "far_in_echo": test_startup(test);
+      "holdover_master", "role_change", "far_silent", "far_in_echo", "far_retrain_gap",
+          "far_silent_window2":
+      test_startup(test);
       "master_drift", "master_slips": test_drift(test);
       "force": test_force();
       "apb_chain": test_apb_chain();

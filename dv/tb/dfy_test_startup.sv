@@ -804,6 +804,109 @@ task automatic test_far_in_echo();
   startup_report(target);
 endtask
 
+// Master that takes a later window as window 1 and finishes its echo there, so the far end first
+// meets it in window 4 with the echo done. The far end must end that training as FAR_END_IN_ECHO,
+// the retrain waits for the restart gap, and the next schedule brings the link up.
+localparam longint FarQuietSymbols = 3000;
+localparam longint FarRetrainDelay = 1500;
+localparam longint FarExitTarget = 2000;
+localparam longint FarGapLimit = 40000;
+
+task automatic far_start();
+  role_master = 1'b1;
+  u_line.load_profile(profile_path);
+  u_phy.set_windows(30000, 40000, 30000, 30000);
+  apply_reset();
+  startup_program_tail();
+  u_phy.start_training();
+endtask
+
+task automatic far_window4_exit(input string target);
+  longint spent;
+  longint relink = -1;
+  longint waited = 0;
+  logic [31:0] word;
+  logic [31:0] fails;
+  seq_state_e exit_state;
+  seq_state_e gap_state = SEQ_IDLE;
+  bit gap_seen = 1'b0;
+
+  // Fail bits from here on belong to window 4
+  apb_write(REG_TRAIN_FAIL, 32'((1 << FAIL_W) - 1));
+  startup_watch(FarExitTarget, -1, spent);
+  apb_read(REG_STATUS, word);
+  exit_state = seq_state_e'(word[STATUS_STATE_LSB+:STATUS_STATE_W]);
+  apb_read(REG_TRAIN_FAIL, fails);
+
+  // State in the middle of the restart gap, which lasts only RESTART_GAP cycles
+  while (int'(u_phy.state) != 5 && waited < FarGapLimit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (int'(u_phy.state) == 5) begin
+    gap_seen = 1'b1;
+    wait_cycles(u_phy.restart_gap / 2);
+    apb_read(REG_STATUS, word);
+    gap_state = seq_state_e'(word[STATUS_STATE_LSB+:STATUS_STATE_W]);
+  end
+  startup_check(startup_rises == 0, "link_ok rose before the schedule restarted");
+
+  startup_watch(RelinkTimeout, 1, spent);
+  if (link_ok) relink = startup_rise - u_phy.start_before(startup_rise);
+
+  startup_figure(target, "state_after_far_end", exit_state.name(), "SEQ_WAIT",
+                 exit_state == SEQ_WAIT);
+  startup_figure(target, "train_fail_far_end", $sformatf("%0b", fails[FAIL_FAR_END_IN_ECHO]), "1",
+                 fails[FAIL_FAR_END_IN_ECHO]);
+  startup_figure(target, "state_restart_gap", gap_seen ? gap_state.name() : "no gap", "SEQ_WAIT",
+                 gap_seen && gap_state == SEQ_WAIT);
+  startup_figure(target, "relink_symbols", $sformatf("%0d", relink), "<= 150000",
+                 relink >= 0 && relink <= StartupTarget);
+  startup_check(exit_state == SEQ_WAIT, $sformatf(
+                "%s %0d symbols after the far end returned in window 4", exit_state.name(),
+                FarExitTarget));
+  startup_check(fails[FAIL_FAR_END_IN_ECHO], $sformatf(
+                "TRAIN_FAIL 0x%02h in window 4, FAR_END_IN_ECHO expected", fails[FAIL_W-1:0]));
+  startup_check(gap_seen, "the PHY control never reached its restart gap");
+  startup_check(!gap_seen || gap_state == SEQ_WAIT, $sformatf(
+                "%s in the restart gap, where the retrain waits for window 1", gap_state.name()));
+  startup_check(relink >= 0 && relink <= StartupTarget, $sformatf(
+                "link_ok %0d symbols after the schedule restart", relink));
+endtask
+
+// Software retrain in a quiet stretch at the end of window 2, so window 3 is taken as window 1
+task automatic test_far_retrain_gap();
+  longint spent;
+  longint window2_end;
+  string target = "test-top-far";
+
+  far_start();
+  window2_end = u_phy.window1_start + u_phy.window_length[0] + u_phy.window_length[1];
+  startup_watch(window2_end - FarQuietSymbols - u_phy.cycle, -1, spent);
+  u_phy.far_override = 1;
+  startup_watch(FarRetrainDelay, -1, spent);
+  apb_write(REG_CMD, 32'(1 << CMD_RETRAIN));
+  $display("far end silent from %0d, retrain requested at %0d, window 3 at %0d",
+           window2_end - FarQuietSymbols, u_phy.cycle, window2_end);
+  startup_watch(StartupTimeout, FullDuplexWindow, spent);
+  u_phy.far_override = 0;
+  far_window4_exit(target);
+  startup_report(target);
+endtask
+
+// Far end silent in window 2, so the master's window-1 training lasts until window 4
+task automatic test_far_silent_window2();
+  longint spent;
+  string target = "test-top-far";
+
+  u_phy.far_override = 1;
+  far_start();
+  startup_watch(StartupTimeout, FullDuplexWindow, spent);
+  u_phy.far_override = 0;
+  far_window4_exit(target);
+  startup_report(target);
+endtask
+
 task automatic test_startup(input string name);
   case (name)
     "cold_start_slave": test_cold_start_slave();
@@ -812,6 +915,8 @@ task automatic test_startup(input string name);
     "role_change": test_role_change();
     "far_silent": test_far_silent();
     "far_in_echo": test_far_in_echo();
+    "far_retrain_gap": test_far_retrain_gap();
+    "far_silent_window2": test_far_silent_window2();
     default: test_loss(name.substr(5, name.len() - 1));
   endcase
 endtask

@@ -60,7 +60,9 @@ test-top-role: $(addprefix $(TB_BUILD)/role-,$(addsuffix /done,$(TB_ROLE_CASES))
 
 TOP_TESTS += test-top-cold test-top-disturb test-top-holdover test-top-role
 
-# Master with the far end silent through the schedule, and with the far end on during window 1
+# Master with the far end silent through the schedule, with the far end on during window 1, and the
+# two ways into window 4 with window-1 echo training done: a retrain in a quiet end of window 2, and
+# the far end silent in window 2
 $(TB_BUILD)/far-%/done: $(TB_BIN)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(RUN_TEST) far_$* -- $(TB_BIN) +test=far_$* +name=far_$* +profile=$(TB_STARTUP_PROFILE) \
@@ -68,6 +70,7 @@ $(TB_BUILD)/far-%/done: $(TB_BIN)
 	@touch $@
 
 .PHONY: test-top-far
-test-top-far: $(TB_BUILD)/far-silent/done $(TB_BUILD)/far-in_echo/done
+TB_FAR_CASES := silent in_echo retrain_gap silent_window2
+test-top-far: $(addprefix $(TB_BUILD)/far-,$(addsuffix /done,$(TB_FAR_CASES)))
 
 TOP_TESTS += test-top-far
