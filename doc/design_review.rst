@@ -163,10 +163,15 @@ case, and says so plainly where that test is not written yet.
        end is silent through window 2 and back for window 4 ends up the same way without a retrain.
      - medium
      - In window 1, ``far_present`` while transmitting is FAR_END_IN_ECHO whether or not the echo is done.
-       The retrain then waits in WAIT for the restart gap and the next schedule starts cleanly.
-     - No test covers it yet. It needs two ``test-top-far`` cases, a master retrained in the gap between
-       windows 2 and 3 and a master whose far end is silent in window 2, each expecting FAR_END_IN_ECHO in
-       window 4 and ``link_ok`` within 150,000 symbols of the next schedule start.
+       The retrain then waits in WAIT for the restart gap and the next schedule starts cleanly. Because
+       ``tx_active`` holds for 32 cycles after the last symbol, a window 2 that follows window 1 at once
+       overlaps it by up to 32 cycles, so the rule needs the far end over the transmitter for 64 cycles in a
+       row (sequencer document, windows and transitions).
+     - ``test-top-far`` (``far_retrain_gap``: a software retrain in a quiet end of window 2,
+       ``far_silent_window2``: the far end silent in window 2). Each expects WAIT 2,000 symbols after the far
+       end returns in window 4 with ``TRAIN_FAIL.FAR_END_IN_ECHO`` set, WAIT in the restart gap and
+       ``link_ok`` within 150,000 symbols of the next schedule start. ``test-top-cold`` and
+       ``test-top-disturb`` (masters through the normal window 1 to 2 boundary).
    * - DR-19
      - A coupling corner below 1.79 kHz gives K1 = 13 to 15, so the training wander floor K1 - 2 is 11 to
        13, above the shift of 10 where the step's rounding leaves a mean residual that g follows. The
@@ -176,8 +181,10 @@ case, and says so plainly where that test is not written yet.
      - medium
      - The floor stops at 10, s_t = max(s, min(K1 - 2, 10)). The same runs then gave ERLE 52.0 dB and taps
        and tail at -64.6 to -75.6 dB. Nothing changes up to K1 = 12, so every profile's figures stand.
-     - No test covers it yet. ``dfy_model.py echo-model`` on a profile with a corner below 1.79 kHz (seeds 1
-       and 2), and ``a_bw_train_step`` in a run that programs K1 = 13 to 15.
+     - ``test-model-wander`` (``echo-model`` on ``len01_con2`` moved to 1.5 kHz with seeds 1 and 2, and to
+       600 and 300 Hz with seed 2: ERLE and taps and tail against their targets). ``test-top-wander-floor``
+       (echo training on ``len01_con2`` with the line moved to 1.5 kHz and 300 Hz, so K1 = 13 and 15, with
+       ``dfy_fe_wander_chk`` bound: ``a_bw_train_step``, echo taps, taps and tail and ERLE).
    * - DR-20
      - In tracking, g's error reaches it through the FFE, whose DC gain is 0.03 to 0.14 in the model's
        least-squares fits of the eight profiles, and through the slicer wander loop, a high-pass at 0.66 to

@@ -14,6 +14,13 @@ Failing tests
   LSB, together about 1/12 LSB\ :sup:`2` (0.289 LSB rms) once the mean is removed, and at this echo level
   that alone limits its figure to 39.9 dB. The rest of the residual is about 0.12 LSB rms (47 dB). Taps and
   tail are -50.3 dB from the applied echo and the 80 taps -52.3 dB, and the model's checks pass.
+- ``test:erle_wander_floor-slave-1500`` ERLE 39.15 dB against 40 dB on ``len01_con2`` with the line's corner
+  moved to 1.5 kHz (K1 = 13). The echo is the same 28.7 LSB rms as in ``erle-slave-len01_con2`` and the
+  residual 0.316 LSB rms, so the testbench's rounding floor of that case applies here too. The 80 taps are
+  -55.9 dB from the applied response, and the model's checks pass (taps and tail -42.3 dB, ERLE of taps,
+  tail and wander 51.2 dB). The master runs at both moved corners pass.
+- ``test:erle_wander_floor-slave-300`` Same at 300 Hz (K1 = 15): ERLE 38.97 dB, residual 0.323 LSB rms, taps
+  -55.0 dB, and in the model taps and tail -35.8 dB and ERLE 50.0 dB.
 - ``test:holdover-p1`` With the partner's holdover error at its limit of one code (DR-7), the ERLE of the echo
   taps and the tail section against the applied echo in window 4 is 34.4 dB against 40 dB (26.8 dB with the
   earlier tracking gears). SNR (31 dB) and code changes (0 per 1e5 symbols) are on target. The taps are not

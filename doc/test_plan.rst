@@ -365,6 +365,24 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        of the last schedule start.
      - Far end present during echo training
      -
+   * - ``far_retrain_gap``
+     - ``test-top-far``
+     - Master on ``len07_con4`` with the windows 30,000, 40,000 and 30,000 symbols long and a window-4
+       timeout of 30,000. The far end goes silent for the last 3,000 symbols of window 2, and 1,500 symbols
+       into that stretch software writes ``CMD.RETRAIN``, so the master takes window 3 as window 1 and
+       finishes its echo there. The far end follows the windows again from window 3. At the start of window
+       4 ``TRAIN_FAIL`` is cleared. 2,000 symbols later ``STATUS.STATE`` must be WAIT with
+       ``TRAIN_FAIL.FAR_END_IN_ECHO`` set, in the middle of the PHY control's restart gap it must still be
+       WAIT, ``link_ok`` must not rise before the restart, and it must rise within 150,000 symbols of the
+       next schedule start.
+     - Far end present during echo training
+     - DR-18
+   * - ``far_silent_window2``
+     - ``test-top-far``
+     - As ``far_retrain_gap`` without the retrain, with the far end silent from the start through window 3,
+       so the master's window-1 echo training lasts until window 4. Same checks.
+     - Far end present during echo training
+     - DR-18
    * - ``master_drift``
      - ``test-top-drift``
      - Master cold start on ``len07_con4``, then a round trip that moves on its own in window 4: a sinusoidal
@@ -466,6 +484,20 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        target (-44.6 to -55.8 dB) and 30 the ERLE, with the two slave runs at 4 kHz at 39.2 and 39.3 dB.
      - Use case 2
      - DR-5, DR-6
+   * - ``erle_wander_floor``
+     - ``test-top-wander-floor``
+     - The ``erle`` run and checks on ``len01_con2`` in both roles with the line's coupling corner moved to
+       1.5 kHz and 300 Hz (``+hp_corner_hz``, ``EC_TAIL`` from the moved corner, so K1 = 13 and 15). The
+       training wander floor is then 10, and ``a_bw_train_step`` checks every training step against it.
+     - Use case 2
+     - DR-17, DR-19
+   * - ``wander_floor`` (model)
+     - ``test-model-wander``
+     - ``dfy_model.py echo-model`` on ``len01_con2`` with its corner moved to 1.5 kHz (seeds 1 and 2), 600
+       Hz and 300 Hz (seed 2): ERLE at least 40 dB and taps and tail within -35 dB of the applied echo. All
+       four runs missed a target with the floor K1 - 2.
+     - Use case 2
+     - DR-19
 
 Coefficient readback during adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

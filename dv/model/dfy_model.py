@@ -200,6 +200,8 @@ def wander_leftover(residual, shift):
 def command_echo_taps(args):
     report = Report("echo-taps")
     profile = Profile(args.profile)
+    if args.corner_hz is not None:
+        profile.hp_corner_hz = args.corner_hz
     scenario = Scenario.read(args.scenario)
     tail = TailPole(tail_word_of(args.ec_tail, profile))
     rec = pathlib.Path(args.rec)
@@ -580,6 +582,8 @@ def main():
     taps.add_argument("--rec", required=True, help="recording folder (adc.txt, ec_taps.txt)")
     taps.add_argument("--window", type=int, default=50000, help="symbols before the snapshot for the Wiener fit")
     taps.add_argument("--ec-tail", default="auto", help="EC_TAIL word, auto (from the corner) or off")
+    taps.add_argument("--corner-hz", type=float, default=None,
+                      help="coupling corner the line model ran at, when moved off the profile's")
     taps.set_defaults(run=command_echo_taps)
 
     echo_model = commands.add_parser("echo-model", help="echo canceller and wander loops in echo training")

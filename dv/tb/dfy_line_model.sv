@@ -159,6 +159,8 @@ module dfy_line_model
     if (fe_points == 0 || echo_points == 0) fail($sformatf("profile %s has no responses", path));
     foreach (fe_resp[i])
       if (magnitude(fe_resp[i]) > magnitude(fe_resp[fe_peak_tick])) fe_peak_tick = i;
+    // +hp_corner_hz moves the coupling corner off the profile's
+    void'($value$plusargs("hp_corner_hz=%f", hp_corner_hz));
     hp_alpha = 1.0 - $exp(-TwoPi * hp_corner_hz * 15.0e-9);
   endtask
 
