@@ -332,18 +332,19 @@ Window 1 needs its own far-end rule, because the schedule can reach full duplex 
 takes itself to be in window 1. A master that retrains in a quiet stretch at the end of window 2 (an
 acquisition timeout, or a software retrain) sees its transmitter low in WAIT at once and takes window 3 as
 window 1. A master whose far end stays silent through window 2 never leaves window 1 before window 3 either.
-In both cases the echo is done when the partner starts window 4, and an exit that waited for the echo to be
-done would leave the canceller and the training wander loop adapting on the far-end signal until the PHY
-control restarts the schedule. So a far end heard over our own transmitter ends window 1 as
-FAR_END_IN_ECHO, trained or not, and the retrain waits in WAIT until the transmitter goes quiet in the
-restart gap. There ``tx_settled`` cannot rise in time, because it needs 128 quiet cycles, so the next
-window 1 starts cleanly.
+In both cases the echo is done when the partner starts window 4. Window 1 has no exit into full duplex, so
+if a far end only failed an echo that is not yet done, the canceller and the training wander loop would
+adapt on the far-end signal until the PHY control restarts the schedule. A far end heard over our own
+transmitter therefore ends window 1 as FAR_END_IN_ECHO, trained or not. The retrain waits in WAIT until the
+transmitter goes quiet in the restart gap, and ``far_present`` stays low there, because the retrain cleared
+``echo_quiet`` and the energy average is cleared when ``tx_settled`` rises. The next window 1 then starts
+cleanly.
 
 The rule counts 64 cycles rather than one, which is twice the activity span. When window 2 follows window 1
 without a gap, ``tx_active`` still reads high for up to 32 cycles after our last symbol, while the
-partner's signal is already in the energy. Without the count, every normal window 1 would end in
-FAR_END_IN_ECHO at that boundary. Window 3 and HOLDOVER keep the immediate rule, because there a done echo
-and a far end is the normal way into the next window.
+partner's signal is already in the energy. With a one-cycle rule, a master cold start on ``len07_con4``
+reported FAR_END_IN_ECHO 48 cycles into window 2 and retrained before its search. Window 3 and HOLDOVER
+keep the immediate rule, because there a done echo and a far end is the normal way into the next window.
 
 The master's rule in WAIT is there because a retrain starts inside a transmit window. After a loss in
 window 4 the transmitter still reads as active for 32 cycles, and after a failure in window 1 or 3 until the
