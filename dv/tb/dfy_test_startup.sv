@@ -862,9 +862,9 @@ task automatic far_window4_exit(input string target);
                  gap_seen && gap_state == SEQ_WAIT);
   startup_figure(target, "relink_symbols", $sformatf("%0d", relink), "<= 150000",
                  relink >= 0 && relink <= StartupTarget);
-  startup_check(exit_state == SEQ_WAIT, $sformatf(
-                "%s %0d symbols after the far end returned in window 4", exit_state.name(),
-                FarExitTarget));
+  startup_check(
+      exit_state == SEQ_WAIT, $sformatf(
+      "%s %0d symbols after the far end returned in window 4", exit_state.name(), FarExitTarget));
   startup_check(fails[FAIL_FAR_END_IN_ECHO], $sformatf(
                 "TRAIN_FAIL 0x%02h in window 4, FAR_END_IN_ECHO expected", fails[FAIL_W-1:0]));
   startup_check(gap_seen, "the PHY control never reached its restart gap");
@@ -878,7 +878,7 @@ endtask
 task automatic test_far_retrain_gap();
   longint spent;
   longint window2_end;
-  string target = "test-top-far";
+  string  target = "test-top-far";
 
   far_start();
   window2_end = u_phy.window1_start + u_phy.window_length[0] + u_phy.window_length[1];
@@ -897,7 +897,7 @@ endtask
 // Far end silent in window 2, so the master's window-1 training lasts until window 4
 task automatic test_far_silent_window2();
   longint spent;
-  string target = "test-top-far";
+  string  target = "test-top-far";
 
   u_phy.far_override = 1;
   far_start();
