@@ -343,7 +343,7 @@ cleanly.
 The rule counts 64 cycles rather than one, which is twice the activity span. When window 2 follows window 1
 without a gap, ``tx_active`` still reads high for up to 32 cycles after our last symbol, while the
 partner's signal is already in the energy. With a one-cycle rule, a master cold start on ``len07_con4``
-reported FAR_END_IN_ECHO 48 cycles into window 2 and retrained before its search. Window 3 and HOLDOVER
+reported FAR_END_IN_ECHO within the first 50 cycles of window 2 and retrained before its search. Window 3 and HOLDOVER
 keep the immediate rule, because there a done echo and a far end is the normal way into the next window.
 
 The master's rule in WAIT is there because a retrain starts inside a transmit window. After a loss in
@@ -460,4 +460,5 @@ of both roles through the four windows, loss and retrain, a role change as a col
 meeting a loss, a far end during echo training, an echo timeout, disable, manual modes and gears, and the
 elastic buffer against a queue model under random slips and bubbles, with the checker bound. It is not
 part of the committed test suite. The window-1 far-end rule is covered at the top level by ``test-top-far``
-(``far_retrain_gap`` and ``far_silent_window2``). The thresholds and dwells have not been run against the real loops.
+(``far_retrain_gap`` and ``far_silent_window2``). The thresholds and dwells have not been run against the
+real loops.
