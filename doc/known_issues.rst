@@ -9,6 +9,13 @@ check target. Figures were taken from ``make test`` on this tree unless a line s
 Failing tests
 -------------
 
+- ``test:erle_wander_floor-slave-1500`` ERLE 39.15 dB against 40 dB on ``len01_con2`` with the line's corner
+  moved to 1.5 kHz (K1 = 13). The echo is the same 28.7 LSB rms as in ``erle-slave-len01_con2`` and the
+  residual 0.316 LSB rms, so the testbench's rounding floor of that case applies here too. The 80 taps are
+  -55.9 dB from the applied response, and the model's checks pass (taps and tail -42.3 dB, ERLE of taps,
+  tail and wander 51.2 dB). The master runs at both moved corners pass.
+- ``test:erle_wander_floor-slave-300`` Same at 300 Hz (K1 = 15): ERLE 38.97 dB, residual 0.323 LSB rms, taps
+  -55.0 dB, and in the model taps and tail -35.8 dB and ERLE 50.0 dB.
 - ``test:drift-wander`` A 4-code sinusoidal wander of the round trip with a period of 1e5 symbols: ERLE
   35.1 dB against 40 dB, with the snapshot's tail gain at -0.281 against a best of about -0.149 (the cause of
   ``holdover-p1``). The sampling phase stays within 2.58 codes against the dead band's bound of 3.03 codes,
