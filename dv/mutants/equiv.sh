@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Prove a surviving mutant equivalent to the design: equiv.sh ID MODULE MUTATED_FILE
 # MODULE is the smallest module above the mutated line with flat ports, because the Yosys front end
-# does not take interface ports at the top. A unit with interface ports has a flat wrapper in flat/.
+# does not take interface ports at the top. A unit with interface ports has a flat wrapper in flat/
+# or, for the units laid out alone, in syn/.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 id=$1
@@ -13,7 +14,7 @@ mkdir -p "$work"
 cp "$mutant" "$work/mutant.sv"
 
 # Design sources, and the same list with the mutated copy in place of its file
-wrappers=$(ls dv/mutants/flat/*.sv | tr '\n' ' ')
+wrappers=$(ls dv/mutants/flat/*.sv syn/dfy_pnr_*.sv | tr '\n' ' ')
 gold="$(grep -v '^#' rtl/dfy.f | tr '\n' ' ') $wrappers"
 gate="$(grep -v '^#' rtl/dfy.f | sed "s|^$file\$|$work/mutant.sv|" | tr '\n' ' ') $wrappers"
 grep -q "$work/mutant.sv" <<<"$gate" || { echo "MUTANT $id: $file is not in rtl/dfy.f" >&2; exit 1; }
