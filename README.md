@@ -84,41 +84,44 @@ coverage`.
 ## Measured results
 
 Figures below were measured by the named make target on this repository. Open items, with the figures of every
-failing test, are in `doc/known_issues.rst`. Of `make accept` only the ERLE runs with the corner 20 % off were
-run on this tree (all 32, as single targets).
+failing test, are in `doc/known_issues.rst`. `make accept` was run in full only on the tree before the latest
+loop changes. On this tree only its master drift runs were run, and their figures are in the known issues.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Fixed ideal coefficients, 1e5 symbols on two profiles per role: symbol errors | 0 | 0 | `test-top-fixed` |
 | Same runs: slicer SNR, RTL minus NumPy model | within 0.5 dB | -0.08 to +0.00 dB (SNR 29.0 to 34.9 dB) | `test-top-fixed` |
-| Use case 1 shortened to 1e5 symbols after the automatic start-up, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors, 25.6 to 34.3 dB | `test-top-steady` |
-| Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot and fed the same ADC samples | within 0.5 dB | -0.17 to +0.05 dB | `test-top-steady` |
-| Same runs: RTL minus model slicer SNR, model started from the restart defaults on the same ADC samples | within 0.5 dB | met on 12 of 16, -0.93 to +1.00 dB (missed on four slave cases) | `test-top-steady` |
-| Same runs: RTL against the least-squares FFE and DFE optimum on the same samples | (reported) | 0.6 to 3.2 dB below | `test-top-steady` |
+| Use case 1 shortened to 1e5 symbols after the automatic start-up, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors, 24.0 to 34.4 dB | `test-top-steady` |
+| Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot and fed the same ADC samples | within 0.5 dB | -0.05 to +0.02 dB | `test-top-steady` |
+| Same records: RTL minus model slicer SNR, model started from the restart defaults on the same ADC samples (`restart_steady_short-*`) | within 0.5 dB | -0.40 to +0.22 dB | `test-top-steady` |
+| Same records: RTL against the least-squares FFE and DFE optimum on the same samples | (reported) | 0.5 to 4.8 dB below | `test-top-steady` |
 | Slave at +200 and -200 ppm, shortened to 1e5 symbols each, timing loop tracking: symbol errors | 0 | 0 | `test-top-ppm` |
 | Same runs: slicer SNR, lock point against the model's Mueller-Muller prediction | >= 21 dB, 1 code | 33.1 dB, within 0.1 code | `test-top-ppm` |
-| ERLE (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 42.2 and 50.3 dB | `test-top-echo` |
-| ERLE at the 150 and 300 kHz corners, echo taps against the applied response | >= 40 dB, <= -35 dB | 44.6 and 51.9 dB, -48.4 and -57.4 dB | `test-top-corner` |
-| ERLE, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 41.4 to 52.6 dB on 15 of 16, 39.2 dB on the slave at 4 kHz (missed, the rounding floor of the testbench's residual limits it to 39.9 dB) | `test-top-erle` |
+| ERLE at the echo subtraction (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 48.8 and 55.1 dB (42.3 and 50.3 dB on the slicer input) | `test-top-echo` |
+| ERLE at the 150 and 300 kHz corners, echo taps against the applied response | >= 40 dB, <= -35 dB | 50.1 and 56.7 dB, -49.7 and -57.9 dB | `test-top-corner` |
+| ERLE at the echo subtraction, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 46.1 to 57.6 dB (39.2 to 52.6 dB on the slicer input) | `test-top-erle` |
 | Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -49.7 to -59.9 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
 | Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -44.7 to -58.6 dB | `test-top-erle` |
-| Real corner 20 % above and below the programmed one: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | taps and tail -44.6 to -55.8 dB on all 32, ERLE 41.1 to 52.5 dB on 30, 39.2 and 39.3 dB on the slave at 4 kHz (missed) | `test-top-erle` (four cases), `make accept` (ERLE runs only) |
-| Slave cold start from random state at -200, 0 and +200 ppm: symbols to `link_ok` | <= 150,000 | 101,904 | `test-top-cold` |
+| Real corner 20 % above and below the programmed one: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | four cases in `test-top-erle`: 49.6 to 55.9 dB, -43.7 to -52.6 dB; the other 28 of `make accept` were run only on an earlier build (see the known issues) | `test-top-erle`, `make accept` |
+| Slave cold start from random state at -200, 0 and +200 ppm: symbols to `link_ok` | <= 150,000 | 101,904 to 101,922 | `test-top-cold` |
 | Link loss after a 20 dB burst, a 1 ms open cable and an echo-path step, both roles | <= 2,000 symbols | 546 to 681, retrain without reset | `test-top-disturb` |
-| Same runs: `link_ok` after the schedule restarts | <= 150,000 symbols | 101,887 to 101,925 | `test-top-disturb` |
-| Role change after a loss at +/-200 ppm (DR-9): cold start, relink, slicer SNR | as specified, <= 150,000, >= 21 dB | met, 101,900 and 101,903, 31.3 and 31.4 dB | `test-top-role` |
+| Same runs: `link_ok` after the schedule restarts | <= 150,000 symbols | 101,886 to 101,904 | `test-top-disturb` |
+| Role change after a loss at +/-200 ppm (DR-9): cold start, relink, slicer SNR | as specified, <= 150,000, >= 21 dB | met, 101,901, 31.4 and 31.5 dB | `test-top-role` |
 | Forces out of range into every loop: stored value, saturation count, interrupt | as specified | met | `test-top-force` |
 | Master slips: symbols lost on a forward slip, placeholders on a backward slip | 0, 1 | 0, 1 | `test-top-slip` |
+| Master with the partner's holdover error at its limit (DR-7): ERLE, slicer SNR and code changes in window 4 | >= 40 dB, >= 21 dB, reported | 42.8 dB, 31.5 dB, 0 per 1e5 symbols | `test-top-holdover` |
+| Master under a 4-code wander of the round trip: sampling phase, ERLE | within the dead-band rule (3.03 codes), >= 40 dB | 2.58 codes, 42.9 dB | `test-top-drift` |
+| Master drifting at 2 ppm across the wrap and back: ERLE 20,000 symbols after each slip | >= 40 dB | 40.6 and 38.4 dB (missed after the backward slip) | `test-top-drift` |
 | Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.1 %, 96.1 %, all 9 | `make coverage` |
 | Mutants of the units in CI (deliberate test bugs) | killed, proved equivalent or waived | 19 of 19 (17 killed, M06 equivalent, M10 waived); front-end and FFE rows not yet in CI | `make mutants` |
 | `.ci/run` wall time on eight cores, clean clone | < 30 min | 20.8 min (102 core-minutes) | `.ci/run` |
-| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 134,246 cells, 12,609 flops (missed) | `make synth` |
-| Echo canceller cells per tap, tail section included | <= 740 | 842 (missed) | `make synth` |
-| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.15 ns | `make synth` |
+| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 133,680 cells, 12,649 flops (missed) | `make synth` |
+| Echo canceller cells per tap, tail section included | <= 740 | 831 (missed) | `make synth` |
+| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +0.85 ns | `make synth` |
 | Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns, +0.21 ns in the DFE and slicer layout so far (below) | `make synth`, `make pnr` |
 
-Cells per unit from `make synth`: echo canceller 67,377, FFE 31,844, DFE and slicer 11,666, register bank
-7,850, sequencer 7,430, front end 4,327, timing recovery 3,823.
+Cells per unit from `make synth`: echo canceller 66,458, FFE 31,837, DFE and slicer 11,666, register bank
+8,037, sequencer 7,480, front end 4,371, timing recovery 3,902.
 
 ### Layout
 
@@ -147,5 +150,5 @@ map and a write and readback of `IRQ_ENABLE`.
 | Reduced top, synthesized only | 168,751 with buffers | | | | | passed, register reads as specified | `make pnr` top step, run by hand |
 
 The DFE and slicer figures are those of the global routing step, with parasitics estimated from the global
-route, because detailed routing had not finished when they were taken (iteration 0 ended with 26,152
-violations, iteration 1 was running). No unit has been signed off yet.
+route, because detailed routing did not finish. Iteration 0 ended with 26,152 violations, and the run was
+stopped in iteration 1 and not repeated. No unit has been signed off yet.
