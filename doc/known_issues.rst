@@ -9,22 +9,19 @@ check target. Figures were taken from ``make test`` on this tree unless a line s
 Failing tests
 -------------
 
-- ``test:drift-slow`` (``make accept``) A drift of 0.05 ppm over 1e6 symbols: ERLE 29.8 dB against 40 dB at
-  the end, with the tail gain at +0.104 against a best of about -0.148. The sampling phase stays within
-  1.91 codes against the bound of 2.03 codes (3.73 codes with the earlier dead band of 2), with 5 code moves,
-  no link loss, no symbol error and an SNR of 31.2 dB.
 - ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 40.6 dB
   after the forward slip and 38.4 dB after the backward one, 20,000 symbols after each, no link loss, no
   symbol error, SNR 31.5 dB. The tail gain is -0.164 after both slips, near its best value (about -0.143). In
   full duplex a crossing is now a single code step. With the earlier hysteresis in full duplex the code
   walked 8 codes at once at each crossing, and before the tail gain's error was bounded the ERLE was 38.2
   and 23.9 dB. What limits the figure after the backward slip has not been split further.
-- ``test:drift-revolutions`` (``make accept``) Eight slips at one code per 1,000 symbols: ERLE 23.5 to 38.8 dB
-  after the slips against 40 dB, with the tail gain between -0.553 and +0.091 against a best of about
-  -0.148. No link loss, 4 symbol errors (at most 32 allowed), SNR 28.9 dB over the run, slips as planned. At
-  this rate the taps lag the drift by about 5 codes, about -16 dB of the echo, so the ERLE can only return
-  once the drift stops. With the hysteresis still active in full duplex the run gave 25.7 to 39.1 dB, and
-  the earlier tracking gears gave 3 link losses and an SNR of 12.8 dB.
+- ``test:drift-revolutions`` (``make accept``) Two net code revolutions each way (eight slips) at one code per
+  1,000 symbols, with 20,000 symbols of standstill after each slip: ERLE 36.1 to 39.1 dB after the slips
+  against 40 dB, tail gain -0.174 to -0.167. No link loss, 4 symbol errors (at most 32 allowed), SNR 29.3 dB
+  over the run, slips as planned. At this rate the taps lag the drift by about 5 codes while it runs, about
+  -16 dB of the echo, and 20,000 symbols do not bring the figure back to 40 dB. Before the tail gain's error
+  was bounded and the hysteresis was taken out of full duplex the run gave 25.7 to 39.1 dB, and the earlier
+  tracking gears gave 3 link losses and an SNR of 12.8 dB.
 
 All 32 ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
 (``corner_m20``) the programmed one were run as single make targets on a build before the tail gain's error
@@ -75,10 +72,12 @@ Features and tests not run
   ``steady-master-len10_con3`` missed the model comparison at 1e6 symbols (-0.57 and -0.53 dB),
   ``erle-slave-len12_con2-corner_m20`` missed taps and tail (-31.1 dB), and ``drift-slow`` missed (phase 3.73
   codes, ERLE 33.1 dB). The 1e6-symbol ``ppm``, ``loss_none-long`` and the other steady cases passed. On the
-  present tree only ``drift-slow`` and ``drift-revolutions`` of ``make accept`` were run (figures above), and
-  the 1e6-symbol steady cases of the six master profiles up to 12 m on a build with the new echo tracking and
-  equalizer gears but before the later merges (all within -0.02 dB of the model). The 16 ``restart_steady``
-  runs at 1e6 symbols have not been run.
+  present tree only ``drift-slow`` (phase 1.91 codes against 2.03, ERLE 41.9 dB, passed) and
+  ``drift-revolutions`` (above) of ``make accept`` were run. On a build with the new echo tracking and
+  equalizer gears, before the tail, timing and sequencer changes, 14 of the 16 steady cases at 1e6 symbols
+  were run and passed (all but ``slave-len15_con3`` and ``slave-len15_con4``, RTL within -0.02 to +0.05 dB
+  of the model, symbol error rate below 1e-5). The 16 ``restart_steady`` runs at 1e6 symbols have not been
+  run.
 - The tail gain's error bound and step floor (DR-21) and the timing rules DR-22 to DR-24 were made after the
   last design review and have had no review of their own.
 - DR-20 is not fixed. With leakage switched on in tracking (``EC_LEAK.SHIFT`` is 0 after reset), g leaks
