@@ -72,8 +72,10 @@ make lint elab formal test coverage mutants
 `make accept` is not part of CI. It runs use case 1 on all eight profiles in both roles with 1e6 symbols each,
 the slave at +200 and -200 ppm with 1e6 symbols, the 1e6-symbol steady state after a cold start
 (`test-top-disturb-long`), the master's slow drift over 1e6 symbols and its two net code revolutions each
-way (`test-top-drift-long`) and the ERLE runs with the coupling corner 20 % off the programmed one. It takes
-about 80 core-minutes, most of it in the 16 use case 1 runs (about 3 min each), so give it all the cores you
+way (`test-top-drift-long`) and the ERLE runs with the coupling corner 20 % off the programmed one. Each use
+case 1 record is also checked against the model run from the restart defaults (`restart_steady-*`). Without
+those checks the whole set took 69 minutes with `JOBS=3` on a shared 8-core machine, and a use case 1 run
+about 6 minutes. The restart checks of the 1e6-symbol records have not been timed. Give it all the cores you
 have (`make accept JOBS=8`). `make test` keeps a shortened run of each of them: the same cases with 1e5
 symbols (`steady_short-*`, `ppm_short-*`, `loss_none`) and the ERLE runs at the programmed corner on every
 profile. Both targets end with a list of the missed figures of every failing test. Measured with `time` on a
