@@ -114,9 +114,9 @@ loop changes. On this tree only its master drift runs were run, and their figure
 | Master with the partner's holdover error at its limit (DR-7): ERLE, slicer SNR and code changes in window 4 | >= 40 dB, >= 21 dB, reported | 42.8 dB, 31.5 dB, 0 per 1e5 symbols | `test-top-holdover` |
 | Master under a 4-code wander of the round trip: sampling phase, ERLE | within the dead-band rule (3.03 codes), >= 40 dB | 2.58 codes, 42.9 dB | `test-top-drift` |
 | Master drifting at 2 ppm across the wrap and back: ERLE 20,000 symbols after each slip | >= 40 dB | 40.6 and 38.4 dB (missed after the backward slip) | `test-top-drift` |
-| Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.1 %, 96.1 %, all 9 | `make coverage` |
-| Mutants of the units in CI (deliberate test bugs) | killed, proved equivalent or waived | 19 of 19 (17 killed, M06 equivalent, M10 waived); front-end and FFE rows not yet in CI | `make mutants` |
-| `.ci/run` wall time on eight cores, clean clone | < 30 min | 20.8 min (102 core-minutes) | `.ci/run` |
+| Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.1 %, 96.3 %, all 9 | `make coverage` |
+| Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | 30 of 30 (25 killed, M02, M06, M20 and M32 proved equivalent, M10 waived) | `make mutants` |
+| `.ci/run` wall time on eight cores, clean clone | < 30 min | 26.5 min (165 core-minutes) | `.ci/run` |
 | Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 133,680 cells, 12,649 flops (missed) | `make synth` |
 | Echo canceller cells per tap, tail section included | <= 740 | 831 (missed) | `make synth` |
 | Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +0.85 ns | `make synth` |
