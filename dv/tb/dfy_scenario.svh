@@ -83,6 +83,18 @@ task automatic read_scenario(input string path);
   void'($value$plusargs("gear=%d", scenario_gear));
 endtask
 
+// Line model and PHY control from the scenario, both transmitters running
+task automatic scenario_line(input string test_label);
+  if (profile_path.len() == 0 || scenario_path.len() == 0)
+    fail($sformatf("%s needs +profile= and +scenario=", test_label));
+  read_scenario(scenario_path);
+  u_line.load_profile(profile_path);
+  role_master = scenario_master;
+  u_line.fe_offset_ui = scenario_fe_offset_ui;
+  u_line.ppm = scenario_ppm;
+  u_phy.free_run(1'b1, 1'b1);
+endtask
+
 // Operating point and ideal coefficients through APB, every loop held
 task automatic configure_manual(input bit offset_adapts, input loop_mode_e timing_mode = MODE_HOLD);
   loop_mode_e modes[NUM_LOOPS];

@@ -64,14 +64,7 @@ task automatic test_agc_loop();
   real track_error;
   string reason = "";
 
-  if (profile_path.len() == 0 || scenario_path.len() == 0)
-    fail("agc_loop needs +profile= and +scenario=");
-  read_scenario(scenario_path);
-  u_line.load_profile(profile_path);
-  role_master = scenario_master;
-  u_line.fe_offset_ui = scenario_fe_offset_ui;
-  u_line.ppm = scenario_ppm;
-  u_phy.free_run(1'b1, 1'b1);
+  scenario_line("agc_loop");
 
   // Reset loads the default, a soft reset the programmed GAIN_INIT, and a write alone neither
   apply_reset();

@@ -148,14 +148,7 @@ task automatic test_wander_runs();
   real error_energy;
   longint cycles_before;
 
-  if (profile_path.len() == 0 || scenario_path.len() == 0)
-    fail("wander_runs needs +profile= and +scenario=");
-  read_scenario(scenario_path);
-  u_line.load_profile(profile_path);
-  role_master = scenario_master;
-  u_line.fe_offset_ui = scenario_fe_offset_ui;
-  u_line.ppm = scenario_ppm;
-  u_phy.free_run(1'b1, 1'b1);
+  scenario_line("wander_runs");
 
   apply_reset();
   configure_manual(scenario_ofs_mode != 0);
@@ -271,14 +264,7 @@ task automatic test_agc_clip();
   real gain_error;
   longint line_clips_before;
 
-  if (profile_path.len() == 0 || scenario_path.len() == 0)
-    fail("agc_clip needs +profile= and +scenario=");
-  read_scenario(scenario_path);
-  u_line.load_profile(profile_path);
-  role_master = scenario_master;
-  u_line.fe_offset_ui = scenario_fe_offset_ui;
-  u_line.ppm = scenario_ppm;
-  u_phy.free_run(1'b1, 1'b1);
+  scenario_line("agc_clip");
 
   apply_reset();
   configure_manual(scenario_ofs_mode != 0);

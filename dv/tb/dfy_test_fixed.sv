@@ -4,14 +4,7 @@ task automatic test_fixed();
   logic [31:0] word;
   int offset_dwell[GEAR_COUNT] = '{16384, 8192, 16384, 0};
 
-  if (profile_path.len() == 0 || scenario_path.len() == 0)
-    fail("fixed needs +profile= and +scenario=");
-  read_scenario(scenario_path);
-  u_line.load_profile(profile_path);
-  role_master = scenario_master;
-  u_line.fe_offset_ui = scenario_fe_offset_ui;
-  u_line.ppm = scenario_ppm;
-  u_phy.free_run(1'b1, 1'b1);
+  scenario_line("fixed");
 
   apply_reset();
   configure_manual(scenario_ofs_mode != 0);

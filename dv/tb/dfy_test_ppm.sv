@@ -10,14 +10,7 @@ task automatic test_ppm();
   real phase_error;
   logic [PI_W-1:0] last_code;
 
-  if (profile_path.len() == 0 || scenario_path.len() == 0)
-    fail("ppm needs +profile= and +scenario=");
-  read_scenario(scenario_path);
-  u_line.load_profile(profile_path);
-  role_master = scenario_master;
-  u_line.fe_offset_ui = scenario_fe_offset_ui;
-  u_line.ppm = scenario_ppm;
-  u_phy.free_run(1'b1, 1'b1);
+  scenario_line("ppm");
 
   apply_reset();
   configure_manual(scenario_ofs_mode != 0);

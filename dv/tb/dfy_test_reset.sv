@@ -1,12 +1,6 @@
 // Soft reset and rst_n in mid-traffic, PI force walks
 task automatic setup_fixed_link();
-  if (profile_path.len() == 0 || scenario_path.len() == 0) fail("needs +profile= and +scenario=");
-  read_scenario(scenario_path);
-  u_line.load_profile(profile_path);
-  role_master = scenario_master;
-  u_line.fe_offset_ui = scenario_fe_offset_ui;
-  u_line.ppm = scenario_ppm;
-  u_phy.free_run(1'b1, 1'b1);
+  scenario_line("fixed link");
   apply_reset();
   configure_manual(scenario_ofs_mode != 0);
   wait_code(scenario_pi_code);

@@ -313,14 +313,8 @@ task automatic slip_setup(input int start_code);
   int worst = 0;
   int difference;
 
-  if (profile_path.len() == 0 || scenario_path.len() == 0) fail("needs +profile= and +scenario=");
-  read_scenario(scenario_path);
-  u_line.load_profile(profile_path);
+  scenario_line("slip");
   if (!scenario_master) fail("slip tests need a master scenario");
-  role_master = 1'b1;
-  u_line.fe_offset_ui = scenario_fe_offset_ui;
-  u_line.ppm = scenario_ppm;
-  u_phy.free_run(1'b1, 1'b1);
   apply_reset();
   configure_manual(scenario_ofs_mode != 0);
   wait_code(scenario_pi_code);
