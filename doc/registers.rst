@@ -357,10 +357,19 @@ quantities of the unit documents.
    * - ``EC_TAIL.ADD`` [16]
      - 0
      - 1 adds 2^-K2 to the pole (a = 1 - 2^-K1 + 2^-K2), 0 subtracts it
-   * - ``EC_LEAK``, ``FFE_LEAK``, ``DFE_LEAK``: ``SHIFT`` [4:0]
+   * - ``EC_LEAK.SHIFT`` [4:0]
+     - 0
+     - Echo canceller leakage shift ℓ. 0 switches leakage off. A tap loses floor(w / 2^ℓ) per visit and the
+       tail gain 2^-(ℓ+12) of itself. Full-duplex tracking takes 8 (Echo canceller, Leakage in full-duplex
+       tracking).
+   * - ``EC_LEAK.INTERVAL`` [31:16]
+     - 256
+     - Adaptation cycles between two leak steps (0 counts as 1). Each of the 80 taps and the tail gain is
+       visited once per 81 leak steps.
+   * - ``FFE_LEAK``, ``DFE_LEAK``: ``SHIFT`` [4:0]
      - 0
      - Leakage shift (the unit documents give its scaling)
-   * - ``EC_LEAK``, ``FFE_LEAK``, ``DFE_LEAK``: ``INTERVAL`` [31:16]
+   * - ``FFE_LEAK``, ``DFE_LEAK``: ``INTERVAL`` [31:16]
      - 256
      - Symbols between two leaks
    * - ``FFE_CFG.MAIN_VALUE`` [15:0]

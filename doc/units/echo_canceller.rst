@@ -21,8 +21,8 @@ residual that the front end forms while the far end is silent. In tracking it is
 with the symbols of the sample that held the FFE main-tap cursor, also across the bubbles of forward slips.
 The step is a power of two set by the sequencer's gear. For the tail gain it is also scaled down by the
 present tail state and capped by the pole, and its error is bounded at a few times its own running mean.
-A round-robin leakage pulls the coefficients toward zero at a programmable rate, and freeze, HOLD and a
-silent local transmitter stop both.
+A round-robin leakage pulls the coefficients toward zero at a programmable rate, the tail gain 4096 times
+more slowly than a tap, and freeze, HOLD and a silent local transmitter stop both.
 
 At a master slip the taps shift by one and the partial sums in flight move one stage, while the tail section
 runs on. The one term that the move leaves wrong in each of the next 79 estimates is corrected at the output
@@ -383,7 +383,8 @@ The step is normalized to the present u by a power of two, but 2E counts as at l
 is about the 2E of a typical \|u\| and a small \|u\| never gets a larger step than a typical one. Without
 the floor the step grows as 1 / \|u\| when u passes near zero. Every error is then amplified when \|u\|
 is small, and in tracking g's noise was 3 times larger (see `Why g's step is regularized and its error
-bounded`_). Otherwise g has the same error, mode, validity, gate, force, snapshot and leakage as the taps.
+bounded`_). Otherwise g has the same error, mode, validity, gate, force, snapshot and leak schedule as the
+taps, but its leak amount is taken in G's LSBs (see `Leakage`_).
 The product needs its own pipeline, so g's step reaches g two cycles after the taps' step of the same
 error:
 
@@ -415,7 +416,7 @@ often far below one LSB of g. At the 4 kHz corner in the last training gear (shi
 symbols, shift_g = 20), an error of 1 SAMPLE moves g by 0.03 LSB, which g alone would round away. In cycle c
 the next G is built like a tap, with U_g(c) = A(c) and V_g3(c) and K1(c) != 0:
 
-1. Update or leak. If L(c) and ptr(c) = 80 and K1(c) != 0: raw_G = G - 4096 a(c). Otherwise, if U_g(c):
+1. Update or leak. If L(c) and ptr(c) = 80 and K1(c) != 0: raw_G = G - a(c). Otherwise, if U_g(c):
    raw_G = G + Δg(c). Otherwise raw_G = G.
 2. Saturate: v_G = raw_G clamped to [-2^35, 2^35 - 1], so g stays in [-8388608, 8388607], and v_g =
    floor(v_G / 4096).
@@ -478,11 +479,21 @@ show next:
 
 with c_80 = g, and a(c+1) = 0 when ℓ(c) = 0 or when a force, a forward slip shift or a backward slip shift
 happens in cycle c (these may replace the value the amount was read from). The leaked coefficient skips its
-LMS term in that cycle. With K1 = 0 the leak step at position 80 changes nothing, but it still takes its turn.
-Each coefficient loses floor(w / 2^ℓ) once every 81 leak steps, that is, once per 81 x ``leak_interval``
-adaptation cycles (interval 0 counts as 1). A positive coefficient below 2^ℓ no longer leaks, a negative one
-always loses at least one LSB. ``restart`` and reset clear the counter, the pointer and the amount, so the
-first adaptation cycle after them is a leak step for tap 0. The default ℓ = 0 switches leakage off.
+LMS term in that cycle. ``restart`` and reset clear the counter, the pointer and the amount, so the first
+adaptation cycle after them is a leak step for tap 0. The default ℓ = 0 switches leakage off.
+
+A tap takes the amount in its own LSBs, raw_k = w_k - a(c). The tail gain takes the same amount in LSBs of
+its accumulator, raw_G = G - a(c), and those are 2^-12 of an LSB of g. Because g = floor(G / 4096), the
+amount is floor(G / 2^(ℓ+12)), so g loses 2^-(ℓ+12) of itself per visit, 4096 times less than a tap at the
+same ℓ. We do this because g's restoring force in tracking is thousands of times weaker than a tap's (see
+`Leakage in full-duplex tracking`_). With K1 = 0 the leak step at position 80 changes nothing, but it still
+takes its turn.
+
+Every coefficient is visited once per N = 81 x max(``leak_interval``, 1) adaptation cycles. A tap loses
+floor(w / 2^ℓ) there and G loses floor(g / 2^ℓ). Both round toward minus infinity, so a positive tap below
+2^ℓ or a positive g below 2^ℓ no longer leaks, while a negative one always loses at least one LSB (of w or of
+G). For example, at ℓ = 8 a tap at 300000 drops by 1171 to 298829 and one at -300 rises by 2 to -298. A g of
+-20000 gives a = -79, so G rises by 79 (0.019 LSB of g), and a g of 100 gives a = 0.
 
 Because A(c) includes ``tx_active``, updates and leakage stop while the local transmitter has been silent
 for 32 symbols, and the trained coefficients survive any window in which it is off. Freeze and HOLD keep
@@ -500,6 +511,80 @@ with restart, in HOLD, frozen or with the transmitter off raises its event when 
 force of 0x00800000 to tap 5 loads 8388607 and raises ``sat_event`` in the next cycle, the same word to index
 100 changes nothing, and a tap whose update overflows in the cycle it is forced to 0 raises nothing. The
 flags are registered separately and ORed at the port.
+
+Drift bound under leakage
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Leakage keeps a coefficient whose steps are bounded within a fixed range. The bound is stated over a leak
+stretch, a run of cycles in which, and in the cycle before its first, ℓ is not 0, ℓ and ``leak_interval``
+keep their values, ``restart`` is low and no force and no slip shift happens. Let D be the largest \|Δ(c)\|
+over the cycles of the stretch and the cycle before it in which U(c) holds, and D_g the largest \|Δg(c)\|
+(in LSBs of G) over the same cycles in which U_g(c) holds and K1(c) != 0. With N = 81 x max(I, 1) for
+I = ``leak_interval``,
+
+.. math::
+
+   B = 2^{\ell}\,(N D + 1) \ \ (\text{LSB of } w), \qquad
+   B_G = 2^{\ell + 12}\,(N D_g + 1) \ \ (\text{LSB of } G)
+
+From its first leak step in the stretch on, in cycle t_k, tap k never exceeds max(B, \|w_k(t_k)\|) in
+magnitude, and G never exceeds max(B_G, \|G(t_80)\|). In LSBs of g that is \|g\| <= B_G / 4096 =
+2^ℓ (N D_g + 1), or \|g(t_80)\| + 1 where that is larger. Before its first leak step a coefficient moves by at
+most N D (N D_g for G) from its value at the start of the stretch. A test can take D and D_g from the steps
+of the model.
+
+The bound comes from one rotation of the pointer. Between two visits a coefficient takes at most N - 1
+steps of at most D. The amount is read one cycle before the visit, so a visit turns a magnitude P into at
+most max(P (1 - 2^-ℓ) + D 2^-ℓ + 1, D). A magnitude of at most B before one visit therefore gives at most
+B - D (1 - 2^-ℓ) before the next, and a magnitude above B shrinks from visit to visit. The clamp to the
+accumulator range only lowers a magnitude. G follows the same argument with ℓ + 12 in place of ℓ. A force, a
+restart or a slip shift ends the stretch, because it may drop one visit (the amount of the next leak step is
+0) or move a value to a tap whose visit has just passed.
+
+For example, with ℓ = 4, an interval of 1 and training errors of ±127 at shift 8 (D = 508), B is
+16 (81 x 508 + 1) = 658,384. At the full-duplex setting below (ℓ = 8, N = 20,736) B is 5.3e6 for D = 1 and
+beyond the 24-bit range for any larger D, so there the leakage limits only a slow drift: a coefficient whose
+steps have a mean of d LSB per adaptation cycle settles near 2^ℓ N d, 5.3e6 d for a tap.
+
+Leakage in full-duplex tracking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For full-duplex tracking we recommend ``EC_LEAK`` = 0x01000008, that is ``SHIFT`` = 8 with the reset
+``INTERVAL`` of 256. Leakage pulls a coefficient toward zero at the rate λ = 2^-ℓ / N per adaptation cycle
+(2^-(ℓ+12) / N for g), and LMS pulls it back toward its best value at a rate r. The two settle where the
+coefficient has lost λ / (λ + r) of its best value. A tap in tracking has r = 2^-shift G (2/3), which is
+3.3e-4 G at shift 11 (see `Loop delay and step range`_). The error of g reaches it through the FFE, whose
+DC gain is small, and through the slicer wander loop, so g's r is much lower: 2.3e-7 on ``len01_con2``
+(4 kHz corner) and about 160 times more at 400 kHz (Design review, DR-20).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - At ``EC_LEAK`` = 0x01000008
+     - Taps
+     - g
+   * - Leak per visit
+     - 2^-8
+     - 2^-20
+   * - λ per adaptation cycle
+     - 1.9e-7
+     - 4.6e-11
+   * - Leak time constant
+     - 5.3e6 symbols (80 ms)
+     - 2.2e10 symbols (5.4 min)
+   * - Restoring rate r in tracking
+     - 3.3e-4 G
+     - 2.3e-7 at 4 kHz
+   * - Settled loss λ / (λ + r)
+     - 5.8e-4 / G (0.1 % at G = 0.61)
+     - 2.0e-4 (0.02 %)
+
+A uniform loss b of the taps leaves the fraction b of the echo, so the setting keeps the taps' share of the
+residual echo at -50.8 dB or below for every G from 0.2 up, more than 10 dB under the 40 dB ERLE target. Each
+step of ℓ below 8 doubles λ. With ℓ = 4, the case of DR-20, a tap loses 1.5 % at G = 0.61, which caps the
+ERLE near 36 dB, while g loses 0.3 %. Before g took its amount in G's LSBs it leaked like a tap, and at ℓ = 4
+it settled near 7 % of its trained value.
 
 Snapshot and readback
 ~~~~~~~~~~~~~~~~~~~~~
@@ -991,6 +1076,10 @@ Checker
        every tap by one, and a backward one loads tap 79 from g
    * - ``a_slip_timing``, ``a_slip_from_master``, ``a_slips_exclusive``, ``a_shift_one_way``
      - a master slip shifts exactly 2 cycles later and only a master slip shifts
+   * - ``a_leak_drift_bound``, ``a_leak_drift_bound_gain``
+     - in a leak stretch, from its first leak step in the stretch on, every tap stays within
+       max(B, \|w_k(t_k)\|) and G within max(B_G, \|G(t_80)\|) (see `Drift bound under leakage`_), with D
+       and D_g the checker's own maxima of the steps it has seen in the stretch
    * - ``a_leak_only_when_enabled``, ``a_readback``, ``a_tx_illegal``
      - leak steps only with ℓ > 0; ``read_data`` against the checker's own shadow, g included; the
        illegal-code flag
