@@ -358,7 +358,10 @@ module dfy_ec_tail
   end
 
   // Gain: update or leak, saturate, restart, force. The accumulator carries extra fraction bits
-  // below g, because the normalized step is often far below one LSB of g.
+  // below g, because the normalized step is often far below one LSB of g. The leak amount is
+  // subtracted at the accumulator's LSB, not at g's, so g leaks 2^EC_TAIL_GAIN_EXTRA times more
+  // slowly than a tap. In tracking g's restoring force is thousands of times weaker than a tap's,
+  // and a leak at the taps' rate would pull it to a small part of its trained value.
   logic tail_on;
   logic leak_gain;
   logic update_gain;
@@ -371,8 +374,7 @@ module dfy_ec_tail
   assign tail_on = k1 != '0;
   assign leak_gain = leak_here && tail_on;
   assign update_gain = adapt_en && valid3_q && tail_on && !leak_gain;
-  assign increment = leak_gain ? -(RAW_W'(leak_amount) <<< EC_TAIL_GAIN_EXTRA) :
-      update_gain ? RAW_W'(step_q) : '0;
+  assign increment = leak_gain ? -RAW_W'(leak_amount) : update_gain ? RAW_W'(step_q) : '0;
   assign raw = RAW_W'(accumulator_q) + increment;
   assign gain_sat = (raw > RAW_W'(GainMax)) || (raw < RAW_W'(GainMin));
 

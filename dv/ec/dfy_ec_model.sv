@@ -357,7 +357,7 @@ module dfy_ec_model
       // Tail gain: the same steps with its own step and position TAPS of the leak
       raw_acc = gain_acc;
       if (leak_step && leak_ptr == TAPS && tail_on)
-        raw_acc = gain_acc - leak_amount * (64'sd1 <<< Extra);
+        raw_acc = gain_acc - leak_amount;
       else if (gain_update) raw_acc = gain_acc + gain_step;
       clamped_g = !restart && (raw_acc > AccMax || raw_acc < AccMin);
       next_acc = restart ? 0 : clamp(raw_acc, AccMin, AccMax);

@@ -687,6 +687,7 @@ module dfy_ec_tb;
       "ec_tail_decay": test_tail_decay();
       "ec_tail_outlier": test_tail_outlier();
       "ec_track_slip": test_track_slip();
+      "ec_leak_track": test_leak_track();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("TEST %s PASS (%0d cycles checked against the model)", test_name, checked_cycles);

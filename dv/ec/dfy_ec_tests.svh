@@ -190,13 +190,29 @@ task automatic test_slip();
   load_echo(1.0);
 endtask
 
-// Leakage drift: zero error decays every tap toward zero; random error stays bounded
+// g after a number of leak visits with no step: G loses floor(g / 2^shift) in its own LSBs
+function automatic longint gain_after_visits(input longint start, input int leak_shift,
+                                             input longint visits);
+  longint accumulator;
+  accumulator = start <<< EC_TAIL_GAIN_EXTRA;
+  for (longint v = 0; v < visits; v++) begin
+    accumulator -= (accumulator >>> EC_TAIL_GAIN_EXTRA) >>> leak_shift;
+  end
+  return accumulator >>> EC_TAIL_GAIN_EXTRA;
+endfunction
+
+// Leakage drift: zero error decays every tap toward zero, and g 4096 times more slowly; random
+// error stays bounded
 task automatic test_leak();
   longint values[TAPS];
   longint previous[TAPS];
   longint gain;
   longint gain_previous;
   longint gain_start;
+  longint gain_low;
+  longint gain_high;
+  longint start_cycle;
+  longint visits;
   longint peak;
   longint block_peak[6];
   longint bound;
@@ -213,6 +229,7 @@ task automatic test_leak();
   set_leak(3, 1);
   read_taps(previous);
   read_tail(gain_previous);
+  start_cycle = now;
   gain_start = gain_previous;
   peak = 0;
   for (int k = 0; k < TAPS; k++) begin
@@ -241,10 +258,17 @@ task automatic test_leak();
   for (int k = 0; k < TAPS; k++) begin
     if (values[k] < 0 || values[k] > 7) fail($sformatf("tap %0d left at %0d", k, values[k]));
   end
-  if (gain != 0) fail($sformatf("g left at %0d", gain));
+  // One visit of g per 81 cycles between the two snapshots of g
+  visits = (now - start_cycle) / (TAPS + 1);
+  gain_low = gain_after_visits(gain_start, 3, visits - 2);
+  gain_high = gain_after_visits(gain_start, 3, visits + 2);
+  if (gain < gain_low || gain > gain_high) begin
+    fail($sformatf("g %0d after about %0d visits, expected %0d to %0d", gain, visits, gain_low,
+                   gain_high));
+  end
   $display(
-      "ec_leak: zero error, leak shift 3 every cycle: largest tap %0d decayed to 0..7, g %0d decayed to 0",
-      peak, gain_start);
+      "ec_leak: zero error, leak shift 3 every cycle: largest tap %0d decayed to 0..7, g %0d to %0d after about %0d visits (expected %0d to %0d)",
+      peak, gain_start, gain, visits, gain_low, gain_high);
   set_tail(32'h0);
 
   // Random error: random walk of every tap against leakage
@@ -1074,4 +1098,142 @@ task automatic test_track_slip();
   echo_follows_slips = 1'b0;
   set_leak(0, 256);
   clear_hp_echo();
+endtask
+
+// Leakage in full-duplex tracking. The taps and g are trained with the tail section, then track a
+// zero-mean slicer error with leakage on: first at the full-duplex setting, then at leak shift 4.
+// Every coefficient must stay within the drift bound, and g within 5 % of its trained value.
+task automatic leak_track_run(input real corner_hz, output string problem);
+  localparam int TrainWindow = 16384;
+  localparam int Settle = 40000;
+  localparam int Window = 120000;
+  localparam int Interval = 256;
+  localparam real GainLimit = 0.05;
+  int shifts[2] = '{8, 4};
+  gear_table_t gears;
+  logic [31:0] word;
+  real gain_trained;
+  real gain_sum;
+  real gain_mean;
+  real relative;
+  real erle;
+  longint visit_cycles;
+  longint cap[TAPS];
+  longint gain_cap;
+  longint step_peak;
+  longint gain_step_peak;
+  longint bound;
+  longint gain_bound;
+  longint tap_peak;
+  longint gain_peak;
+
+  gears = gear_defaults(SCHED_EC_TRAIN);
+  problem = "";
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_DEF;
+  cfg_bus.ffe.main_pos = FFE_MAIN_POS_DEF;
+  load_hp_echo(corner_hz, -30.0);
+  word = dfy_tb_pkg::ec_tail_word(corner_hz);
+  set_tail(word);
+  set_leak(0, Interval);
+  tx_on = 1'b1;
+  illegal_per_mille = 0;
+  noise_rms = 0.5;
+  residual_source = RES_ECHO;
+  bubble_per_mille = 0;
+  sat_count = 0;
+
+  // Training through the default gears, g taken as its mean over the end of the last one
+  tick(6 * int'(1.0 / (1.0 - tail_pole)));
+  for (int g = 0; g < GEAR_COUNT; g++) begin
+    set_mode(MODE_TRAIN, int'(gears[g].shift));
+    tick((gears[g].dwell != 0) ? int'(gears[g].dwell) << DWELL_UNIT_LOG2 : 8192);
+  end
+  gain_sum = 0.0;
+  for (int c = 0; c < TrainWindow; c++) begin
+    tick(1);
+    gain_sum += real'(model_tail_gain);
+  end
+  gain_trained = gain_sum / real'(TrainWindow);
+
+  // Tracking: the slicer error is the residual at the master's gain plus slicer noise
+  err_gain = 0.61;
+  err_noise_rms = 8.0;
+  visit_cycles = longint'(TAPS + 1) * Interval;
+  foreach (shifts[i]) begin
+    set_mode(MODE_TRACK_FD, 11);
+    set_leak(shifts[i], Interval);
+
+    // The first rotation sets each coefficient's own cap: the bound holds from its first visit on
+    // against the larger of B and its magnitude there
+    step_peak = 0;
+    gain_step_peak = 0;
+    gain_cap = 0;
+    for (int k = 0; k < TAPS; k++) cap[k] = 0;
+    tap_peak = 0;
+    gain_peak = 0;
+    gain_sum = 0.0;
+    for (int c = 0; c < Settle + Window; c++) begin
+      longint magnitude;
+      if (c == Settle) start_measure();
+      tick(1);
+      magnitude = (u_model.step < 0) ? -u_model.step : u_model.step;
+      if (magnitude > step_peak) step_peak = magnitude;
+      magnitude = (u_model.gain_step < 0) ? -u_model.gain_step : u_model.gain_step;
+      if (magnitude > gain_step_peak) gain_step_peak = magnitude;
+      bound = (longint'(1) <<< shifts[i]) * (visit_cycles * step_peak + 1);
+      gain_bound = (longint'(1) <<< (shifts[i] + EC_TAIL_GAIN_EXTRA)) *
+          (visit_cycles * gain_step_peak + 1);
+      for (int k = 0; k < TAPS; k++) begin
+        magnitude = (model_coef[k] < 0) ? -longint'(model_coef[k]) : longint'(model_coef[k]);
+        if (c <= visit_cycles + 2) begin
+          if (magnitude > cap[k]) cap[k] = magnitude;
+        end else if (magnitude > bound && magnitude > cap[k]) begin
+          problem = $sformatf("%0.0f kHz, leak shift %0d: tap %0d at %0d beyond the bound %0d",
+                              corner_hz / 1.0e3, shifts[i], k, model_coef[k], bound);
+        end
+        if (magnitude > tap_peak) tap_peak = magnitude;
+      end
+      magnitude = (u_model.gain_acc < 0) ? -u_model.gain_acc : u_model.gain_acc;
+      if (c <= visit_cycles + 2) begin
+        if (magnitude > gain_cap) gain_cap = magnitude;
+      end else if (magnitude > gain_bound && magnitude > gain_cap) begin
+        problem = $sformatf("%0.0f kHz, leak shift %0d: G at %0d beyond the bound %0d",
+                            corner_hz / 1.0e3, shifts[i], u_model.gain_acc, gain_bound);
+      end
+      if (magnitude > gain_peak) gain_peak = magnitude;
+      if (c >= Settle) gain_sum += real'(model_tail_gain);
+    end
+    measure = 1'b0;
+    erle = erle_db();
+    gain_mean = gain_sum / real'(Window);
+    relative = (gain_mean - gain_trained) / gain_trained;
+    $display(
+        "ec_leak_track: %0.0f kHz, EC_LEAK 0x%08h: g trained %0.0f, tracking mean %0.0f (%0.2f %%); ERLE %0.1f dB; D %0d, B %0d, peak tap %0d; D_g %0d, B_G %0d, peak |G| %0d",
+        corner_hz / 1.0e3, (Interval << LEAK_INTERVAL_LSB) | shifts[i], gain_trained, gain_mean,
+        100.0 * relative, erle, step_peak, bound, tap_peak, gain_step_peak, gain_bound, gain_peak);
+    if (relative > GainLimit || relative < -GainLimit) begin
+      problem = $sformatf("%0.0f kHz, leak shift %0d: mean g %0.0f against %0.0f trained",
+                          corner_hz / 1.0e3, shifts[i], gain_mean, gain_trained);
+    end
+    if (shifts[i] == 8 && erle < 40.0) begin
+      problem = $sformatf("%0.0f kHz, full-duplex setting: ERLE %0.1f dB below 40 dB",
+                          corner_hz / 1.0e3, erle);
+    end
+  end
+  if (sat_count != 0) problem = $sformatf("%0d saturation events", sat_count);
+  err_gain = 1.0;
+  err_noise_rms = 0.0;
+  set_leak(0, Interval);
+  set_mode(MODE_HOLD, 0);
+  clear_hp_echo();
+endtask
+
+task automatic test_leak_track();
+  string low;
+  string high;
+  leak_track_run(4.0e3, low);
+  leak_track_run(400.0e3, high);
+  if (low != "") fail(low);
+  if (high != "") fail(high);
 endtask

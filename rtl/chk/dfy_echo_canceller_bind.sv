@@ -22,6 +22,7 @@ bind dfy_echo_canceller dfy_echo_canceller_chk #(
     .bulk_delay      (cfg.ec.bulk_delay),
     .main_pos        (cfg.ffe.main_pos),
     .leak_shift      (cfg.ec.leak_shift),
+    .leak_interval   (cfg.ec.leak_interval),
     .loop_shift      (loop.shift),
     .tail_k1         (cfg.ec.tail_k1),
     .tail_k2         (cfg.ec.tail_k2),

@@ -12,56 +12,57 @@ module dfy_echo_canceller_chk
     parameter int unsigned OUT_SUM_W = TAIL_W + 1,
     parameter int unsigned GAIN_W = EC_COEF_W + EC_TAIL_GAIN_EXTRA
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input sym_t                           tx_symbol,
-    input logic signed [    SAMPLE_W-1:0] estimate,
-    input loop_mode_e                     mode,
-    input logic                           freeze,
-    input logic                           restart,
-    input logic                           force_valid,
-    input logic        [  COEF_IDX_W-1:0] force_index,
-    input logic        [      WORD_W-1:0] force_data,
-    input logic                           snap_req,
-    input logic        [  COEF_IDX_W-1:0] read_index,
-    input logic        [      WORD_W-1:0] read_data,
-    input logic                           sat_event,
-    input logic                           err_valid,
-    input logic                           tx_active,
-    input logic                           tx_illegal,
-    input logic        [   EC_BULK_W-1:0] bulk_delay,
-    input logic        [   FFE_POS_W-1:0] main_pos,
-    input logic        [     SHIFT_W-1:0] leak_shift,
-    input logic        [     SHIFT_W-1:0] loop_shift,
-    input logic        [EC_TAIL_K1_W-1:0] tail_k1,
-    input logic        [EC_TAIL_K2_W-1:0] tail_k2,
-    input logic                           tail_add,
-    input logic                           role_master,
-    input logic                           slip_fwd,
-    input logic                           slip_bwd,
-    input logic signed [   EC_COEF_W-1:0] coef            [    TAPS],
-    input logic signed [       SUM_W-1:0] partial         [1:TAPS-1],
-    input logic signed [   EC_COEF_W-1:0] step,
-    input sym_t                           regressor       [    TAPS],
-    input logic                           update_en,
-    input logic                           leak_step,
-    input logic        [  LEAK_IDX_W-1:0] leak_ptr,
-    input logic signed [   EC_COEF_W-1:0] leak_amount,
-    input logic                           shift_fwd,
-    input logic                           shift_bwd,
-    input logic signed [   EC_COEF_W-1:0] gain,
-    input logic signed [      GAIN_W-1:0] gain_accumulator,
-    input logic signed [        GAIN_W:0] gain_step,
-    input logic                           gain_update,
-    input logic                           gain_leak,
-    input logic signed [ EC_TAIL_U_W-1:0] tail_state,
-    input logic signed [        UR_W-1:0] tail_regressor,
-    input logic signed [     ERROR_W-1:0] tail_error,
-    input logic signed [     ERROR_W-1:0] tail_error_in,
-    input logic                           tail_error_valid,
-    input logic signed [      TAIL_W-1:0] tail_term,
-    input logic signed [       FIX_W-1:0] correction,
-    input logic signed [   OUT_SUM_W-1:0] output_sum
+    input logic                              clk,
+    input logic                              rst_n,
+    input sym_t                              tx_symbol,
+    input logic signed [       SAMPLE_W-1:0] estimate,
+    input loop_mode_e                        mode,
+    input logic                              freeze,
+    input logic                              restart,
+    input logic                              force_valid,
+    input logic        [     COEF_IDX_W-1:0] force_index,
+    input logic        [         WORD_W-1:0] force_data,
+    input logic                              snap_req,
+    input logic        [     COEF_IDX_W-1:0] read_index,
+    input logic        [         WORD_W-1:0] read_data,
+    input logic                              sat_event,
+    input logic                              err_valid,
+    input logic                              tx_active,
+    input logic                              tx_illegal,
+    input logic        [      EC_BULK_W-1:0] bulk_delay,
+    input logic        [      FFE_POS_W-1:0] main_pos,
+    input logic        [        SHIFT_W-1:0] leak_shift,
+    input logic        [LEAK_INTERVAL_W-1:0] leak_interval,
+    input logic        [        SHIFT_W-1:0] loop_shift,
+    input logic        [   EC_TAIL_K1_W-1:0] tail_k1,
+    input logic        [   EC_TAIL_K2_W-1:0] tail_k2,
+    input logic                              tail_add,
+    input logic                              role_master,
+    input logic                              slip_fwd,
+    input logic                              slip_bwd,
+    input logic signed [      EC_COEF_W-1:0] coef            [    TAPS],
+    input logic signed [          SUM_W-1:0] partial         [1:TAPS-1],
+    input logic signed [      EC_COEF_W-1:0] step,
+    input sym_t                              regressor       [    TAPS],
+    input logic                              update_en,
+    input logic                              leak_step,
+    input logic        [     LEAK_IDX_W-1:0] leak_ptr,
+    input logic signed [      EC_COEF_W-1:0] leak_amount,
+    input logic                              shift_fwd,
+    input logic                              shift_bwd,
+    input logic signed [      EC_COEF_W-1:0] gain,
+    input logic signed [         GAIN_W-1:0] gain_accumulator,
+    input logic signed [           GAIN_W:0] gain_step,
+    input logic                              gain_update,
+    input logic                              gain_leak,
+    input logic signed [    EC_TAIL_U_W-1:0] tail_state,
+    input logic signed [           UR_W-1:0] tail_regressor,
+    input logic signed [        ERROR_W-1:0] tail_error,
+    input logic signed [        ERROR_W-1:0] tail_error_in,
+    input logic                              tail_error_valid,
+    input logic signed [         TAIL_W-1:0] tail_term,
+    input logic signed [          FIX_W-1:0] correction,
+    input logic signed [      OUT_SUM_W-1:0] output_sum
 );
 
   localparam int unsigned BULK_MAX = (1 << EC_BULK_W) - 1;
@@ -255,7 +256,7 @@ module dfy_echo_canceller_chk
     longint raw;
     raw = longint'(gain_accumulator);
     if (gain_leak) begin
-      raw -= longint'(leak_amount) <<< EC_TAIL_GAIN_EXTRA;
+      raw -= longint'(leak_amount);
     end else if (gain_update) begin
       raw += longint'(gain_step);
     end
@@ -729,6 +730,125 @@ module dfy_echo_canceller_chk
   a_tx_off_keeps_taps :
   assert property (@(posedge clk) disable iff (!rst_n) !tx_active && !force_valid && !restart &&
       !shift_fwd && !shift_bwd |=> !coef_changed);
+
+  // Drift bound under leakage. A stretch runs while the shift and interval hold, the shift is not
+  // zero and no force, restart or slip shift happens, in this cycle and the one before. From its
+  // first leak step in the stretch, a coefficient stays within the larger of the bound and its
+  // magnitude at that step.
+  localparam longint BoundTop = 64'sh3FFF_FFFF_FFFF_FFFF;
+
+  function automatic longint magnitude_of(input longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic longint drift_bound(input int shift, input longint visit_cycles,
+                                         input longint step_peak);
+    longint base;
+    base = visit_cycles * step_peak + 1;
+    if (shift >= 62 || base > (BoundTop >>> shift)) return BoundTop;
+    return base <<< shift;
+  endfunction
+
+  logic leak_clean;
+  logic leak_clean_q;
+  logic [SHIFT_W-1:0] leak_shift_q;
+  logic [LEAK_INTERVAL_W-1:0] leak_interval_q;
+  logic [EC_TAIL_K1_W-1:0] tail_k1_q;
+  logic in_stretch;
+  logic gain_in_stretch;
+  logic stretch_q;
+  logic gain_stretch_q;
+  longint visit_cycles;
+  longint tap_step_now;
+  longint gain_step_now;
+  longint tap_step_prev_q;
+  longint gain_step_prev_q;
+  longint tap_peak;
+  longint gain_peak;
+  longint tap_peak_q;
+  longint gain_peak_q;
+  longint tap_bound_q;
+  longint gain_bound_q;
+  logic [TAPS-1:0] drift_armed_q;
+  longint drift_cap_q[TAPS];
+  logic gain_drift_armed_q;
+  longint gain_drift_cap_q;
+
+  assign leak_clean = leak_shift != '0 && !restart && !force_valid && !shift_fwd && !shift_bwd;
+  assign in_stretch = leak_clean && leak_clean_q && leak_shift == leak_shift_q &&
+      leak_interval == leak_interval_q;
+  assign gain_in_stretch = in_stretch && tail_k1 == tail_k1_q;
+  assign visit_cycles = (longint'(TAPS) + 1) * ((leak_interval == '0) ? 1 : longint'(leak_interval));
+  assign tap_step_now = update_en ? magnitude_of(longint'(step)) : 0;
+  assign gain_step_now = gain_update ? magnitude_of(longint'(gain_step)) : 0;
+  assign tap_peak = (stretch_q ? tap_peak_q : tap_step_prev_q) > tap_step_now ?
+      (stretch_q ? tap_peak_q : tap_step_prev_q) : tap_step_now;
+  assign gain_peak = (gain_stretch_q ? gain_peak_q : gain_step_prev_q) > gain_step_now ?
+      (gain_stretch_q ? gain_peak_q : gain_step_prev_q) : gain_step_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leak_clean_q <= 1'b0;
+      leak_shift_q <= '0;
+      leak_interval_q <= '0;
+      tail_k1_q <= '0;
+      stretch_q <= 1'b0;
+      gain_stretch_q <= 1'b0;
+      tap_step_prev_q <= 0;
+      gain_step_prev_q <= 0;
+      tap_peak_q <= 0;
+      gain_peak_q <= 0;
+      tap_bound_q <= 0;
+      gain_bound_q <= 0;
+      drift_armed_q <= '0;
+      gain_drift_armed_q <= 1'b0;
+      for (int k = 0; k < TAPS; k++) drift_cap_q[k] <= 0;
+      gain_drift_cap_q <= 0;
+    end else begin
+      leak_clean_q <= leak_clean;
+      leak_shift_q <= leak_shift;
+      leak_interval_q <= leak_interval;
+      tail_k1_q <= tail_k1;
+      stretch_q <= in_stretch;
+      gain_stretch_q <= gain_in_stretch;
+      tap_step_prev_q <= tap_step_now;
+      gain_step_prev_q <= gain_step_now;
+      tap_peak_q <= in_stretch ? tap_peak : 0;
+      gain_peak_q <= gain_in_stretch ? gain_peak : 0;
+      tap_bound_q <= drift_bound(int'(leak_shift), visit_cycles, tap_peak);
+      gain_bound_q <= drift_bound(int'(leak_shift) + EC_TAIL_GAIN_EXTRA, visit_cycles, gain_peak);
+      for (int k = 0; k < TAPS; k++) begin
+        if (!in_stretch) begin
+          drift_armed_q[k] <= 1'b0;
+        end else if (leak_step && leak_ptr == LEAK_IDX_W'(k) && !drift_armed_q[k]) begin
+          drift_armed_q[k] <= 1'b1;
+          drift_cap_q[k]   <= magnitude_of(longint'(coef[k]));
+        end
+      end
+      if (!gain_in_stretch) begin
+        gain_drift_armed_q <= 1'b0;
+      end else if (gain_leak && !gain_drift_armed_q) begin
+        gain_drift_armed_q <= 1'b1;
+        gain_drift_cap_q   <= magnitude_of(longint'(gain_accumulator));
+      end
+    end
+  end
+
+  for (genvar k = 0; k < TAPS; k++) begin : g_drift
+    a_leak_drift_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) drift_armed_q[k] |-> magnitude_of(
+        longint'(coef[k])
+    ) <= tap_bound_q || magnitude_of(
+        longint'(coef[k])
+    ) <= drift_cap_q[k]);
+  end
+
+  a_leak_drift_bound_gain :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_drift_armed_q |-> magnitude_of(
+      longint'(gain_accumulator)
+  ) <= gain_bound_q || magnitude_of(
+      longint'(gain_accumulator)
+  ) <= gain_drift_cap_q);
 
   a_leak_only_when_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) leak_step |-> leak_shift != '0);
