@@ -519,7 +519,8 @@ Leakage keeps a coefficient whose steps are bounded within a fixed range. The bo
 stretch, a run of cycles in which, and in the cycle before its first, ℓ is not 0, ℓ and ``leak_interval``
 keep their values, ``restart`` is low and no force and no slip shift happens. Let D be the largest \|Δ(c)\|
 over the cycles of the stretch and the cycle before it in which U(c) holds, and D_g the largest \|Δg(c)\|
-(in LSBs of G) over the same cycles in which U_g(c) holds and K1(c) != 0. With N = 81 x max(I, 1) for
+(in LSBs of G) over the same cycles in which U_g(c) holds and K1(c) != 0. For g the stretch also ends
+where K1 changes. With N = 81 x max(I, 1) for
 I = ``leak_interval``,
 
 .. math::
