@@ -196,10 +196,17 @@ test or run that covers the case, and says so plainly where that test is not wri
        cycle is 13 times g's restoring rate of 2.3e-7, and g settles near 7 % of its trained value with a
        time constant of about 3e5 symbols.
      - low
-     - g's leak step acts only in TRAIN, and the echo canceller document states g's tracking rate from this
-       gain rather than from the taps'.
-     - No test covers it yet. A ``test-ec`` case with leakage on in TRACK would check that g keeps its
-       value.
+     - g takes its leak amount floor(g / 2^ℓ) in the LSBs of its accumulator G, so in every mode it loses
+       2^-(ℓ+12) of itself per visit, 4096 times less than a tap. For full-duplex tracking ``EC_LEAK`` is
+       0x01000008 (shift 8, interval 256), where g settles within 0.02 % of its trained value on
+       len01_con2 and the taps lose 5.8e-4 / G. The drift bound is 2^ℓ (N D + 1) for a tap and
+       2^(ℓ+12) (N D_g + 1) for G (echo canceller document, leakage, drift bound under leakage and
+       leakage in full-duplex tracking). The fix came after the review and has had no review of its own.
+     - ``test-ec`` (``ec_leak_track``: g within 0.7 % of its trained value at the setting and at shift 4,
+       every coefficient within its bound; ``ec_leak``), with ``a_leak_drift_bound`` and
+       ``a_leak_drift_bound_gain`` in the checker. The top-level ``leak-*`` runs (len01_con2 at 4 kHz and
+       the 400 kHz profile, both roles, 1e5 symbols: ERLE at the echo subtraction >= 40 dB, slicer SNR
+       >= 21 dB, drift bound) are written from the specification and have not been run with this change.
    * - DR-21
      - In the master, the far end starts about 30 symbols before the sequencer ends echo training, and the
        residual then carries errors up to about 900 SAMPLE. The tail gain's step, normalized to the present

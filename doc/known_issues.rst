@@ -80,8 +80,6 @@ Features and tests not run
   run.
 - The tail gain's error bound and step floor (DR-21) and the timing rules DR-22 to DR-24 were made after the
   last design review and have had no review of their own.
-- DR-20 is not fixed. With leakage switched on in tracking (``EC_LEAK.SHIFT`` is 0 after reset), g leaks
-  faster than its slow tracking error restores it and settles near a small part of its trained value.
 - The step scaler shared by the loops (``dfy_loop_step``) rounds halves up, so a loop at a shift above 10 fed
   a zero-mean error settles at a mean error of about -0.5 error LSB. The training wander floor stops at
   shift 10 for this reason (DR-19). The other loops have not been checked for it.

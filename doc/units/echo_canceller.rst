@@ -1091,7 +1091,7 @@ Verification
 The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly, runs a cycle-level model
 written from this document next to the unit and compares ``estimate``, ``read_data``, ``sat_event`` and
 ``tx_illegal`` in every cycle. The checker is bound in every run. Each test runs from random initial state
-(``+verilator+rand+reset+2``) with seed 7. All 14 unit tests pass on this version.
+(``+verilator+rand+reset+2``) with seed 7. All 15 unit tests pass on this version.
 
 .. list-table::
    :header-rows: 1
@@ -1118,7 +1118,8 @@ written from this document next to the unit and compares ``estimate``, ``read_da
    * - ``ec_leak``
      - zero error with ℓ = 3 on taps up to 2^22 and g at -1734433, tail section at 150 kHz; random error
        (shift 8, ±127) with ℓ = 4
-     - every tap decays monotonically to 0..7 and g to 0; peak 25k against the bound 650k, no growth
+     - every tap decays monotonically to 0..7, g to -1725300 after 173 visits as the rule gives; peak 25k
+       against B = 658,384, no growth
    * - ``ec_freeze``
      - freeze for 4000 cycles and HOLD for 3000 cycles during training, tail section at 150 kHz, leakage on
      - taps and g unchanged, ERLE 45.9 dB after release
@@ -1172,6 +1173,18 @@ written from this document next to the unit and compares ``estimate``, ``read_da
        read (all 81 in turn) every cycle
      - every tracking error paired with its own sample (5790 per run), every tracking regressor the symbol of
        that sample, every word read equal to the model; ERLE 49.3 and 49.0 dB
+   * - ``ec_leak_track``
+     - DR-20: echo with a one-pole tail at 4 kHz and at 400 kHz, trained through the default gears with
+       the tail section; then tracking at shift 11 (G_z = 0.61, slicer noise 8 Z rms, p = 3) for 160,000
+       cycles at ``EC_LEAK`` = 0x01000008 and again at 0x01000004. Every tap and G is checked against B and
+       B_G in every cycle after the first rotation, with D and D_g from the model's steps. g is judged by
+       its mean over the last 120,000 cycles against its mean at the end of training. Its error here is
+       the residual times G_z, so g restores much faster than through the FFE at the top level.
+     - mean g -0.01 % (4 kHz) and -0.25 % (400 kHz) from its trained value at 0x01000008, -0.26 % and
+       -0.68 % at 0x01000004 (pass limit 5 %). ERLE 53.2 and 53.9 dB at 0x01000008, 32.9 and 33.0 dB at
+       0x01000004, where the taps' own leakage limits it. Largest tap 716k, B 9.0e7 and up; largest
+       \|G\| 3.1e7, B_G 2.2e12 and up. The same test on the model alone (``+model_only``) with g leaking
+       like a tap gives g -22 % at 0x01000004 and fails
 
 The top-level echo tests ran with the checkers bound and no assertion fired. The figures are for the step
 of g normalized to the present u and the 36-bit G, with the previous version's in parentheses. The

@@ -278,7 +278,8 @@ task automatic test_leak();
   set_mode(MODE_TRAIN, 8);
   residual_source = RES_RANDOM;
   random_residual = 127;
-  bound = (longint'(1) << leak_shift) * (longint'(TAPS) * 127 * 4 + 1);
+  // B = 2^shift (N D + 1) with N = 81 cycles between visits and D = 508 for ±127 at shift 8
+  bound = (longint'(1) << leak_shift) * ((longint'(TAPS) + 1) * 127 * 4 + 1);
   for (int b = 0; b < 6; b++) begin
     block_peak[b] = 0;
     for (int c = 0; c < 5000; c++) begin
