@@ -520,8 +520,7 @@ stretch, a run of cycles in which, and in the cycle before its first, ℓ is not
 keep their values, ``restart`` is low and no force and no slip shift happens. Let D be the largest \|Δ(c)\|
 over the cycles of the stretch and the cycle before it in which U(c) holds, and D_g the largest \|Δg(c)\|
 (in LSBs of G) over the same cycles in which U_g(c) holds and K1(c) != 0. For g the stretch also ends
-where K1 changes. With N = 81 x max(I, 1) for
-I = ``leak_interval``,
+where K1 changes. With N = 81 x max(I, 1) for I = ``leak_interval``,
 
 .. math::
 
@@ -584,7 +583,7 @@ DC gain is small, and through the slicer wander loop, so g's r is much lower: 2.
 A uniform loss b of the taps leaves the fraction b of the echo, so the setting keeps the taps' share of the
 residual echo at -50.8 dB or below for every G from 0.2 up, more than 10 dB under the 40 dB ERLE target. Each
 step of ℓ below 8 doubles λ. With ℓ = 4, the case of DR-20, a tap loses 1.5 % at G = 0.61, which caps the
-ERLE near 36 dB, while g loses 0.3 %. Before g took its amount in G's LSBs it leaked like a tap, and at ℓ = 4
+ERLE near 36 dB (33 dB in ``ec_leak_track``), while g loses 0.3 %. Before g took its amount in G's LSBs it leaked like a tap, and at ℓ = 4
 it settled near 7 % of its trained value.
 
 Snapshot and readback
