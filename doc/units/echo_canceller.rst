@@ -1246,9 +1246,10 @@ per symbol of u.
      - ERLE 34.5 to 40.6 dB after the eight slips (25.7 to 39.1 dB), g -0.179 to -0.170 (-0.503 to +0.051)
 
 After g's leak amount moved to G's LSBs, the 27 runs of ``make test-top-echo``, ``test-top-erle`` and
-``test-top-corner`` passed with the checkers bound, the drift bound assertions included. They run with
-leakage off, as after reset, so their figures did not change (ERLE 46.1 to 57.6 dB at the echo subtraction
-in ``test-top-erle``). No top-level run with leakage on has been made with this change.
+``test-top-corner`` passed with the checkers bound, the drift bound assertions included (ERLE 46.1 to
+57.6 dB at the echo subtraction in ``test-top-erle``). They run with leakage off, as after reset, where no
+leak step happens and the change cannot show. No top-level run with leakage on has been made with this
+change.
 
 Implementation
 --------------
