@@ -81,14 +81,11 @@ task automatic test_master_drift();
   void'($value$plusargs("wander_codes=%f", wander_codes));
   void'($value$plusargs("wander_period=%f", wander_period));
   role_master = 1'b1;
-  startup_bring_up(link_time);
-  startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
-  startup_check_window();
+  startup_link_up(target, link_time);
   if (link_time < 0) begin
     startup_report(target);
     return;
   end
-  startup_full_duplex();
 
   u_line.clear_phase();
   wait_cycles(DriftBlock);
@@ -166,14 +163,11 @@ task automatic test_master_slips();
   void'($value$plusargs("slips=%s", plan));
   void'($value$plusargs("slip_settle=%d", settle));
   role_master = 1'b1;
-  startup_bring_up(link_time);
-  startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
-  startup_check_window();
+  startup_link_up(target, link_time);
   if (link_time < 0) begin
     startup_report(target);
     return;
   end
-  startup_full_duplex();
   $display("slips: plan %s at %.2e codes per symbol from code %0d, settling %0d symbols", plan,
            rate, pi_code, settle);
 

@@ -229,9 +229,8 @@ task automatic startup_erle(output real erle_db, output int best_offset,
            tail_gain, pole);
 endtask
 
-// Cold start from reset on the window schedule stop_level link_ok
-task automatic startup_bring_up(output longint link_time);
-  longint spent;
+// Line model and PHY control for a cold start, then reset, EC_TAIL and the start of the schedule
+task automatic startup_begin();
   real fe_offset = 0.37;
   real ppm = 0.0;
   longint windows[3] = '{30000, 40000, 30000};
@@ -253,8 +252,23 @@ task automatic startup_bring_up(output longint link_time);
   apply_reset();
   startup_program_tail();
   u_phy.start_training();
+endtask
+
+// Cold start up to full duplex, with the start-up checks of every test that needs a link. The
+// link time counts from the start of window 1 and is -1 when link_ok never rose.
+task automatic startup_link_up(input string target, output longint link_time);
+  longint spent;
+  startup_begin();
   startup_watch(StartupTimeout, 1, spent);
   link_time = link_ok ? edge_count - u_phy.window1_start : -1;
+  startup_figure(target, "link_time_symbols", $sformatf("%0d", link_time), "<= 150000",
+                 link_time >= 0 && link_time <= StartupTarget);
+  startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
+  startup_check(link_time <= StartupTarget, $sformatf(
+                "link_ok %0d symbols after window 1 started, target %0d", link_time, StartupTarget
+                ));
+  startup_check_window(target);
+  if (link_time >= 0) startup_full_duplex();
 endtask
 
 // EC_TAIL from the profile's coupling corner, as software programs it after reset
@@ -308,8 +322,8 @@ task automatic startup_steady(input longint count, input bit with_erle, output r
 endtask
 
 // The link may only come up in full duplex, with both transmitters on
-task automatic startup_check_window();
-  startup_figure("test-top-cold", "link_up_window", $sformatf("%0d", startup_rise_window), "4",
+task automatic startup_check_window(input string target);
+  startup_figure(target, "link_up_window", $sformatf("%0d", startup_rise_window), "4",
                  startup_rise_window == FullDuplexWindow);
   startup_check(startup_rise_window == FullDuplexWindow || startup_rise_window < 0, $sformatf(
                 "link_ok rose in window %0d, before full duplex", startup_rise_window));
@@ -368,16 +382,8 @@ task automatic test_cold_start_slave();
   string target = "test-top-cold";
 
   role_master = 1'b0;
-  startup_bring_up(link_time);
-  startup_figure(target, "link_time_symbols", $sformatf("%0d", link_time), "<= 150000",
-                 link_time >= 0 && link_time <= StartupTarget);
-  startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
-  startup_check(link_time <= StartupTarget, $sformatf(
-                "link_ok %0d symbols after window 1 started, target %0d", link_time, StartupTarget
-                ));
-  startup_check_window();
+  startup_link_up(target, link_time);
   if (link_time >= 0) begin
-    startup_full_duplex();
     startup_steady(symbols, 1'b0, snr_db, errors, checked);
     startup_figure(target, "steady_symbols", $sformatf("%0d", checked), $sformatf(
                    ">= %0d", symbols * 9 / 10), checked >= symbols * 9 / 10);
@@ -404,13 +410,8 @@ task automatic test_cold_start_master();
   string target = "test-top-cold";
 
   role_master = 1'b1;
-  startup_bring_up(link_time);
-  startup_figure(target, "link_time_symbols", $sformatf("%0d", link_time), "<= 150000",
-                 link_time >= 0 && link_time <= StartupTarget);
-  startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
-  startup_check_window();
+  startup_link_up(target, link_time);
   if (link_time >= 0) begin
-    startup_full_duplex();
     startup_steady(symbols, 1'b1, snr_db, errors, checked);
     startup_erle(erle_db, offset);
     code_rate = real'(startup_code_moves) * 1.0e5 / real'(symbols);
@@ -449,14 +450,11 @@ task automatic test_loss(input string kind);
 
   void'($value$plusargs("role=%s", role));
   role_master = (role == "master");
-  startup_bring_up(link_time);
-  startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
-  startup_check_window();
+  startup_link_up(target, link_time);
   if (link_time < 0) begin
     startup_report(target);
     return;
   end
-  startup_full_duplex();
   startup_watch(5000, -1, spent);
   startup_check(link_ok, "link_ok fell before the disturbance");
   startup_read_counter(CNT_LINK_LOSS, losses_before);
@@ -569,13 +567,8 @@ task automatic test_holdover_master();
       u_line.step_round_trip(-u_line.round_trip_ticks);
     end
   join_none
-  startup_bring_up(link_time);
-  startup_figure(target, "link_time_symbols", $sformatf("%0d", link_time), "<= 150000",
-                 link_time >= 0 && link_time <= StartupTarget);
-  startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
-  startup_check_window();
+  startup_link_up(target, link_time);
   if (link_time >= 0) begin
-    startup_full_duplex();
     startup_steady(symbols, 1'b1, snr_db, errors, checked);
     startup_erle(erle_db, offset);
     code_rate = real'(startup_code_moves) * 1.0e5 / real'(symbols);
@@ -637,13 +630,11 @@ task automatic test_role_change();
   string target = "test-top-role";
 
   role_master = 1'b0;
-  startup_bring_up(link_time);
-  startup_check(link_time >= 0, $sformatf("no link_ok within %0d cycles", StartupTimeout));
+  startup_link_up(target, link_time);
   if (link_time < 0) begin
     startup_report(target);
     return;
   end
-  startup_full_duplex();
   startup_watch(5000, -1, spent);
   apb_read(REG_FREQ, word);
   freq_before = real'($signed(word)) * FreqLsbPpm;
