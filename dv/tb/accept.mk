@@ -82,12 +82,13 @@ test-top-erle: $(addprefix $(TB_BUILD)/erle-,$(addsuffix /done,$(ACC_ERLE_TEST_C
 
 TOP_TESTS += test-top-steady test-top-erle
 
-# Every run of 1e6 symbols and the ERLE runs at the mismatched corners, outside make test
+# Every run of 1e6 symbols, the ERLE runs at the mismatched corners and the whole disturbance sweep,
+# outside make test
 ACC_FULL := $(addprefix $(TB_BUILD)/steady-,$(addsuffix /done,$(ACC_CASES))) \
 	$(addprefix $(TB_BUILD)/restart_steady-,$(addsuffix /done,$(ACC_CASES))) \
 	$(addprefix $(TB_BUILD)/ppm-,$(addsuffix /done,$(TB_PPM_CASES))) \
 	$(addprefix $(TB_BUILD)/erle-,$(addsuffix /done,$(ACC_ERLE_CASES))) \
-	test-top-disturb-long test-top-drift-long
+	test-top-disturb-long test-top-drift-long test-top-disturb-sweep-full
 
 accept-cases: $(ACC_FULL)
 

@@ -344,6 +344,7 @@ module dfy_tb
           "far_silent_window2":
       test_startup(test);
       "master_drift", "master_slips": test_drift(test);
+      "disturb_sweep": test_disturb_sweep();
       "force": test_force();
       "apb_chain": test_apb_chain();
       "agc_loop": test_agc_loop();

@@ -911,3 +911,5 @@ task automatic test_startup(input string name);
     default: test_loss(name.substr(5, name.len() - 1));
   endcase
 endtask
+
+`include "dfy_test_disturb.sv"
