@@ -86,6 +86,18 @@ Disturbances
      - Master only. Every later far-end symbol is launched one tick later for each code step up and one tick
        earlier for each step down, so the far-end sampling phase stays where the scenario put it
 
+Bring-up
+~~~~~~~~
+
+Every test that needs a link brings it up with the same task (``startup_link_up``): the cold starts,
+``holdover_master``, ``role_change``, the ``loss_*`` tests, ``master_drift``, ``master_slips`` and the disturbance
+sweep. The line model loads the profile with the far end 0.37 UI off the local clock, ``rst_n`` is pulsed,
+``EC_TAIL`` is written from the profile's coupling corner as software would, and the PHY-control model starts
+its schedule with windows of 30,000, 40,000 and 30,000 symbols. ``link_ok`` must rise in window 4 and within
+150,000 symbols of the start of window 1. Both figures (``link_time_symbols`` and ``link_up_window``) are
+printed under the test's own make target. The task returns the link time and leaves the test 2,000 symbols
+into window 4. A test whose link never came up reports that and measures nothing more.
+
 Tests
 -----
 
@@ -330,6 +342,17 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        symbols in each role as ``loss_none-long-<role>`` in ``make accept``, not in ``make test``.
      - Use case 4
      - DR-9
+   * - ``disturb_sweep``
+     - ``test-top-disturb-sweep``, ``make accept``
+     - A 20 dB burst starting in each of the four training windows and in tracking, 200, 2,000 and 20,000
+       symbols long, and an open cable of 0.1, 1 and 3 ms in tracking, in both roles on ``len07_con4`` (36
+       cases ``sweep-burst-<window>-<symbols>-<role>`` and ``sweep-open-<time>-<role>``). On a link that is
+       up, ``link_ok`` falls within 2,000 symbols, ``CNT_LINK_LOSS`` moves by one and at least one retrain is
+       counted. In every case ``link_ok`` never rises while the line is disturbed, returns within 150,000
+       symbols as described below, and then holds for 5,000 symbols, all without a reset.
+       ``make test`` runs six cases, ``make accept`` all 36 (see below).
+     - Use case 4
+     - DR-9
    * - ``holdover_master``
      - ``test-top-holdover``
      - Master cold start on ``len07_con4`` with the partner's holdover error at its limit. During window 2
@@ -554,6 +577,43 @@ backward slip the FFE and DFE see one symbol missing from their spans. The decis
 placeholder to 12 after it have the gap inside the FFE or the DFE, and we allow four more for error
 propagation. Within that window we allow at most 8 errors per slip. With the ideal coefficients no
 error was seen after any backward slip on either profile.
+
+Disturbance sweep
+~~~~~~~~~~~~~~~~~
+
+The ``loss_*`` tests hit a link that is up with one disturbance each. The sweep moves the 20 dB burst of
+``loss_burst`` (white noise whose power is 20 dB above the far-end signal at the ADC) across the whole
+schedule, because the sequencer cannot tell a clipped burst from a far end, and a burst in training can leave
+a loop in a state that the next windows do not clear (the timing loop's frequency is one example). Each case
+uses the bring-up above with the seeds of the ``loss_*`` tests. A burst in a training window starts 1,000
+symbols after the PHY-control model enters that window, and a burst or open cable in tracking starts 5,000
+symbols into the link, as in the ``loss_*`` tests.
+
+The three burst lengths are chosen as follows:
+
+- 200 symbols is a short burst that the loss rule must still catch. The burst drives the MSE average to its
+  clamp, and it then needs about 600 symbols to fall below ``LOSS_THRESH`` (time constant 128 symbols), so
+  the MSE stays above the threshold for well over the 512 cycles of ``LOSS_TIME``. A much shorter burst can
+  leave it there for less than ``LOSS_TIME``, and then no loss is specified.
+- 2,000 symbols is the detection limit itself, so the loss must be flagged while the burst is still on.
+- 20,000 symbols covers two thirds of a 30,000-symbol window. After a loss in tracking the restart gap is
+  only 64 symbols, so the retrain begins under the burst.
+
+The open cables are 0.1 ms (6,667 symbols, over within window 1 of the restarted schedule), 1 ms (66,667
+symbols, as ``loss_open``, over in window 2) and 3 ms (200,000 symbols, longer than a whole schedule with its window-4 timeout,
+so the schedule restarts with the cable still open).
+
+The relink time is counted as the interface document counts it, from the start of window 1 of the schedule
+that brings ``link_ok`` back. That schedule must be the one running when the disturbance ended or the first
+one started after it, so a schedule lost after the disturbance counts against the 150,000 symbols. Where the
+burst hits a link that is not yet up (every training window, and window 4 before ``link_ok`` rose), the time
+is counted from the end of the burst instead, because the schedule that was hit started before it. Each case
+also reports the symbols from the end of the disturbance to ``link_ok``, the schedule restarts since it
+began, ``TRAIN_FAIL`` and ``FREQ``.
+
+``make test`` runs one short case per shape and role (``test-top-disturb-sweep``): the 200-symbol burst in
+window 1, the 2,000-symbol burst in tracking and the 0.1 ms open cable. ``make accept`` runs all 36
+(``test-top-disturb-sweep-full``).
 
 Tests not written yet
 ~~~~~~~~~~~~~~~~~~~~~
