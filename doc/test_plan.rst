@@ -615,6 +615,38 @@ began, ``TRAIN_FAIL`` and ``FREQ``.
 window 1, the 2,000-symbol burst in tracking and the 0.1 ms open cable. ``make accept`` runs all 36
 (``test-top-disturb-sweep-full``).
 
+All 36 cases passed in one run of ``make test-top-disturb-sweep-full``, with these figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 30 24
+
+   * - Cases
+     - Loss flagged after
+     - ``link_ok`` back after
+     - Schedule restarts
+   * - Burst in tracking (6)
+     - 534 and 535 symbols
+     - 101,885 to 101,902 symbols from the schedule start
+     - 1
+   * - Open cable in tracking (6)
+     - 664 and 665 symbols
+     - 101,885 to 101,904 symbols from the schedule start
+     - 1 to 3
+   * - Burst in windows 1 to 3 (18)
+     - link not up
+     - 26,655 to 100,691 symbols from the end of the burst, 140,956 for ``burst-w3-20000-master``
+     - 0, and 1 for ``burst-w3-20000-master``
+   * - Burst in window 4 (6)
+     - link not up
+     - 2,148 to 20,341 symbols from the end of the burst, 110,940 and 110,956 for the 20,000-symbol bursts
+     - 0, and 1 for the 20,000-symbol bursts
+
+``link_ok`` never rose while the line was disturbed. The closest case is the master's 20,000-symbol burst in
+window 3, 9,044 symbols inside the limit. Its window-3 echo training ended in ``ECHO_TIMEOUT`` and the link
+returned only in the schedule that followed the window-4 timeout. ``FREQ`` read between -2.54 and +11.03 ppm
+once the link was back (the far end runs at 0 ppm).
+
 Tests not written yet
 ~~~~~~~~~~~~~~~~~~~~~
 
