@@ -101,3 +101,9 @@ Features and tests not run
   seeds, against 232,548 without a limit). The sequencer still cannot tell the clipped burst from a far
   end, so a disturbance of another shape could find the same state. The figures with limits of 5 and 7 come
   from diagnostic builds with a trace of the loop frequency, which is not part of the suite.
+- The disturbance sweep (``test-top-disturb-sweep-full``, in ``make accept``) runs on ``len07_con4`` at 0 ppm
+  with one seed and one start per training window, 1,000 symbols into it. All 36 cases passed. Other
+  profiles, crystal offsets, burst levels and burst positions are not in the suite. The master's
+  20,000-symbol burst in window 3 is the case nearest its limit: its echo training ended in
+  ``ECHO_TIMEOUT``, the schedule was lost, and ``link_ok`` returned 140,956 symbols after the burst against
+  150,000.
