@@ -7,14 +7,14 @@ localparam longint SweepWindowTimeout = 250000;
 // First schedule start at or after a cycle, -1 when there is none yet
 function automatic longint sweep_start_after(input longint limit);
   for (int i = 0; i < u_phy.schedule_starts.size(); i++)
-    if (u_phy.schedule_starts[i] >= limit) return u_phy.schedule_starts[i];
+  if (u_phy.schedule_starts[i] >= limit) return u_phy.schedule_starts[i];
   return -1;
 endfunction
 
 function automatic int sweep_starts_after(input longint limit);
   int count = 0;
   for (int i = 0; i < u_phy.schedule_starts.size(); i++)
-    if (u_phy.schedule_starts[i] >= limit) count++;
+  if (u_phy.schedule_starts[i] >= limit) count++;
   return count;
 endfunction
 
@@ -76,7 +76,7 @@ task automatic test_disturb_sweep();
     startup_begin();
     waited = edge_count;
     while (int'(u_phy.state) != window && edge_count - waited < SweepWindowTimeout)
-      startup_watch(1, -1, spent);
+    startup_watch(1, -1, spent);
     if (int'(u_phy.state) != window)
       fail($sformatf("the PHY control never reached window %0d", window));
     startup_watch(SweepWindowOffset, -1, spent);
@@ -139,11 +139,17 @@ task automatic test_disturb_sweep();
   apb_read(REG_FREQ, word);
   freq_ppm = real'($signed(word)) * FreqLsbPpm;
   if (rise >= 0)
-    $display("%s: link_ok back at %0d, %0d symbols after the disturbance ended, %0d schedule starts since it began, reference %0d",
-             test_name, rise, after_end, restarts, reference);
+    $display(
+        "%s: link_ok back at %0d, %0d symbols after the end, %0d schedule starts, counted from %0d",
+        test_name,
+        rise,
+        after_end,
+        restarts,
+        reference
+    );
 
-  startup_figure(target, up ? "relink_symbols" : "link_after_end_symbols", $sformatf(
-                 "%0d", relink), "<= 150000", relink >= 0 && relink <= StartupTarget);
+  startup_figure(target, up ? "relink_symbols" : "link_after_end_symbols", $sformatf("%0d", relink),
+                 "<= 150000", relink >= 0 && relink <= StartupTarget);
   startup_figure(target, "symbols_after_end", $sformatf("%0d", after_end), "reported", 1'b1);
   startup_figure(target, "schedule_restarts", $sformatf("%0d", restarts), "reported", 1'b1);
   startup_figure(target, "link_losses", $sformatf("%0d", losses_after - losses_before),
@@ -155,8 +161,10 @@ task automatic test_disturb_sweep();
   startup_check(rise >= 0 || false_rises > 0 || (up && detect < 0), $sformatf(
                 "no link_ok within %0d symbols of the end of the disturbance", RelinkTimeout));
   startup_check(rise < 0 || relink <= StartupTarget, $sformatf(
-                "link_ok %0d symbols after %s", relink, up ?
-                string'("the schedule restart") : string'("the disturbance ended")));
+                "link_ok %0d symbols after %s",
+                relink,
+                up ? string'("the schedule restart") : string'("the disturbance ended")
+                ));
   startup_check(losses_after - losses_before == (up ? 1 : 0), $sformatf(
                 "CNT_LINK_LOSS moved by %0d", losses_after - losses_before));
   startup_check(!up || retrains >= 1, "no retrain counted");
