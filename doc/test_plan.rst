@@ -93,10 +93,11 @@ Every test that needs a link brings it up with the same task (``startup_link_up`
 ``holdover_master``, ``role_change``, the ``loss_*`` tests, ``master_drift``, ``master_slips`` and the disturbance
 sweep. The line model loads the profile with the far end 0.37 UI off the local clock, ``rst_n`` is pulsed,
 ``EC_TAIL`` is written from the profile's coupling corner as software would, and the PHY-control model starts
-its schedule with windows of 30,000, 40,000 and 30,000 symbols. ``link_ok`` must rise in window 4 and within
-150,000 symbols of the start of window 1. Both figures (``link_time_symbols`` and ``link_up_window``) are
-printed under the test's own make target. The task returns the link time and leaves the test 2,000 symbols
-into window 4. A test whose link never came up reports that and measures nothing more.
+its schedule with windows of 30,000, 40,000 and 30,000 symbols and a window-4 timeout of 30,000.
+``link_ok`` must rise in window 4 and within 150,000 symbols of the start of window 1. Both figures
+(``link_time_symbols`` and ``link_up_window``) are printed under the test's own make target. The task returns
+the link time 2,000 symbols after ``link_ok`` rose. A test whose link never came up reports that and measures
+nothing more.
 
 Tests
 -----
@@ -586,8 +587,8 @@ The ``loss_*`` tests hit a link that is up with one disturbance each. The sweep 
 schedule, because the sequencer cannot tell a clipped burst from a far end, and a burst in training can leave
 a loop in a state that the next windows do not clear (the timing loop's frequency is one example). Each case
 uses the bring-up above with the seeds of the ``loss_*`` tests. A burst in a training window starts 1,000
-symbols after the PHY-control model enters that window, and a burst or open cable in tracking starts 5,000
-symbols into the link, as in the ``loss_*`` tests.
+symbols after the PHY-control model enters that window. A burst or open cable in tracking starts 7,000
+symbols after ``link_ok`` rose, as in the ``loss_*`` tests.
 
 The three burst lengths are chosen as follows:
 
