@@ -2,7 +2,11 @@
 bind dfy_sequencer dfy_sequencer_chk u_sequencer_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .ctrl           (cfg.ctrl),
     .state          (state),
+    .role_q         (role_q),
+    .tx_active      (tx_active),
+    .far_present    (u_fsm.far_present),
     .rx_valid       (rx_valid),
     .link_ok        (link_ok),
     .err_valid      (err.valid),

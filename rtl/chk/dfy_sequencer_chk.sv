@@ -4,7 +4,11 @@ module dfy_sequencer_chk
 (
     input logic                       clk,
     input logic                       rst_n,
+    input ctrl_t                      ctrl,
     input seq_state_e                 state,
+    input logic                       role_q,
+    input logic                       tx_active,
+    input logic                       far_present,
     input logic                       rx_valid,
     input logic                       link_ok,
     input logic                       err_valid,
@@ -23,6 +27,8 @@ module dfy_sequencer_chk
 );
 
   localparam int unsigned DEPTH = 4;
+  localparam int unsigned FAR_OVERLAP_CYCLES = 2 * TX_ACTIVE_WINDOW;
+  localparam int unsigned OVERLAP_W = $clog2(FAR_OVERLAP_CYCLES + 1);
 
   // Outputs low in reset and outside the link-up states
   a_reset_outputs_low :
@@ -90,5 +96,124 @@ module dfy_sequencer_chk
 
   a_echo_restart_cold :
   assert property (@(posedge clk) disable iff (!rst_n) loop_restart[LOOP_EC] |-> cold_start);
+
+  // Master WAIT after a retrain
+  // A retrain or failure marks its first WAIT cycle with retrain_event or fail_event. From then on the
+  // master may take tx_active as window 1 only after a WAIT cycle with tx_active low. A start from IDLE
+  // or MANUAL is armed at once.
+  logic retrain_start;
+  logic wait_armed;
+  logic wait_retrained;
+  logic wait_held;
+  logic wait_go;
+
+  assign retrain_start = state == SEQ_WAIT && (retrain_event || fail_event != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_armed <= 1'b0;
+    end else if (state != SEQ_WAIT) begin
+      wait_armed <= state inside {SEQ_IDLE, SEQ_MANUAL};
+    end else if (retrain_start) begin
+      wait_armed <= !tx_active;
+    end else if (!tx_active) begin
+      wait_armed <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state != SEQ_WAIT) begin
+      wait_retrained <= 1'b0;
+    end else if (retrain_start) begin
+      wait_retrained <= 1'b1;
+    end
+  end
+
+  assign wait_held = state == SEQ_WAIT && role_q && tx_active && ctrl.enable && !ctrl.manual &&
+      (retrain_start || !wait_armed);
+  assign wait_go = state == SEQ_WAIT && role_q && tx_active && ctrl.enable && !ctrl.manual &&
+      !ctrl.retrain && !retrain_start && wait_armed;
+
+  a_wait_unarmed_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_held |=> state != SEQ_ECHO_TRAIN);
+
+  a_wait_armed_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_go |=> state == SEQ_ECHO_TRAIN);
+
+  c_wait_unarmed_holds :
+  cover property (@(posedge clk) disable iff (!rst_n) wait_held && !retrain_start);
+
+  c_wait_armed_after_retrain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wait_go && wait_retrained ##1 state == SEQ_ECHO_TRAIN);
+
+  // Window-1 far end over our own transmitter
+  // Window 1 is the master's ECHO_TRAIN entered from WAIT. far_present and tx_active together for
+  // 64 cycles in a row end it as FAR_END_IN_ECHO, never earlier. The unit document leaves open whether
+  // the deciding cycle is one of the 64, so the window may end at the edge after the 64th or after the
+  // next cycle. The second cover point shows the later edge.
+  localparam logic [OVERLAP_W-1:0] OVERLAP_LAST = OVERLAP_W'(FAR_OVERLAP_CYCLES);
+
+  logic                 window1;
+  logic [OVERLAP_W-1:0] overlap_before;
+  logic [OVERLAP_W-1:0] overlap_run;
+  logic                 overlap_now;
+  logic                 overlap_due;
+  logic                 overlap_due_before;
+  logic                 far_fail;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window1 <= 1'b0;
+    end else if (state != SEQ_ECHO_TRAIN) begin
+      window1 <= state == SEQ_WAIT;
+    end
+  end
+
+  assign overlap_now = state == SEQ_ECHO_TRAIN && window1 && far_present && tx_active;
+  assign far_fail = state == SEQ_WAIT && fail_event == FAIL_W'(1 << FAIL_FAR_END_IN_ECHO);
+
+  always_comb begin
+    overlap_run = '0;
+    if (overlap_now)
+      overlap_run = overlap_before == OVERLAP_LAST ? OVERLAP_LAST : overlap_before + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      overlap_before <= '0;
+      overlap_due <= 1'b0;
+      overlap_due_before <= 1'b0;
+    end else begin
+      overlap_before <= overlap_run;
+      overlap_due <= overlap_run == OVERLAP_LAST;
+      overlap_due_before <= overlap_due;
+    end
+  end
+
+  a_far_overlap_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      overlap_run == OVERLAP_LAST && ctrl.enable && !ctrl.manual
+      |=> far_fail || state == SEQ_ECHO_TRAIN);
+
+  a_far_overlap_fails_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      overlap_due && state == SEQ_ECHO_TRAIN && ctrl.enable && !ctrl.manual |=> far_fail);
+
+  a_far_overlap_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == SEQ_ECHO_TRAIN && window1 && overlap_run < OVERLAP_LAST && !overlap_due
+      |=> !fail_event[FAIL_FAR_END_IN_ECHO]);
+
+  c_far_overlap_fails :
+  cover property (@(posedge clk) disable iff (!rst_n) far_fail && (overlap_due || overlap_due_before));
+
+  c_far_overlap_fails_late :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      overlap_due && state == SEQ_ECHO_TRAIN ##1 far_fail);
+
+  c_far_overlap_short :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      overlap_before != '0 && !overlap_now && state == SEQ_ECHO_TRAIN);
 
 endmodule
