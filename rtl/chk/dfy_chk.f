@@ -1,4 +1,4 @@
-# Bound checkers, compiled after rtl/dfy.f
+# Bound checkers and cover modules, compiled after rtl/dfy.f
 rtl/chk/dfy_fe_accum_chk.sv
 rtl/chk/dfy_fe_wander_chk.sv
 rtl/chk/dfy_frontend_chk.sv
@@ -21,3 +21,9 @@ rtl/chk/dfy_tr_slew_formal_chk.sv
 rtl/chk/dfy_tr_slew_formal_bind.sv
 rtl/chk/dfy_regs_formal_chk.sv
 rtl/chk/dfy_regs_formal_bind.sv
+rtl/chk/dfy_sequencer_cov.sv
+rtl/chk/dfy_sequencer_cov_bind.sv
+rtl/chk/dfy_top_cov.sv
+rtl/chk/dfy_top_cov_bind.sv
+rtl/chk/dfy_apb_regs_cov.sv
+rtl/chk/dfy_apb_regs_cov_bind.sv
