@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the shipped RTL from a merged Verilator coverage file."""
+"""Line and branch coverage of the shipped RTL, and the test plan's cover points."""
+import fnmatch
 import pathlib
 import re
 import sys
@@ -30,6 +31,69 @@ def exclusions():
             sys.exit(f"coverage: cannot parse {EXCLUDE.name} line {number}: {line}")
         ranges.append((match.group(1), int(match.group(2)), int(match.group(3))))
     return ranges
+
+
+def plan_cover_points():
+    """Names and name patterns in the first column of the test plan's cover point tables."""
+    plan = (ROOT / "doc" / "test_plan.rst").read_text()
+    if "\nCover points\n" not in plan:
+        sys.exit("coverage: the test plan has no section Cover points")
+    section = plan.split("\nCover points\n", 1)[1]
+    section = re.split(r"\n[^\n]+\n-{3,}\n", section, maxsplit=1)[0]
+
+    # First cells of every list-table whose header reads "Cover point", continuation lines included
+    tables, rows, cell = [], None, None
+    for line in section.splitlines():
+        if line.startswith(".. list-table::"):
+            rows = []
+            tables.append(rows)
+        elif rows is not None and line.startswith("   * - "):
+            cell = [line[7:]]
+            rows.append(cell)
+        elif rows is not None and line.startswith("     - "):
+            cell = None
+        elif cell is not None and line.startswith("       "):
+            cell.append(line.strip())
+    patterns = []
+    for rows in tables:
+        if rows and rows[0] == ["Cover point"]:
+            for first in rows[1:]:
+                patterns += re.findall(r"``([\w*]+)``", " ".join(first))
+    if not patterns:
+        sys.exit("coverage: no cover points found in the test plan")
+    return patterns
+
+
+def add_count(counts, reached_by, name, count, run):
+    counts[name] = counts.get(name, 0) + count
+    if count > 0:
+        reached_by.setdefault(name, set()).add(run)
+
+
+def read_cover_properties(runs, counts, reached_by):
+    """Cover properties (labels c_<name>) of the cover modules and checkers, summed over every run."""
+    files = sorted(runs.glob("*/coverage.dat"))
+    if not files:
+        sys.exit(f"coverage: no coverage.dat under {runs}")
+    design = set()
+    for data in files:
+        for number, record in enumerate(data.read_text(errors="replace").splitlines(), 1):
+            if not record.startswith("C '"):
+                continue
+            match = re.match(r"^C '(.*)' (\d+)$", record)
+            if not match:
+                sys.exit(f"coverage: cannot parse {data} line {number}")
+            fields = dict(f.split("\x02", 1) for f in match.group(1).split("\x01") if "\x02" in f)
+            module = fields.get("page", "").removeprefix("v_user/")
+            label = fields.get("o", "")
+            if fields.get("t") != "user" or not re.fullmatch(r"dfy_\w+_(cov|chk)", module) \
+                    or not label.startswith("c_"):
+                continue
+            name = label[2:]
+            if module.endswith("_cov"):
+                design.add(name)
+            add_count(counts, reached_by, name, int(match.group(2)), data.parent.name)
+    return design
 
 
 def main():
@@ -71,21 +135,33 @@ def main():
     print(f"branch coverage {branch_pct:6.2f} %   target {TARGET:.0f} %")
     met = line_pct >= TARGET and branch_pct >= TARGET
 
-    # Cover points of the test plan, counted by the testbench into every summary.txt
-    plan = (ROOT / "doc" / "test_plan.rst").read_text()
-    section = plan.split("\nCover points\n", 1)[1].split("\n\n\n", 1)[0]
-    points = re.findall(r"``(\w+)``", "\n".join(l for l in section.splitlines() if l.startswith("   * - ")))
-    if not points:
-        sys.exit("coverage: no cover points found in the test plan")
-    counts = dict.fromkeys(points, 0)
-    for summary in pathlib.Path(sys.argv[2]).glob("*/summary.txt"):
+    # Cover points of the test plan: testbench counts in every summary.txt, cover properties in the
+    # coverage data of every run
+    summaries = pathlib.Path(sys.argv[2])
+    runs = pathlib.Path(sys.argv[3]) if len(sys.argv) > 3 else summaries.parent / "run"
+    patterns = plan_cover_points()
+    counts, reached_by = {}, {}
+    for summary in sorted(summaries.glob("*/summary.txt")):
         for entry in summary.read_text().splitlines():
             key, _, value = entry.partition(" ")
-            if key.startswith("cover_") and key[6:] in counts:
-                counts[key[6:]] += int(value)
-    for name, count in counts.items():
-        print(f"  cover point {name:20s} {count:8d}")
-    unmet = [name for name, count in counts.items() if count == 0]
+            if key.startswith("cover_"):
+                if not value.strip().isdigit():
+                    sys.exit(f"coverage: cannot parse {summary}: {entry}")
+                add_count(counts, reached_by, key[6:], int(value), summary.parent.name)
+    design = read_cover_properties(runs, counts, reached_by)
+
+    unmatched = [p for p in patterns if not any(fnmatch.fnmatchcase(n, p) for n in counts)]
+    if unmatched:
+        sys.exit(f"coverage: no data for the cover points {', '.join(unmatched)}")
+    unlisted = sorted(n for n in design if not any(fnmatch.fnmatchcase(n, p) for p in patterns))
+    if unlisted:
+        sys.exit(f"coverage: cover properties missing from the test plan: {', '.join(unlisted)}")
+    planned = sorted(n for n in counts if any(fnmatch.fnmatchcase(n, p) for p in patterns))
+    for name in planned:
+        tests = ", ".join(sorted(reached_by.get(name, set()))[:3])
+        print(f"  cover point {name:34s} {counts[name]:10d}  {tests}")
+    unmet = [name for name in planned if counts[name] == 0]
+    print(f"cover points reached {len(planned) - len(unmet)} of {len(planned)}")
     if unmet:
         print(f"cover points never reached: {', '.join(unmet)}")
         met = False
