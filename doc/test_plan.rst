@@ -584,32 +584,195 @@ figures are fixed before the first run.
 Cover points
 ------------
 
-The testbench counts these events and writes each count to ``summary.txt`` as ``cover_<name>``. A cover
-point is met when some test of the suite reaches a count above zero.
+Cover points are counted in two places. The testbench counts events of the line and the ports and writes
+each count to ``summary.txt`` as ``cover_<name>``. Events inside the block are cover properties in the cover
+modules bound next to the checkers (``dfy_sequencer_cov``, ``dfy_top_cov`` and ``dfy_apb_regs_cov`` in
+``rtl/chk/dfy_chk.f``), and a few in ``dfy_sequencer_chk`` that show its rules at work. A property labelled
+``c_<name>`` is the cover point ``<name>``, and Verilator counts it with ``--coverage-user`` into the
+``coverage.dat`` of every run. A name with ``*`` in the tables below stands for every cover point that
+matches it.
+
+``make coverage`` adds each count over all runs of the suite. It fails when a cover point stays at zero,
+when a name in these tables matches no count at all (a cover module or a testbench count that went
+missing), or when a cover module holds a property that no row names.
+
+Testbench counts
+~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 22 50 28
 
    * - Cover point
      - Event
+     - Reached by
    * - ``wrap_up``, ``wrap_down``
      - ``pi_code`` steps from 127 to 0, and from 0 to 127
+     - ``ppm_short-*``, slip tests, ``cover_slips``
+   * - ``wrap_p200``, ``wrap_m200``
+     - A wrap in either direction while the far end runs at +200 ppm, and at -200 ppm
+     - ``ppm_short-p200``, ``ppm_short-m200``, ``role_change-p200``
    * - ``adc_clip``
      - The line model clips a sample
+     - ``agc_clip``, ``loss_burst``
    * - ``rx_gap``
      - ``rx_valid`` low for one cycle between two valid symbols (forward-slip bubble)
+     - ``slip_fwd``, ``cover_slips``
    * - ``decision_pair``
      - Each of the nine pairs (previous decision, decision) on the error bus, the look-ahead DFE's three
        candidates times the previous decision
+     - every test with traffic
    * - ``large_error``
      - An error-bus sample whose error exceeds half the slicer level
+     - start-up tests
    * - ``long_run``
      - A far-end run of at least 64 equal nonzero symbols
+     - ``wander_runs``
+   * - ``far_silent_echo``
+     - Echo training (ECHO_TRAIN or HOLDOVER) that reaches gear 3 of its training schedule with the far end
+       silent since the state was entered
+     - ``cold_start-master-0``, ``far_in_echo``, ``cover_windows``
    * - ``apb_first_cycle``
      - An APB setup phase in the first cycle after ``rst_n`` or a soft reset ends
+     - ``rand_reset``, ``regs``
    * - ``apb_error``
      - A transfer that completes with ``pslverr``
+     - ``regs``, ``force``
+
+Sequencer
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Cover point
+     - Event
+     - Reached by
+   * - ``state_*``
+     - The state register in each of the twelve states of ``seq_state_e``
+     - start-up tests, ``regs`` (IDLE and MANUAL)
+   * - ``idle_to_wait``, ``idle_to_manual``, ``manual_to_idle``, ``manual_to_wait``
+     - Training started or stopped through ``CTRL``
+     - ``cover_sequencer``
+   * - ``training_to_idle``, ``training_to_manual``
+     - Disable or manual entry from any state other than IDLE and MANUAL. They take priority over every
+       other rule in every state, so one point each stands for all eleven sources.
+     - ``cover_sequencer``, ``regs``
+   * - ``wait_to_wait``
+     - A software retrain in WAIT, which starts training again in the same state
+     - ``cover_sequencer``
+   * - ``wait_to_echo_train``, ``wait_to_search``, ``wait_to_acq_blind``
+     - The exits from WAIT into windows 1 and 2
+     - ``far_in_echo``, ``loss_*``, ``cover_sequencer``
+   * - ``echo_train_to_search``, ``echo_train_to_qualify``, ``search_to_acq_blind``,
+       ``acq_blind_to_acq_dd``, ``acq_dd_to_holdover``, ``acq_dd_to_echo_train``, ``holdover_to_resume``,
+       ``resume_to_qualify``, ``qualify_to_link_up``, ``link_up_to_loss``, ``loss_to_wait``
+     - The schedule of both roles through the four windows, loss and retrain
+     - ``far_*``, ``loss_*``, ``role_change-*``
+   * - ``*_to_wait``
+     - A retrain from each training state: ECHO_TRAIN, SEARCH, ACQ_BLIND, ACQ_DD, HOLDOVER, RESUME,
+       QUALIFY, LINK_UP and LOSS
+     - ``far_*``, ``loss_open``, ``cover_sequencer``, ``cover_windows``
+   * - ``fail_*``
+     - Each bit of ``fail_event``: ECHO_TIMEOUT, FAR_END_IN_ECHO, ACQ_TIMEOUT, SEARCH and QUALIFY_TIMEOUT
+     - ``loss_open``, ``far_in_echo``, ``cover_sequencer``, ``cover_windows``
+   * - ``loss_mse``, ``loss_level``
+     - LINK_UP to LOSS with the MSE above ``LOSS_THRESH``, and with the level below ``LEVEL_MIN``, in the
+       last LINK_UP cycle
+     - ``loss_burst``, ``loss_open``
+   * - ``retrain_software``
+     - ``ctrl.retrain`` outside IDLE, MANUAL and LOSS, followed by ``retrain_event``
+     - ``far_retrain_gap``, ``cover_sequencer``, ``cover_windows``
+   * - ``role_change``
+     - A cold start after an earlier training, which only a new role gives
+     - ``role_change-*``, ``cover_sequencer``
+   * - ``wait_unarmed_holds``, ``wait_armed_after_retrain``
+     - A master in WAIT after a retrain with its transmitter on and not yet seen low, held there, and the
+       same master entering window 1 once it has seen it low (``dfy_sequencer_chk``)
+     - ``far_retrain_gap``, ``role_change-p200``, ``cover_sequencer``
+   * - ``far_overlap_fails``, ``far_overlap_fails_late``, ``far_overlap_short``
+     - Window 1 ended as FAR_END_IN_ECHO after 64 cycles of far end over our transmitter, the same ended at
+       the edge after the 65th cycle (the edge the design takes), and a shorter overlap that ended without a
+       failure (``dfy_sequencer_chk``)
+     - ``far_in_echo``, ``far_silent_window2``, ``role_change-p200``
+   * - ``decision_run``
+     - 64 equal nonzero decisions in a row on the error bus
+     - ``wander_runs``, ``force``
+
+Loops, slips and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A loop adapts when its mode is not HOLD and its freeze is low. The modes counted are those that behave
+differently in the loop: TRAIN and TRACK (TRACK_FD counted with TRACK) for the echo canceller, FFE, DFE, AGC
+and baseline wander, one adapting mode for the offset loop, and TRAIN, TRACK and TRACK_FD for the timing
+loop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Cover point
+     - Event
+     - Reached by
+   * - ``loop_*``
+     - ``loop_<loop>_<mode>_gear<g>``: the loop adapting in that mode on gear g, 56 points
+     - start-up tests for the modes and gears of the schedule, ``cover_sequencer`` for the rest
+   * - ``sat_*``
+     - ``sat_event`` of each of the seven loops
+     - ``force``, start-up tests (timing loop)
+   * - ``force_*``
+     - A coefficient or register force (``force_valid``) of each of the six coefficient loops,
+       ``FORCE_AGC`` (``force_agc_gain``) and ``FORCE_PI`` (``force_tr``) enabled
+     - ``force``, fixed-chain tests
+   * - ``snapshot_ec_adapting``, ``snapshot_ffe_adapting``, ``snapshot_dfe_adapting``
+     - ``snap_req`` while that loop adapts
+     - ``snapshot``
+   * - ``slip_fwd``, ``slip_bwd``
+     - A master slip in each direction
+     - slip tests, ``cover_slips``
+   * - ``slip_fwd_then_bwd``, ``slip_bwd_then_fwd``
+     - A slip 1 to 78 cycles after one in the other direction, inside the echo canceller's correction
+       window
+     - ``cover_slips``
+   * - ``clip_agc_blind``
+     - ``adc_clip`` while the AGC adapts in TRAIN
+     - ``agc_clip``, ``cover_sequencer``
+   * - ``irq_*``
+     - Each ``IRQ_STATUS`` event: LINK_UP, LINK_DOWN, SNAP_DONE, CNT_SAT, TRAIN_FAIL and SLIP
+     - start-up tests, ``regs``, ``force``, ``cover_slips``
+
+Cover tests
+~~~~~~~~~~~
+
+``make test-top-cover`` runs three short directed tests on ``len07_con4`` for the points that the other tests
+do not reach. Each checks what it does through the registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it does and checks
+   * - ``cover_sequencer``
+     - Master with both transmitters driven by the test. ``CMD.RETRAIN`` in WAIT (``CNT_RETRAIN`` reads 1),
+       then IDLE, MANUAL and WAIT in turn through ``CTRL``, each read back in ``STATUS``. In MANUAL every
+       loop runs in TRAIN, TRACK and TRACK_FD on gears 0 to 3, 24 cycles each, with an interference burst
+       that clips the ADC while the AGC is blind. Then with ``SEQ_TIMEOUT_ECHO`` at 4, window 1 times out
+       while our transmitter stays on: ``TRAIN_FAIL`` reads ECHO_TIMEOUT alone and the state stays WAIT
+       until the transmitter has been off, then enters ECHO_TRAIN. A search with a long dwell meets our
+       transmitter (SEARCH). Last, a retrain as slave (a role change) and an acquisition timeout
+       (ACQ_TIMEOUT alone), then MANUAL and IDLE from a training state.
+   * - ``cover_slips``
+     - Master in MANUAL with every loop held, code forced across the wrap: a backward slip and a forward
+       slip 10 cycles later, then a walk up to the wrap and a forward slip followed by a backward one.
+       ``CNT_SLIP_FWD`` and ``CNT_SLIP_BWD`` read 2 and ``IRQ_STATUS.SLIP`` is set.
+   * - ``cover_windows``
+     - Slave on windows of 14,000, 20,000 and 3,000 symbols with a window-4 restart after 6,000. A retrain
+       in RESUME must leave RESUME, with ``SEQ_TIMEOUT_QUALIFY`` at 1 the next schedule fails as
+       QUALIFY_TIMEOUT, and on the schedule after that the link comes up and a retrain in LINK_UP drops
+       ``link_ok`` and enters WAIT.
+
 
 Mutants
 -------

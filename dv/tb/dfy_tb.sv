@@ -193,6 +193,12 @@ module dfy_tb
   longint cover_large_error = 0;
   longint cover_apb_first_cycle = 0;
   longint cover_decision_pair[3][3];
+  longint cover_wrap_p200 = 0;
+  longint cover_wrap_m200 = 0;
+  longint cover_far_silent_echo = 0;
+  bit echo_visit = 1'b0;
+  bit echo_visit_far = 1'b0;
+  bit echo_visit_trained = 1'b0;
   logic [PI_W-1:0] code_before = '0;
   logic rx_valid_before = 1'b0;
   logic rx_valid_twice_before = 1'b0;
@@ -206,6 +212,11 @@ module dfy_tb
       if (code_before == PI_W'(PI_STEPS - 1) && pi_code == '0) cover_wrap_up++;
       if (code_before == '0 && pi_code == PI_W'(PI_STEPS - 1)) cover_wrap_down++;
       if (rx_valid_twice_before && !rx_valid_before && rx_valid) cover_rx_gap++;
+      if (code_before != pi_code && (code_before == '0 || pi_code == '0) &&
+          (code_before == PI_W'(PI_STEPS - 1) || pi_code == PI_W'(PI_STEPS - 1))) begin
+        if (u_line.ppm >= 200.0) cover_wrap_p200++;
+        if (u_line.ppm <= -200.0) cover_wrap_m200++;
+      end
       if (u_dut.err_bus.valid) begin
         decision = from_sym(u_dut.err_bus.decision);
         cover_decision_pair[decision_before+1][decision+1]++;
@@ -215,6 +226,21 @@ module dfy_tb
       end
     end
     code_before = pi_code;
+
+    // Echo training that reaches its last gear with the far end silent since the state was entered
+    if (rst_n && u_dut.cfg_bus.status.state inside {SEQ_ECHO_TRAIN, SEQ_HOLDOVER}) begin
+      if (!echo_visit) echo_visit_far = 1'b0;
+      echo_visit = 1'b1;
+      if (far_enable) echo_visit_far = 1'b1;
+      if (u_dut.u_sequencer.gears[LOOP_EC] == GEAR_IDX_W'(GEAR_COUNT - 1) &&
+          u_dut.ec_loop.mode == MODE_TRAIN && !echo_visit_trained) begin
+        echo_visit_trained = 1'b1;
+        if (!echo_visit_far) cover_far_silent_echo++;
+      end
+    end else begin
+      echo_visit = 1'b0;
+      echo_visit_trained = 1'b0;
+    end
     rx_valid_twice_before = rx_valid_before;
     rx_valid_before = rx_valid;
   end
@@ -231,6 +257,9 @@ module dfy_tb
     u_recorder.note("cover_long_run", $sformatf("%0d", u_line.long_runs));
     u_recorder.note("cover_apb_first_cycle", $sformatf("%0d", cover_apb_first_cycle));
     u_recorder.note("cover_apb_error", $sformatf("%0d", apb.error_count));
+    u_recorder.note("cover_wrap_p200", $sformatf("%0d", cover_wrap_p200));
+    u_recorder.note("cover_wrap_m200", $sformatf("%0d", cover_wrap_m200));
+    u_recorder.note("cover_far_silent_echo", $sformatf("%0d", cover_far_silent_echo));
   endtask
 
   // Common steps
@@ -295,6 +324,7 @@ module dfy_tb
   `include "dfy_test_drift.sv"
   `include "dfy_test_force.sv"
   `include "dfy_test_agc.sv"
+  `include "dfy_test_cover.sv"
 `ifdef DFY_HAVE_TEST_REGS
   `include "dfy_test_regs.sv"
 `endif
@@ -347,6 +377,9 @@ module dfy_tb
       "force": test_force();
       "apb_chain": test_apb_chain();
       "agc_loop": test_agc_loop();
+      "cover_sequencer": test_cover_sequencer();
+      "cover_slips": test_cover_slips();
+      "cover_windows": test_cover_windows();
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -1,0 +1,14 @@
+# Directed runs for cover points: sequencer control, failures and manual gears, opposite slips, and
+# slave schedules on short windows
+TB_COVER_CASES := sequencer slips windows
+
+$(TB_BUILD)/cover_%/done: $(TB_BIN)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) cover_$* -- $(TB_BIN) +test=cover_$* +name=cover_$* \
+		+profile=$(TB_CASES_DIR)/profile_len07_con4.txt +seed=21 +watchdog=400000 +out=$(@D)/
+	@touch $@
+
+.PHONY: test-top-cover
+test-top-cover: $(addprefix $(TB_BUILD)/cover_,$(addsuffix /done,$(TB_COVER_CASES)))
+
+TOP_TESTS += test-top-cover
