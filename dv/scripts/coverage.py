@@ -70,8 +70,9 @@ def add_count(counts, reached_by, name, count, run):
         reached_by.setdefault(name, set()).add(run)
 
 
-def read_cover_properties(runs, counts, reached_by):
-    """Cover properties (labels c_<name>) of the cover modules and checkers, summed over every run."""
+def read_cover_properties(runs, patterns, counts, reached_by):
+    """Cover properties labelled c_<name>, summed over every run: all of the cover modules, and those of
+    the checkers that the test plan names exactly."""
     files = sorted(runs.glob("*/coverage.dat"))
     if not files:
         sys.exit(f"coverage: no coverage.dat under {runs}")
@@ -86,12 +87,13 @@ def read_cover_properties(runs, counts, reached_by):
             fields = dict(f.split("\x02", 1) for f in match.group(1).split("\x01") if "\x02" in f)
             module = fields.get("page", "").removeprefix("v_user/")
             label = fields.get("o", "")
-            if fields.get("t") != "user" or not re.fullmatch(r"dfy_\w+_(cov|chk)", module) \
-                    or not label.startswith("c_"):
+            if fields.get("t") != "user" or not label.startswith("c_"):
                 continue
             name = label[2:]
-            if module.endswith("_cov"):
+            if re.fullmatch(r"dfy_\w+_cov", module):
                 design.add(name)
+            elif not (re.fullmatch(r"dfy_\w+_chk", module) and name in patterns):
+                continue
             add_count(counts, reached_by, name, int(match.group(2)), data.parent.name)
     return design
 
@@ -148,7 +150,7 @@ def main():
                 if not value.strip().isdigit():
                     sys.exit(f"coverage: cannot parse {summary}: {entry}")
                 add_count(counts, reached_by, key[6:], int(value), summary.parent.name)
-    design = read_cover_properties(runs, counts, reached_by)
+    design = read_cover_properties(runs, patterns, counts, reached_by)
 
     unmatched = [p for p in patterns if not any(fnmatch.fnmatchcase(n, p) for n in counts)]
     if unmatched:
