@@ -39,13 +39,15 @@ def gear_rows(schedule, package=PACKAGE):
     raise ValueError(f"no {schedule} row in {package}")
 
 
-def step_offset(shift, prescale):
-    """Mean that the step scaler's rounding constant adds to the error, in error LSBs.
+def step_offset(shift, prescale, symmetric):
+    """Mean that the rounding of a loop's step adds to the error, in error LSBs.
 
-    For s > K the scaler rounds e 2^(K-s) half up on a grid finer than one LSB, and averaged over the
-    residues that adds half an error LSB. For s <= K the step is exact.
+    For s <= K the step is exact. For s > K the scaler rounds e 2^(K-s) on a grid finer than one error
+    LSB. The shared scaler rounds to nearest with a tie away from zero, which is odd in e, so it adds no
+    mean. The echo taps and the DFE round half up, which adds half an error LSB averaged over the
+    residues.
     """
-    return 0.5 if shift > prescale else 0.0
+    return 0.5 if shift > prescale and not symmetric else 0.0
 
 
 class OffsetLoop:
@@ -76,10 +78,11 @@ class OffsetLoop:
 
 
 def loop_step(value, shift, prescale):
-    """Power-of-two step scaler of the front end and the FFE: value 2^(K-s) rounded half up."""
+    """Power-of-two step scaler of every loop: value 2^(K-s) rounded to nearest, a tie away from zero."""
     if shift == 0:
         return value << prescale
-    return ((value << prescale) + (1 << (shift - 1))) >> shift
+    magnitude = ((abs(value) << prescale) + (1 << (shift - 1))) >> shift
+    return -magnitude if value < 0 else magnitude
 
 
 def offset_estimate(samples, mode, gear, start=0.0):

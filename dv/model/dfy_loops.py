@@ -11,6 +11,8 @@ from dfy_design import EC_COEF_FRAC, EC_TAPS
 
 # Pre-scale K of each loop's step scaler, from the unit documents
 STEP_PRESCALE = {"ec": 10, "ffe": 13, "dfe": 6, "agc": 11, "bw": 10}
+# Loops on the shared scaler, whose tie goes away from zero; the echo taps and the DFE round half up
+SYMMETRIC_STEP = {"ec": False, "ffe": True, "dfe": False, "agc": True, "bw": True}
 
 EC_TAIL_K1_BITS = 4
 EC_TAIL_K2_BITS = 5
@@ -27,7 +29,7 @@ EC_TAIL_LEVEL_FRAC = 8
 EC_TAIL_LEVEL_RESET = 1 << 21
 EC_COEF_LIMIT = 8192.0
 # Training wander shift is at least K1 minus this while the tail section is on, but the floor stops at
-# shift 10, above which the step's rounding leaves a mean residual that g follows
+# shift 10, where it was capped while the step scaler still rounded halves up
 EC_TAIL_WANDER_OCTAVES = 2
 EC_TAIL_WANDER_SHIFT_MAX = 10
 
@@ -206,7 +208,8 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
         source = m - TRAIN_DELAY - 1
         if source >= 0:
             shift = ec_rows[gear_of[m]][0]
-            step = 2.0**-shift * (residual[source] + step_offset(shift, STEP_PRESCALE["ec"]))
+            rounding = step_offset(shift, STEP_PRESCALE["ec"], SYMMETRIC_STEP["ec"])
+            step = 2.0**-shift * (residual[source] + rounding)
             first = pad + source - bulk
             taps += step * symbols[first - EC_TAPS + 1 : first + 1][::-1]
             np.clip(taps, -EC_COEF_LIMIT, EC_COEF_LIMIT, out=taps)
@@ -224,7 +227,8 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
         # Training wander correction has seen the residuals up to m - 2
         if wander and m >= 2:
             shift = wander_train_shift(bw_rows[gear_of[m]][0], tail.k1)
-            correction += 2.0**-shift * (residual[m - 2] + step_offset(shift, STEP_PRESCALE["bw"]))
+            rounding = step_offset(shift, STEP_PRESCALE["bw"], SYMMETRIC_STEP["bw"])
+            correction += 2.0**-shift * (residual[m - 2] + rounding)
             correction = min(max(correction, -SAMPLE_LIMIT), SAMPLE_LIMIT)
         residual[m] = min(max(target[m] - estimate - correction, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
 

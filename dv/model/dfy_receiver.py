@@ -9,8 +9,8 @@ from scipy import linalg
 
 from dfy_chain import OffsetLoop, gear_rows, step_offset
 from dfy_design import DFE_TAPS, EC_TAPS, FFE_TAPS
-from dfy_loops import (STEP_PRESCALE, TAIL_PIPELINE, TAIL_PRODUCT_LAG, TailErrorClip, TailPole,
-                       gear_shift_per_cycle)
+from dfy_loops import (STEP_PRESCALE, SYMMETRIC_STEP, TAIL_PIPELINE, TAIL_PRODUCT_LAG, TailErrorClip,
+                       TailPole, gear_shift_per_cycle)
 
 LAT_FE = 5
 LAT_FFE_PIPE = 4
@@ -233,7 +233,8 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
     }
     steps = {}
     for name, values in shifts.items():
-        offsets = np.array([step_offset(value, STEP_PRESCALE[name]) for value in values])
+        rounding = [step_offset(value, STEP_PRESCALE[name], SYMMETRIC_STEP[name]) for value in values]
+        offsets = np.array(rounding)
         factors = np.where(values > 0, 2.0 ** -values.astype(float), 0.0)
         steps[name] = (factors.tolist(), offsets.tolist())
     ec_step, ec_offset = steps["ec"]

@@ -15,3 +15,13 @@ $(MODEL_BUILD)/wander_floor-%/done: dv/model/dfy_model.py dv/model/dfy_loops.py
 .PHONY: test-model-wander
 UNIT_TESTS += test-model-wander
 test-model-wander: $(addprefix $(MODEL_BUILD)/wander_floor-,$(addsuffix /done,$(MODEL_WANDER_CASES)))
+
+# Model self-check: the step rounding of every loop against its scaler
+$(MODEL_BUILD)/step_rounding/done: dv/model/dfy_step_check.py dv/model/dfy_chain.py dv/model/dfy_loops.py
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) model_step_rounding -- $(PYTHON) dv/model/dfy_step_check.py
+	@touch $@
+
+.PHONY: test-model-rounding
+UNIT_TESTS += test-model-rounding
+test-model-rounding: $(MODEL_BUILD)/step_rounding/done
