@@ -295,6 +295,7 @@ module dfy_tb
   `include "dfy_test_drift.sv"
   `include "dfy_test_force.sv"
   `include "dfy_test_agc.sv"
+  `include "dfy_test_leak.sv"
 `ifdef DFY_HAVE_TEST_REGS
   `include "dfy_test_regs.sv"
 `endif
@@ -347,6 +348,7 @@ module dfy_tb
       "force": test_force();
       "apb_chain": test_apb_chain();
       "agc_loop": test_agc_loop();
+      "leak": test_leak();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
