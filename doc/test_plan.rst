@@ -508,6 +508,21 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        four runs missed a target with the floor K1 - 2.
      - Use case 2
      - DR-19
+   * - ``leak``
+     - ``test-top-leak``
+     - Full duplex after the automatic start-up as in ``steady``, on ``len01_con2`` (4 kHz coupling corner)
+       and ``len15_con3`` (400 kHz) in both roles (cases ``leak-<role>-<profile>``). 2,000 symbols after
+       ``link_ok`` rises the test writes ``EC_LEAK`` = 0x01000008, the echo canceller document's setting for
+       full-duplex tracking, and records 1e5 symbols. A snapshot goes to ``start.txt`` in the first clocks,
+       and the 80 taps and g are read by snapshot into ``ec_taps.txt`` every 10,000 symbols and at the end,
+       with ``SNAP_STATUS.SEQ`` unchanged over each read. ``link_ok`` never falls, the ERLE at the echo
+       subtraction over the last 20,000 symbols (as in ``echo_train``, noise and crosstalk on) is at least
+       40 dB and the slicer SNR at least 21 dB. ``dfy_model.py check-steady --leak`` runs the model with the
+       same leakage from ``start.txt``: RTL slicer SNR within 0.5 dB of the model's, every snapshot of the
+       taps and g within the drift bound under leakage, and g within 1 % of its first snapshot plus 2 LSBs
+       of the model's g at every snapshot.
+     - Invariants (drift under leakage), use cases 1 and 2
+     - DR-20
 
 Coefficient readback during adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

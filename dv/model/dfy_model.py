@@ -47,6 +47,14 @@ ESTIMATE_ROUNDING = 1 / 192
 AGC_ROUNDING_UNIT = 5 / 64
 TAP_ERROR_TARGET_DB = -35.0
 STEADY_MIN_WINDOW = 20000
+LEAK_SHIFT_MASK = 0x1F
+LEAK_INTERVAL_LSB = 16
+LEAK_INTERVAL_MASK = 0xFFFF
+LEAK_POSITIONS = EC_TAPS + 1
+EC_WORD_MAX = (1 << 23) - 1
+# The RTL's g may differ from the model's by this share of its first snapshot value plus this many LSBs
+TAIL_MATCH_SHARE = 0.01
+TAIL_MATCH_LSB = 2.0
 RESTART_BLIND = 4000
 
 
@@ -499,6 +507,19 @@ def command_check_steady(args):
     err = read_columns(rec / "err.txt", 3)
     config = ReceiverConfig(main_pos=args.main_pos, slicer_level=args.slicer_level,
                             bulk_delay=args.bulk_delay, tail_word=tail_word_of(args.ec_tail, profile))
+    snapshots = []
+    if args.leak is not None:
+        try:
+            leak_word = int(args.leak, 0)
+        except ValueError:
+            report.fail(f"EC_LEAK word {args.leak!r} is not a number")
+            return report.finish()
+        config.leak_shift = leak_word & LEAK_SHIFT_MASK
+        config.leak_interval = (leak_word >> LEAK_INTERVAL_LSB) & LEAK_INTERVAL_MASK
+        if not (rec / "ec_taps.txt").exists():
+            report.fail(f"no ec_taps.txt in {rec}, so the drift under leakage cannot be checked")
+            return report.finish()
+        snapshots = read_snapshots(rec / "ec_taps.txt")
     count = len(adc)
     level = config.slicer_level
     print(f"check-steady {profile.name} {args.role}: {count} ADC lines, {len(err)} error lines, "
@@ -545,7 +566,8 @@ def command_check_steady(args):
             return report.finish()
         report.info("start: RTL snapshot at line", line)
         if args.compare == "snapshot":
-            model = run_receiver(samples, tx_symbols, start, config, hold_lines=line, start_gear=3)
+            model = run_receiver(samples, tx_symbols, start, config, hold_lines=line, start_gear=3,
+                                 snapshot_lines=[cycle for cycle, _, _ in snapshots])
         restart = restart_start(start, config)
     else:
         if args.blind:
@@ -586,6 +608,8 @@ def command_check_steady(args):
                       abs(rtl_snr - model_snr) <= SNR_MATCH_DB)
         report.info("slicer input rms difference", f"{difference:.2f} Z LSB")
         report.info("decision agreement", f"{agreement:.6f}")
+        if args.leak is not None:
+            leak_figures(report, config, snapshots, model)
     else:
         # Second run from the restart defaults: blind, then every gear from 0 on the same samples
         if restart is None:
@@ -603,6 +627,62 @@ def command_check_steady(args):
     if "snr_db" in summary:
         report.info("testbench snr_db (summary.txt)", summary["snr_db"])
     return report.finish()
+
+
+def leak_figures(report, config, snapshots, model):
+    """Drift bound under leakage for the RTL's snapshots, and the RTL's tail gain against the model's.
+
+    The first snapshot opens the stretch. Each coefficient's first leak step falls within N cycles of it,
+    and until then it moves at most N D, so max(B, |w(first)| + N D) bounds every later snapshot (the same
+    for g with D_g, in LSBs of g).
+    """
+    shift = config.leak_shift
+    if shift == 0:
+        report.fail("EC_LEAK.SHIFT is 0, leakage was off")
+        return
+    if len(snapshots) < 2:
+        report.fail(f"ec_taps.txt holds {len(snapshots)} snapshots, at least 2 are needed")
+        return
+    if any(tail_gain is None for _, _, tail_gain in snapshots):
+        report.fail("a snapshot in ec_taps.txt has no tail gain")
+        return
+    period = LEAK_POSITIONS * max(config.leak_interval, 1)
+    step = int(np.ceil(model["largest_step"]))
+    tail_step = int(np.ceil(model["largest_tail_step"]))
+    bound = 2**shift * (period * step + 1)
+    tail_bound = 2**shift * (period * tail_step + 1)
+    first_line, first_taps, first_gain = snapshots[0]
+    if snapshots[-1][0] - first_line <= period:
+        report.fail(f"snapshots span {snapshots[-1][0] - first_line} lines, not more than one leak rotation "
+                    f"({period})")
+        return
+    tap_limit = np.maximum(bound, np.abs(first_taps) + period * step)
+    gain_limit = max(tail_bound, abs(first_gain) + period * tail_step / 4096 + 1)
+    tap_ratio = max(np.max(np.abs(taps) / tap_limit) for _, taps, _ in snapshots[1:])
+    gain_ratio = max(abs(gain) / gain_limit for _, _, gain in snapshots[1:])
+    print(f"  leakage: shift {shift}, interval {config.leak_interval}, rotation N = {period} cycles, "
+          f"{len(snapshots)} snapshots from line {first_line}")
+    report.info("D, D_g (model's largest steps)", f"{step} LSB of w, {tail_step} LSB of G")
+    report.info("B, B_G / 4096", f"{bound:.3g} LSB of w, {tail_bound:.3g} LSB of g")
+    if bound > EC_WORD_MAX:
+        report.info("note", "B is beyond the 24-bit range, so the taps' bound holds by the clamp")
+    report.figure("taps, largest |w| / drift bound", tap_ratio, "<= 1", tap_ratio <= 1.0, "")
+    report.figure("tail gain, |g| / drift bound", gain_ratio, "<= 1", gain_ratio <= 1.0, "")
+
+    # The RTL's g against the model's, run from the same snapshot on the same samples
+    worst = 0.0
+    for line, taps, gain in snapshots:
+        if line not in model["snapshots"]:
+            continue
+        model_taps, model_gain = model["snapshots"][line]
+        worst = max(worst, abs(gain - model_gain))
+        report.info(f"line {line}", f"g RTL {gain:.0f}, model {model_gain:.1f}, taps {normalized_error_db(taps, model_taps):.1f} dB "
+                    f"from the model")
+    allowed = TAIL_MATCH_SHARE * abs(first_gain) + TAIL_MATCH_LSB
+    report.figure("tail gain, RTL - model (LSB of g)", worst, f"<= {allowed:.1f}", worst <= allowed, "")
+    last_gain = snapshots[-1][2]
+    if first_gain:
+        report.info("tail gain kept, RTL", f"{last_gain / first_gain:.4f} of the first snapshot")
 
 
 def command_timing(args):
@@ -702,6 +782,8 @@ def main():
     steady.add_argument("--main-pos", type=int, default=FFE_MAIN_POS)
     steady.add_argument("--slicer-level", type=int, default=SLICER_LEVEL)
     steady.add_argument("--bulk-delay", type=int, default=EC_BULK)
+    steady.add_argument("--leak", default=None,
+                        help="EC_LEAK word of the record: model with leakage, drift bound and tail gain checks")
     steady.set_defaults(run=command_check_steady)
 
     timing = commands.add_parser("timing", help="slave timing loop on the model's own line")

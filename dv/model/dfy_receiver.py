@@ -23,6 +23,9 @@ FFE_COEF_LIMIT = 2.0
 DFE_TAP_LIMIT = 8192.0
 WANDER_LIMIT = 8192.0
 EC_COEF_LIMIT = 8192.0
+EC_COEF_ONE = 1024
+# g is the top 24 bits of its accumulator, which has 12 more fraction bits
+EC_TAIL_GAIN_ONE = 4096
 FAR_LAGS = range(-8, 41)
 OPTIMUM_LINES = 100000
 
@@ -44,6 +47,8 @@ class ReceiverConfig:
     tail_word: int = 0
     agc_target: int = 100
     agc_gain_init: float = 1.0
+    leak_shift: int = 0
+    leak_interval: int = 256
 
 
 @dataclass
@@ -198,7 +203,8 @@ def phase_shifts(schedule, count, blind_lines, holds_in_blind, hold_lines=0, sta
     return shifts
 
 
-def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0, start_gear=0):
+def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0, start_gear=0,
+                 snapshot_lines=()):
     """Whole receive chain in double precision, blind for the first blind_lines lines, then as in LINK_UP.
 
     With hold_lines every loop holds its start value for that many lines, which fills the delay lines
@@ -214,6 +220,12 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
     DFE j + 4 (tap k of the symbol j + 3 + k), FFE j + 7, AGC j + 10 (blind: X of line j + 4), echo tap k
     j + 12 + k and the tail gain j + 16. Counted to the error of the cursor that the change reaches, these
     are the documents' loop delays (AGC 10 + p, echo tap k 12 + p + k).
+
+    With a leak shift the echo canceller leaks as its unit document states: one coefficient per leak step
+    in round robin, taps 0 to 79 and then g, a tap by floor(w / 2^l) of its own LSBs and g by floor(g / 2^l)
+    LSBs of its accumulator. The schedule runs from line 0, as the RTL's does once the leakage is on, but a
+    held loop takes no leak. The words of taps and g after each of snapshot_lines are returned, with the
+    largest step magnitudes D and D_g of the drift bound.
     """
     count = len(samples)
     blind_lines = min(blind_lines, count)
@@ -267,6 +279,15 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
     wander = float(start.wander)
     training_wander = float(start.training_wander)
 
+    leak_shift = config.leak_shift
+    leak_count = 0
+    leak_pointer = 0
+    leak_reload = max(config.leak_interval - 1, 0)
+    largest_step = 0.0
+    largest_tail_step = 0.0
+    snapshots = {}
+    wanted = set(snapshot_lines)
+
     z_out = np.zeros(count)
     e_out = np.zeros(count)
     gain_out = np.zeros(count)
@@ -282,18 +303,41 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
     for m in range(count):
         value = offset_loop.correct(sample_list[m], m >= hold_lines)
 
+        # Leak step: one coefficient per leak_interval adaptation cycles, which skips its LMS term
+        leaked = -1
+        if leak_shift and m >= blind_lines:
+            if leak_count == 0:
+                leaked = leak_pointer
+                leak_pointer = (leak_pointer + 1) % (EC_TAPS + 1)
+                leak_count = leak_reload
+            else:
+                leak_count -= 1
+            if ec_step[m] == 0:
+                leaked = -1
+
         # Echo canceller update from the error of index m - 12, regressor of its cursor sample
         j = m - EC_DELAY
         if j >= blind_lines:
             error = errors[j]
             cursor = pad + j - p - bulk
-            taps += ec_step[m] * (error + ec_offset[m]) * symbols[cursor - EC_TAPS + 1 : cursor + 1][::-1]
+            kept = taps[leaked] if 0 <= leaked < EC_TAPS else 0.0
+            step = ec_step[m] * (error + ec_offset[m])
+            largest_step = max(largest_step, abs(step))
+            taps += step * symbols[cursor - EC_TAPS + 1 : cursor + 1][::-1]
+            if 0 <= leaked < EC_TAPS:
+                taps[leaked] = kept - math.floor(kept * EC_COEF_ONE / 2**leak_shift) / EC_COEF_ONE
             np.minimum(taps, EC_COEF_LIMIT, out=taps)
             np.maximum(taps, -EC_COEF_LIMIT, out=taps)
         j = m - TAIL_DELAY
-        if tail.enabled and j >= max(p, blind_lines):
-            tail_gain += tail_factor[j] * bounded[j] * u_list[j - p] + tail_drift[j]
-            tail_gain = min(max(tail_gain, -EC_COEF_LIMIT), EC_COEF_LIMIT)
+        if tail.enabled and leaked == EC_TAPS:
+            tail_gain -= math.floor(tail_gain * EC_COEF_ONE / 2**leak_shift) / (EC_COEF_ONE * EC_TAIL_GAIN_ONE)
+        elif tail.enabled and j >= max(p, blind_lines):
+            step = tail_factor[j] * bounded[j] * u_list[j - p] + tail_drift[j]
+            largest_tail_step = max(largest_tail_step, abs(step))
+            tail_gain += step
+        tail_gain = min(max(tail_gain, -EC_COEF_LIMIT), EC_COEF_LIMIT)
+        if m in wanted:
+            snapshots[m] = (taps * EC_COEF_ONE, tail_gain * EC_COEF_ONE)
 
         # Transposed chain and tail term
         newest = symbol_list[pad + m - bulk]
@@ -378,4 +422,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
         "ffe": ffe,
         "dfe": dfe,
         "wander": wander,
+        "snapshots": snapshots,
+        "largest_step": largest_step * EC_COEF_ONE,
+        "largest_tail_step": largest_tail_step * EC_COEF_ONE * EC_TAIL_GAIN_ONE,
     }
