@@ -9,9 +9,10 @@ $(TB_BUILD)/leak-%/done: $(TB_BIN)
 	$(RUN_TEST) leak-$* -- bash -c '$(TB_BIN) +test=leak +name=leak-$* +role=$(call tb_role,$*) \
 		+profile=$(TB_CASES_DIR)/profile_$(call tb_profile,$*).txt +symbols=$(TB_LEAK_SYMBOLS) \
 		+watchdog=$$(($(TB_LEAK_SYMBOLS) + 600000)) +seed=22 +out=$(@D)/; status=$$?; \
+		leak_word=$$(sed -n "s/^ec_leak_word //p" $(@D)/summary.txt 2>/dev/null); \
 		echo "model check of leak-$*, make test-top-leak"; \
-		$(TB_MODEL) check-leak --profile $(TB_CASES_DIR)/profile_$(call tb_profile,$*).txt \
-		--role $(call tb_role,$*) --rec $(@D)/ || status=1; exit $$status'
+		$(TB_MODEL) check-steady --profile $(TB_CASES_DIR)/profile_$(call tb_profile,$*).txt \
+		--role $(call tb_role,$*) --rec $(@D)/ --leak $${leak_word:-missing} || status=1; exit $$status'
 	@touch $@
 
 .PHONY: test-top-leak
