@@ -55,6 +55,7 @@ EC_WORD_MAX = (1 << 23) - 1
 # The RTL's g may differ from the model's by this share of its first snapshot value plus this many LSBs
 TAIL_MATCH_SHARE = 0.01
 TAIL_MATCH_LSB = 2.0
+LEAK_ERLE_WINDOW = 20000
 RESTART_BLIND = 4000
 
 
@@ -610,6 +611,11 @@ def command_check_steady(args):
         report.info("decision agreement", f"{agreement:.6f}")
         if args.leak is not None:
             leak_figures(report, config, snapshots, model)
+            # Estimate alone against the echo-only column, over the last ERLE window of the record
+            window = slice(max(count - LEAK_ERLE_WINDOW - ERLE_TAIL_LINES, first), count - ERLE_TAIL_LINES)
+            echo = adc[window, 2]
+            leftover = echo - model["estimate"][window] / 4
+            report.info("model ERLE of the estimate alone", f"{10 * np.log10(np.var(echo) / np.var(leftover)):.2f} dB")
     else:
         # Second run from the restart defaults: blind, then every gear from 0 on the same samples
         if restart is None:

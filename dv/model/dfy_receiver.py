@@ -290,6 +290,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
 
     z_out = np.zeros(count)
     e_out = np.zeros(count)
+    estimate_out = np.zeros(count)
     gain_out = np.zeros(count)
     sample_list = np.asarray(samples, float).tolist()
     u_list = u[pad:].tolist()
@@ -347,6 +348,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
             partial[m : m + EC_TAPS] -= taps
         estimate = math.floor(float(partial[m]) + tail_gain * u_list[m] + 0.5)
         estimate = min(max(estimate, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
+        estimate_out[m] = estimate
         residual = min(max(value - estimate - training_wander, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
 
         # AGC: blind on the level of X, decision-directed on the error of index m - 10
@@ -423,6 +425,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
         "dfe": dfe,
         "wander": wander,
         "snapshots": snapshots,
+        "estimate": estimate_out,
         "largest_step": largest_step * EC_COEF_ONE,
         "largest_tail_step": largest_tail_step * EC_COEF_ONE * EC_TAIL_GAIN_ONE,
     }
