@@ -520,7 +520,14 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        40 dB and the slicer SNR at least 21 dB. ``dfy_model.py check-steady --leak`` runs the model with the
        same leakage from ``start.txt``: RTL slicer SNR within 0.5 dB of the model's, every snapshot of the
        taps and g within the drift bound under leakage, and g within 1 % of its first snapshot plus 2 LSBs
-       of the model's g at every snapshot.
+       of the model's g at every snapshot. At this setting the bound is beyond the 24-bit range (the echo
+       canceller document says so), so the g comparison is the figure that sees a tail gain leaking like a
+       tap. ``make test-top-leak`` on the echo canceller with the specified leakage of g gave SNR 26.8 to
+       34.3 dB (-0.11 to -0.01 dB from the model), g within 0.95 to 2.93 LSBs of the model's, and an ERLE of
+       38.9 dB (``master-len01_con2``), 35.8 dB (``slave-len01_con2``), 48.6 dB (``master-len15_con3``) and
+       27.4 dB (``slave-len15_con3``). The three misses are in the known issues. On the echo canceller in
+       which g leaked like a tap, the g comparison missed in all four cases (2.2 to 123 LSBs, g kept 0.50
+       to 0.95 of its first snapshot).
      - Invariants (drift under leakage), use cases 1 and 2
      - DR-20
 
