@@ -12,8 +12,8 @@ int leak_snapshots = 0;
 
 task automatic leak_figure(input string name, input string value, input string target,
                            input bit passed);
-  $display("  %-36s %14s  target %-22s %-4s [make %s]", name, value, target, passed ? "ok" : "MISS",
-           leak_target);
+  $display("  %-36s %14s  target %-22s %-4s [make %s]", name, value, target,
+           passed ? "ok" : "MISS", leak_target);
   u_recorder.note(name, value);
   if (!passed) leak_misses.push_back($sformatf("%s %s, target %s", name, value, target));
 endtask
@@ -38,8 +38,11 @@ task automatic leak_snapshot(input int fd);
   $fwrite(fd, " %0d\n", $signed(word));
   apb_read(REG_SNAP_STATUS, sequence_after);
   if (sequence_after != sequence_before)
-    fail($sformatf("snapshot sequence moved from %0d to %0d while the words were read",
-                   sequence_before[SNAP_SEQ_W-1:0], sequence_after[SNAP_SEQ_W-1:0]));
+    fail($sformatf(
+         "snapshot sequence moved from %0d to %0d while the words were read",
+         sequence_before[SNAP_SEQ_W-1:0],
+         sequence_after[SNAP_SEQ_W-1:0]
+         ));
   leak_snapshots++;
 endtask
 
@@ -67,7 +70,8 @@ task automatic test_leak();
   void'($value$plusargs("snap_interval=%d", snap_interval));
   if (profile_path.len() == 0) fail("leak needs +profile=");
   if (role != "master" && role != "slave") fail($sformatf("unknown role %s", role));
-  if (symbols < LeakErleWindow + LeakErleTail + 1000) fail("leak needs more symbols than the ERLE window");
+  if (symbols < LeakErleWindow + LeakErleTail + 1000)
+    fail("leak needs more symbols than the ERLE window");
   u_line.load_profile(profile_path);
   u_line.fe_offset_ui = fe_offset;
   role_master = (role == "master");
@@ -129,8 +133,8 @@ task automatic test_leak();
   u_recorder.note("profile", u_line.profile_name);
   u_recorder.note("role", role);
   u_recorder.note("snr_db", $sformatf("%.2f", u_recorder.snr_db()));
-  $display("%s: %s %s, EC_LEAK 0x%08h, link_ok %0d symbols after window 1, %0d snapshots", test_name,
-           u_line.profile_name, role, leak_word, link_time, leak_snapshots);
+  $display("%s: %s %s, EC_LEAK 0x%08h, link_ok %0d symbols after window 1, %0d snapshots",
+           test_name, u_line.profile_name, role, leak_word, link_time, leak_snapshots);
   leak_figure("link_ok_falls", $sformatf("%0d", steady_falls), "0", steady_falls == 0);
   leak_figure("erle_db", $sformatf("%.2f", erle_db), ">= 40 dB", erle_db >= LeakErleTarget);
   leak_figure("slicer_snr_db", $sformatf("%.2f", u_recorder.snr_db()), ">= 21 dB",
