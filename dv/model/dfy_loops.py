@@ -28,10 +28,8 @@ EC_TAIL_LEVEL_SHIFT = 8
 EC_TAIL_LEVEL_FRAC = 8
 EC_TAIL_LEVEL_RESET = 1 << 21
 EC_COEF_LIMIT = 8192.0
-# Training wander shift is at least K1 minus this while the tail section is on, but the floor stops at
-# shift 10, where it was capped while the step scaler still rounded halves up
+# Training wander shift is at least K1 minus this while the tail section is on
 EC_TAIL_WANDER_OCTAVES = 2
-EC_TAIL_WANDER_SHIFT_MAX = 10
 
 # Tail gain accumulator has 12 fraction bits below g, so e u_r (4 fraction bits) adds exactly up to
 # shift_g = 18
@@ -60,8 +58,8 @@ def gear_shift_per_cycle(schedule, count, start_gear=0):
 
 
 def wander_train_shift(shift, k1):
-    """Shift of the training wander step: the gear's, but at least min(K1 - 2, 10) with the tail section on."""
-    return max(shift, min(k1 - EC_TAIL_WANDER_OCTAVES, EC_TAIL_WANDER_SHIFT_MAX)) if k1 else shift
+    """Shift of the training wander step: the gear's, but at least K1 - 2 with the tail section on."""
+    return max(shift, k1 - EC_TAIL_WANDER_OCTAVES) if k1 else shift
 
 
 def magnitude_bits(u):

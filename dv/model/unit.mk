@@ -1,5 +1,5 @@
 # Model check: echo training on len01_con2 with its coupling corner moved below 1.79 kHz (K1 = 13 to 15),
-# where the training wander floor stops at shift 10. Cases are corner-seed.
+# where the training wander floor is 11 to 13. Cases are corner-seed.
 
 MODEL_BUILD := $(BUILD)/model
 MODEL_WANDER_CASES := 1500-1 1500-2 600-2 300-2
