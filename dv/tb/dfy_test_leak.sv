@@ -141,6 +141,7 @@ task automatic test_leak();
               u_recorder.snr_db() >= LeakSnrTarget);
   leak_figure("symbol_error_rate", $sformatf("%.2e", ser), "(reported)", 1'b1);
   leak_figure("residual_echo_rms_lsb", $sformatf("%.4f", $sqrt(path_power)), "(reported)", 1'b1);
+  leak_figure("pi_code_moves", $sformatf("%0d", steady_code_moves), "(reported)", 1'b1);
   if (!u_monitor.aligned) leak_misses.push_back("receive stream never aligned");
 
   if (leak_misses.size() != 0) begin
