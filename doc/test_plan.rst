@@ -520,7 +520,7 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        40 dB and the slicer SNR at least 21 dB. ``dfy_model.py check-steady --leak`` runs the model with the
        same leakage from ``start.txt``: RTL slicer SNR within 0.5 dB of the model's, every snapshot of the
        taps and g within the drift bound under leakage, and g within 1 % of its first snapshot plus 2 LSBs
-       of the model's g at every snapshot. At this setting the bound is beyond the 24-bit range (the echo
+       of the model's g at every snapshot. The ``pi_code`` moves over the record are reported. At this setting the bound is beyond the 24-bit range (the echo
        canceller document says so), so the g comparison is the figure that sees a tail gain leaking like a
        tap. ``make test-top-leak`` on the echo canceller with the specified leakage of g gave SNR 26.8 to
        34.3 dB (-0.11 to -0.01 dB from the model), g within 0.95 to 2.93 LSBs of the model's, and an ERLE of
