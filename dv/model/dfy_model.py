@@ -51,6 +51,8 @@ LEAK_SHIFT_MASK = 0x1F
 LEAK_INTERVAL_LSB = 16
 LEAK_INTERVAL_MASK = 0xFFFF
 LEAK_POSITIONS = EC_TAPS + 1
+# g is the top 24 bits of its accumulator G
+EC_TAIL_GAIN_ONE = 4096
 EC_WORD_MAX = (1 << 23) - 1
 # The RTL's g may differ from the model's by this share of its first snapshot value plus this many LSBs
 TAIL_MATCH_SHARE = 0.01
@@ -663,7 +665,7 @@ def leak_figures(report, config, snapshots, model):
                     f"({period})")
         return
     tap_limit = np.maximum(bound, np.abs(first_taps) + period * step)
-    gain_limit = max(tail_bound, abs(first_gain) + period * tail_step / 4096 + 1)
+    gain_limit = max(tail_bound, abs(first_gain) + period * tail_step / EC_TAIL_GAIN_ONE + 1)
     tap_ratio = max(np.max(np.abs(taps) / tap_limit) for _, taps, _ in snapshots[1:])
     gain_ratio = max(abs(gain) / gain_limit for _, _, gain in snapshots[1:])
     print(f"  leakage: shift {shift}, interval {config.leak_interval}, rotation N = {period} cycles, "
@@ -679,11 +681,12 @@ def leak_figures(report, config, snapshots, model):
     worst = 0.0
     for line, taps, gain in snapshots:
         if line not in model["snapshots"]:
-            continue
+            report.fail(f"snapshot at line {line} lies outside the model's run")
+            return
         model_taps, model_gain = model["snapshots"][line]
         worst = max(worst, abs(gain - model_gain))
-        report.info(f"line {line}", f"g RTL {gain:.0f}, model {model_gain:.1f}, taps {normalized_error_db(taps, model_taps):.1f} dB "
-                    f"from the model")
+        taps_db = normalized_error_db(taps, model_taps)
+        report.info(f"line {line}", f"g RTL {gain:.0f}, model {model_gain:.1f}, taps {taps_db:.1f} dB from the model")
     allowed = TAIL_MATCH_SHARE * abs(first_gain) + TAIL_MATCH_LSB
     report.figure("tail gain, RTL - model (LSB of g)", worst, f"<= {allowed:.1f}", worst <= allowed, "")
     last_gain = snapshots[-1][2]
