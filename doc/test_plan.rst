@@ -471,6 +471,28 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        FFE and DFE gear rows (zero errors, 31.2 and 26.9 dB, 0.09 and 0.19 dB below the model).
      - Use case 1
      -
+   * - ``leak``
+     - ``test-top-leak``
+     - Full duplex after the automatic start-up as in ``steady``, on ``len01_con2`` (4 kHz coupling corner)
+       and ``len15_con3`` (400 kHz) in both roles (cases ``leak-<role>-<profile>``). 2,000 symbols after
+       ``link_ok`` rises the test writes ``EC_LEAK`` = 0x01000008, the echo canceller document's setting for
+       full-duplex tracking, and records 1e5 symbols. A snapshot goes to ``start.txt`` in the first clocks,
+       and the 80 taps and g are read by snapshot into ``ec_taps.txt`` every 10,000 symbols and at the end,
+       with ``SNAP_STATUS.SEQ`` unchanged over each read. ``link_ok`` never falls, the ERLE at the echo
+       subtraction over the last 20,000 symbols (as in ``echo_train``, noise and crosstalk on) is at least
+       40 dB and the slicer SNR at least 21 dB. ``dfy_model.py check-steady --leak`` runs the model with the
+       same leakage from ``start.txt``: RTL slicer SNR within 0.5 dB of the model's, every snapshot of the
+       taps and g within the drift bound under leakage, and g within 1 % of its first snapshot plus 2 LSBs
+       of the model's g at every snapshot. The ``pi_code`` moves over the record are reported. At this setting the bound is beyond the 24-bit range (the echo
+       canceller document says so), so the g comparison is the figure that sees a tail gain leaking like a
+       tap. ``make test-top-leak`` on the echo canceller with the specified leakage of g gave SNR 26.8 to
+       34.3 dB (-0.11 to -0.01 dB from the model), g within 0.95 to 2.93 LSBs of the model's, and an ERLE of
+       38.9 dB (``master-len01_con2``), 35.8 dB (``slave-len01_con2``), 48.6 dB (``master-len15_con3``) and
+       27.4 dB (``slave-len15_con3``). The three misses are in the known issues. On the echo canceller in
+       which g leaked like a tap, the g comparison missed in all four cases (2.2 to 123 LSBs, g kept 0.50
+       to 0.95 of its first snapshot).
+     - Invariants (drift under leakage), use cases 1 and 2
+     - DR-20
    * - ``erle``
      - ``test-top-erle``, ``make accept``
      - The ``echo_taps`` run (2e5 symbols at gear 3, noise and crosstalk off) on all eight profiles in both
@@ -508,28 +530,6 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        four runs missed a target with the floor K1 - 2.
      - Use case 2
      - DR-19
-   * - ``leak``
-     - ``test-top-leak``
-     - Full duplex after the automatic start-up as in ``steady``, on ``len01_con2`` (4 kHz coupling corner)
-       and ``len15_con3`` (400 kHz) in both roles (cases ``leak-<role>-<profile>``). 2,000 symbols after
-       ``link_ok`` rises the test writes ``EC_LEAK`` = 0x01000008, the echo canceller document's setting for
-       full-duplex tracking, and records 1e5 symbols. A snapshot goes to ``start.txt`` in the first clocks,
-       and the 80 taps and g are read by snapshot into ``ec_taps.txt`` every 10,000 symbols and at the end,
-       with ``SNAP_STATUS.SEQ`` unchanged over each read. ``link_ok`` never falls, the ERLE at the echo
-       subtraction over the last 20,000 symbols (as in ``echo_train``, noise and crosstalk on) is at least
-       40 dB and the slicer SNR at least 21 dB. ``dfy_model.py check-steady --leak`` runs the model with the
-       same leakage from ``start.txt``: RTL slicer SNR within 0.5 dB of the model's, every snapshot of the
-       taps and g within the drift bound under leakage, and g within 1 % of its first snapshot plus 2 LSBs
-       of the model's g at every snapshot. The ``pi_code`` moves over the record are reported. At this setting the bound is beyond the 24-bit range (the echo
-       canceller document says so), so the g comparison is the figure that sees a tail gain leaking like a
-       tap. ``make test-top-leak`` on the echo canceller with the specified leakage of g gave SNR 26.8 to
-       34.3 dB (-0.11 to -0.01 dB from the model), g within 0.95 to 2.93 LSBs of the model's, and an ERLE of
-       38.9 dB (``master-len01_con2``), 35.8 dB (``slave-len01_con2``), 48.6 dB (``master-len15_con3``) and
-       27.4 dB (``slave-len15_con3``). The three misses are in the known issues. On the echo canceller in
-       which g leaked like a tap, the g comparison missed in all four cases (2.2 to 123 LSBs, g kept 0.50
-       to 0.95 of its first snapshot).
-     - Invariants (drift under leakage), use cases 1 and 2
-     - DR-20
 
 Coefficient readback during adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
