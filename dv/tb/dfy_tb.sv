@@ -325,6 +325,7 @@ module dfy_tb
   `include "dfy_test_force.sv"
   `include "dfy_test_agc.sv"
   `include "dfy_test_cover.sv"
+  `include "dfy_test_leak.sv"
 `ifdef DFY_HAVE_TEST_REGS
   `include "dfy_test_regs.sv"
 `endif
@@ -381,6 +382,7 @@ module dfy_tb
       "cover_sequencer": test_cover_sequencer();
       "cover_slips": test_cover_slips();
       "cover_windows": test_cover_windows();
+      "leak": test_leak();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
