@@ -34,7 +34,7 @@ Ports
    * - ``role_master``
      - in
      - 1
-     - 1 for master, 0 for slave. Sampled when training starts or restarts.
+     - 1 for master, 0 for slave. Sampled when training starts or restarts and when manual mode is entered.
    * - ``adc_data``
      - in
      - 10
@@ -226,25 +226,78 @@ retrain is a cold start for the timing integrator, the phase, the slip state, th
 Resets
 ------
 
+The block has two resets. ``rst_n`` resets everything. The soft reset (``CTRL.SOFT_RESET`` = 1) holds the DSP
+units and the sequencer in reset and leaves the register bank and the ``pi_code`` register running, so
+software can stop and restart the datapath without losing its settings and counters and without a jump of the
+sampling clock. Both resets are synchronous. A register takes its reset value at the first clock edge that
+sees the reset, so an output driven from a register shows its reset value from the cycle after that edge.
+
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 20 36 44
 
-   * - Reset
-     - Effect
-   * - ``rst_n`` low
-     - Every register of the block takes its reset value and ``pi_code`` is loaded with 0. ``pready`` is low,
-       so no APB transfer is accepted. ``rx_valid`` and ``link_ok`` are low, ``adc_data`` and ``tx_symbol`` are
-       ignored.
-   * - ``CTRL.SOFT_RESET`` = 1
-     - Every DSP unit and the sequencer are held in reset. The register bank keeps its configuration and
-       counters and answers its own registers normally. ``pi_code`` holds its value. Accesses whose target is
-       in reset (coefficient window reads and writes, writes to ``AGC_GAIN``, ``OFFSET``, ``BW`` and ``BW_TRAIN``,
-       ``CMD.SNAPSHOT``, ``CMD.RETRAIN``) complete with ``pslverr`` and have no effect. ``rx_valid`` and
-       ``link_ok`` are low.
+   * - Item
+     - ``rst_n`` low
+     - ``CTRL.SOFT_RESET`` = 1
+   * - Duration
+     - Every cycle with ``rst_n`` low
+     - From the cycle after the access phase of the write that sets the bit up to and including the access
+       phase of the write that clears it (the units see ``rst_n`` and not ``SOFT_RESET``, with no further
+       delay)
+   * - Register bank
+     - Every register, counter and interrupt bit takes its reset value
+     - Keeps every register, counter and interrupt bit. ``SNAP_STATUS.VALID`` reads 0.
+   * - DSP units and sequencer
+     - In reset
+     - In reset
+   * - ``pi_code``
+     - Loaded with 0, the only jump of the code
+     - Held, also while ``FORCE_PI.ENABLE`` is set
+   * - ``rx_valid``, ``link_ok``
+     - Low
+     - Low from the second cycle of the soft reset
+   * - ``adc_data``, ``tx_symbol``
+     - Ignored
+     - Ignored
+   * - APB
+     - ``pready`` low, no transfer completes
+     - ``pready`` as usual. An access that needs a unit completes with ``pslverr`` and has no effect
+       (Registers, Error responses). Every other access is served normally.
+   * - ``irq``
+     - Low
+     - Follows ``IRQ_STATUS`` and ``IRQ_ENABLE``. ``LINK_DOWN`` is set if the link was up.
+   * - Events and counters
+     - Counters cleared
+     - An event the units raise in or before the access phase of the setting write is counted, also when it
+       reaches the bank in the first cycle of the soft reset. Nothing that happens after that edge is counted
+       until the soft reset ends.
 
-The first cycle after either reset ends accepts an APB access and an ADC sample. Soft reset is cleared by
-writing ``CTRL.SOFT_RESET`` = 0 over the same bus, which is why it never stalls the bus.
+A soft reset in mid-traffic abandons whatever the sequencer was doing. When it ends, the sequencer starts
+from ``SEQ_IDLE`` as after ``rst_n``, so training begins as a cold start with cleared coefficients, and the
+start is not counted in ``CNT_RETRAIN``. ``CTRL`` keeps the value that software wrote with the clearing
+write, so the sequencer starts training, enters manual mode or stays idle as ``ENABLE`` and ``MANUAL`` say.
+
+An APB transfer that ``rst_n`` cuts in its access phase does not complete and has no effect in that cycle.
+The master keeps it on the bus, and it completes after the reset with one wait state, as a transfer whose
+setup phase fell in reset (Registers, Transfers). A write cut this way therefore acts on the reset values.
+
+The first cycle after either reset is the first cycle with ``rst_n`` high, or the cycle after the access
+phase of the write that clears ``SOFT_RESET``. In that cycle:
+
+* an APB setup phase is accepted, and the transfer completes in the next cycle with no wait state. A force,
+  snapshot or retrain request in it reaches units that are already out of reset;
+* the ADC sample on ``adc_data`` enters the datapath and the symbol on ``tx_symbol`` enters the echo
+  canceller's delay line and the illegal-code count;
+* the AGC gain is 1.0 (1024). From the second cycle it is ``AGC_CFG.GAIN_INIT``, or ``FORCE_AGC.GAIN`` while
+  ``FORCE_AGC.ENABLE`` is set;
+* the sequencer is in ``SEQ_IDLE``. It leaves at the edge that ends the cycle, for ``SEQ_WAIT`` when
+  ``CTRL.ENABLE`` = 1 and ``MANUAL`` = 0 and for ``SEQ_MANUAL`` when ``MANUAL`` = 1. The earliest read of
+  ``STATUS`` after ``rst_n`` therefore shows ``STATE`` = ``SEQ_WAIT``, ``RETRAIN_BUSY`` = 1 and
+  ``ROLE_MASTER`` equal to ``role_master`` (0x00000041 for a slave).
+
+For example, a read of ``AGC_GAIN`` whose setup phase is the first cycle returns 0x00000400, a read of the
+coefficient window returns 0 until software takes a snapshot, and a read of ``PI_CODE`` returns 0 after
+``rst_n`` and the held code after a soft reset.
 
 APB
 ---
@@ -258,24 +311,78 @@ and have no effect. The register map, the wait-state rule and every error respon
 Requests that meet
 ------------------
 
+Only one APB transfer completes per access phase, so two bus requests never meet in one cycle. A bus request
+does meet the design's own activity: an update, restart or slip of a loop, an event, or a decision of the
+sequencer. A write acts at the edge that ends its access phase (cycle A below), which is also the edge at
+which the activity of cycle A takes effect. The table gives the outcome of every such meeting. The meetings
+with a reset are given under Resets.
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
-   * - Requests in the same cycle
+   * - Requests
      - Outcome
-   * - Coefficient force and LMS update of that coefficient
-     - The force wins and the update is dropped.
-   * - Snapshot and force of a coefficient
-     - The snapshot holds the value before the force. The live coefficient takes the forced value.
-   * - Counter clear and counter increment
-     - The clear wins. The event of that cycle is not counted.
-   * - ``IRQ_STATUS`` write-one-to-clear and a new event of that bit
-     - The event wins and the bit stays set.
-   * - Retrain request and link loss
+   * - Force and the LMS update or leak step of the same coefficient or loop state in cycle A
+     - The force wins and the update is dropped. The other coefficients of the loop update as usual.
+   * - Force and a restart of the same loop in cycle A
+     - The force wins in every loop. The forced coefficient or state takes the forced value and the rest of the
+       loop restarts.
+   * - Force of an echo tap and a master slip shift in cycle A
+     - The forced tap takes the forced value and the other taps shift.
+   * - Force while the loop is frozen or in HOLD
+     - The force is applied and can raise ``sat_event``. The loop stays frozen, or held, at the forced value.
+   * - ``FREEZE`` write and an update in cycle A
+     - The update of cycle A is applied, and no update is made from cycle A + 1. The timing loop's step of
+       cycle A still reaches its phase and frequency in cycle A + 1.
+   * - ``AGC_GAIN`` write, restart or update while ``FORCE_AGC.ENABLE`` is set
+     - ``FORCE_AGC`` wins. The gain stays at ``FORCE_AGC.GAIN``, and the write changes nothing and raises no
+       event.
+   * - ``FORCE_PI.ENABLE`` and the timing loop, the master's coarse search or ``FREEZE`` bit 6
+     - ``FORCE_PI`` wins. The loop makes no steps and its frequency holds. A coarse search stops, and starts
+       again from its first phase if the loop is still searching when the force ends.
+   * - Snapshot and the updates, leak steps, restarts or slip shifts of cycle A
+     - The shadow holds every EC, FFE and DFE coefficient and the tail gain as they are during cycle A, before
+       any of them, all taken at the same edge.
+   * - Snapshot and a later force
+     - The shadow keeps the value from before the force.
+   * - ``CMD`` with ``RETRAIN`` and ``SNAPSHOT`` both set
+     - Both act. The snapshot holds the coefficients from before the restart that the retrain causes in
+       cycle A + 1.
+   * - ``CMD.RETRAIN`` and a link loss in cycle A
      - One retrain starts. It is counted once in ``CNT_RETRAIN`` and the loss once in ``CNT_LINK_LOSS``.
-   * - Coefficient window access or command during soft reset
-     - ``pslverr``, no effect.
+   * - ``CMD.RETRAIN`` and a training failure in cycle A
+     - One retrain starts and is counted once. The failure sets its ``TRAIN_FAIL`` bit.
+   * - ``CMD.RETRAIN`` while the sequencer is in ``SEQ_IDLE``, ``SEQ_MANUAL`` or ``SEQ_LOSS``
+     - No effect and no error. From ``SEQ_LOSS`` the retrain of the loss follows anyway.
+   * - ``CTRL.ENABLE`` = 0, or a change of ``CTRL.MANUAL``, while the sequencer trains or the link is up
+     - The sequencer goes to ``SEQ_IDLE``, ``SEQ_MANUAL`` or ``SEQ_WAIT`` at the edge that ends cycle A + 1.
+       ``link_ok`` falls, which sets ``IRQ_STATUS.LINK_DOWN``. Nothing is counted in ``CNT_LINK_LOSS`` or
+       ``CNT_RETRAIN``, and neither is the training that starts when the sequencer leaves ``SEQ_IDLE`` or
+       ``SEQ_MANUAL``.
+   * - ``CNT_CLEAR`` and an event of that counter in cycle A
+     - The clear wins. The counter is 0 in cycle A + 1 and the event of cycle A is not counted, so a clear
+       that meets the count to 0xFFFF does not set ``IRQ_STATUS.CNT_SAT``.
+   * - ``IRQ_STATUS`` write of 1 and a new event of that bit in cycle A
+     - The event wins and the bit stays set.
+   * - ``TRAIN_FAIL`` write of 1 and a new failure of that reason in cycle A
+     - The failure wins. The bit stays set and ``IRQ_STATUS.TRAIN_FAIL`` is set as well.
+   * - ``IRQ_ENABLE`` write and an event in cycle A
+     - Both take effect, and ``irq`` follows the new status and enable bits from cycle A + 1.
+
+A write to a configuration register while its loop runs or its window is open takes effect from cycle A + 1.
+The loop keeps its state and is not restarted, and the sequencer keeps its state and timers. A new limit is
+compared with what has already been counted, so a dwell, timeout, qualification or loss run or leak interval
+that has already reached a lowered limit ends at its next comparison. Three writes have further effects:
+
+* ``FFE_CFG.MAIN_POS`` moves the anchored main tap. From cycle A + 1 the new position holds ``MAIN_VALUE``,
+  and the tap at the old position keeps its value and adapts as an ordinary tap until a restart clears it.
+  The receive latency changes with p at once, so software should change ``MAIN_POS`` only while
+  ``CTRL.ENABLE`` = 0, or follow the write with ``CMD.RETRAIN``.
+* A lowered ``TR_CFG.FREQ_LIMIT`` clamps a larger ``FREQ`` at the integrator's next update, which counts as a
+  saturation event of the timing loop.
+* ``MANUAL_MODE`` and ``CTRL`` reach the loops through the sequencer's output register, so in manual mode the
+  new loop modes apply from cycle A + 2. The manual gear applies from cycle A + 1.
 
 Forces and saturation events
 ----------------------------
@@ -331,16 +438,14 @@ cycle after the write's access phase and ``CNT_SAT_DFE`` shows one more from the
 0xFFFFFFFF to ``AGC_GAIN`` loads a gain of 0 and counts in ``CNT_SAT_FE``.
 
 Events are counted per clock and per loop, not per tap. A clamped force and a clamped update in the same
-clock, or two front-end loops saturating together, count once. Freeze and HOLD stop the updates but not a
-force or its event.
+clock, or two front-end loops saturating together, count once.
 
 Every loop, the echo canceller included, counts only the value it loads, so an update sum outside the range
 that a force, a restart or a slip shift of the same clock replaces raises no event.
 
 Only a force that is applied can raise the event. A force to a coefficient beyond the tap count or to the
-anchored FFE main tap, a write refused during soft reset, a front-end or FFE force that a restart of the
-same cycle overrides, and an ``AGC_GAIN`` write while ``FORCE_AGC.ENABLE`` holds the gain change nothing and
-raise no event.
+anchored FFE main tap, a write refused during soft reset and an ``AGC_GAIN`` write while
+``FORCE_AGC.ENABLE`` holds the gain change nothing and raise no event.
 
 Two forces cannot be out of range. ``FORCE_PI.CODE`` is a 7-bit code and every value is a valid target,
 and ``FORCE_AGC.GAIN`` x 1024 always fits the 24-bit gain accumulator. These forces never clamp, so they

@@ -15,10 +15,12 @@ requires. ``paddr[1:0]`` are ignored and every access is a whole word.
 
 * A write takes effect at the clock edge that ends its access phase.
 * A read returns the register as it is during the access phase. A coefficient read returns the shadow word
-  selected by ``paddr`` during the setup phase.
-* ``pready`` is low while ``rst_n`` is low. A transfer whose setup phase fell while ``rst_n`` was low gets one
-  wait state: ``pready`` is low in the first cycle after ``rst_n`` rises and high in the second. A transfer whose
-  setup phase is the first cycle after reset runs with no wait state. There is no other wait state.
+  selected by ``paddr`` during the setup phase. A read of ``AGC_GAIN``, ``OFFSET``, ``BW`` or ``BW_TRAIN``
+  returns the loop state as it is during the setup phase, because the unit registers it for the access phase.
+* ``pready`` is low while ``rst_n`` is low, so no transfer completes in reset. A transfer that is on the bus in
+  the first cycle after ``rst_n`` rises, in its setup or its access phase, is captured in that cycle and
+  completes in the second, with one wait state. A transfer whose setup phase is the first cycle after reset
+  runs with no wait state. There is no other wait state.
 * ``pslverr`` is only high together with ``pready``. ``prdata`` is zero except in the access phase of a read
   that completes without error.
 
@@ -35,11 +37,11 @@ requires. ``paddr[1:0]`` are ignored and every access is a whole word.
      - ``pslverr``, no effect
    * - Read of a write-only register (``CMD``, ``CNT_CLEAR``)
      - Reads 0, no error
-   * - During soft reset: coefficient window read or write, write to ``AGC_GAIN``, ``OFFSET``, ``BW`` or
-       ``BW_TRAIN``, write to ``CMD`` with ``RETRAIN`` or ``SNAPSHOT`` set
-     - ``pslverr``, no effect (no force, snapshot, retrain or sequence count change)
-   * - During soft reset: every other access, including a write of 0 to ``CMD`` and reads of ``AGC_GAIN``,
-       ``OFFSET``, ``BW`` and ``BW_TRAIN``
+   * - During soft reset: an access that needs a unit. These are coefficient window reads and writes, reads
+       and writes of ``AGC_GAIN``, ``OFFSET``, ``BW`` and ``BW_TRAIN``, reads of ``STATUS``, ``MSE``,
+       ``LEVEL`` and ``FREQ``, and writes to ``CMD`` with ``RETRAIN`` or ``SNAPSHOT`` set.
+     - ``pslverr``, no effect (no force, snapshot, retrain or sequence count change), ``prdata`` = 0
+   * - During soft reset: every other access, including a write of 0 to ``CMD`` and reads of ``PI_CODE``
      - Normal
 
 Access types: RW is read and write, RO read only, WO write only, W1C write one to clear (writing 0 leaves a bit
@@ -75,7 +77,7 @@ Register map
    * - 0x00C
      - ``STATUS``
      - RO
-     - sequencer
+     - 0
      - ``STATE`` [3:0], ``LINK_OK`` [4], ``ROLE_MASTER`` [5], ``RETRAIN_BUSY`` [6]
    * - 0x010
      - ``IRQ_STATUS``
@@ -230,13 +232,13 @@ Register map
    * - 0x208
      - ``AGC_GAIN``
      - F
-     - unit
+     - 0x00000400
      - AGC gain, 1024 = 1.0
    * - 0x20C
      - ``OFFSET``
      - F
-     - unit
-     - Offset-removal loop state
+     - 0
+     - Offset-removal loop state, accumulator sign-extended
    * - 0x210
      - ``BW``
      - F
@@ -293,8 +295,9 @@ Register map
      - 0
      - DFE coefficient k, k = 0 to 11
 
-Reset values of ``STATUS``, ``MSE``, ``LEVEL``, ``PI_CODE`` and ``FREQ`` are those of the sequencer and timing
-unit after reset (``STATUS.STATE`` = ``SEQ_IDLE``). The register header ``include/dfy_regs.h`` gives every
+The reset values of ``STATUS``, ``MSE``, ``LEVEL``, ``PI_CODE``, ``FREQ``, ``AGC_GAIN``, ``OFFSET``, ``BW`` and
+``BW_TRAIN`` are those of the units in reset. From the first cycle after a reset these registers follow the
+units (Resets), and when training starts the ``MSE`` estimate is preset to 0xFFFFF and decays from there. The register header ``include/dfy_regs.h`` gives every
 address, field and reset value above, and ``make test`` checks it against the package.
 
 Control
@@ -312,7 +315,7 @@ Control
      - Enables the sequencer (``cfg.ctrl.enable``).
    * - ``SOFT_RESET`` [1]
      - 0
-     - 1 holds every DSP unit and the sequencer in reset (below). Cleared only by writing 0.
+     - 1 holds every DSP unit and the sequencer in reset (Resets). Cleared only by writing 0.
    * - ``MANUAL`` [2]
      - 0
      - 1 hands every loop mode and the gear index to ``MANUAL_MODE``.
@@ -466,11 +469,11 @@ For example, the echo-training gear 0 word 0x00400007 is a step of 2^-7 for 64 x
 Status
 ~~~~~~
 
-``STATUS``, ``MSE`` and ``LEVEL`` show the sequencer's outputs in the cycle of the read. ``STATE`` uses the
+``STATUS``, ``MSE`` and ``LEVEL`` show the sequencer's outputs in the access phase of the read. ``STATE`` uses the
 sequencer's state numbers (``SEQ_IDLE`` = 0 to ``SEQ_LOSS`` = 10, ``SEQ_MANUAL`` = 15). ``PI_CODE`` and
 ``FREQ`` show the timing unit. ``AGC_GAIN``, ``OFFSET``, ``BW`` and ``BW_TRAIN`` read the live loop state of the front end,
-sign-extended to 32 bits (the AGC gain is unsigned). During soft reset these registers show the units' reset
-values.
+sign-extended to 32 bits (the AGC gain is unsigned). Apart from ``PI_CODE``, whose register only ``rst_n``
+resets, none of these registers can be read during soft reset (Error responses).
 
 Writing ``AGC_GAIN``, ``OFFSET``, ``BW`` or ``BW_TRAIN`` forces that loop state to the written word (saturated to the state's
 range), at the same edge as the write and with the same rules as a coefficient force. This is
@@ -480,7 +483,8 @@ Counters
 ~~~~~~~~
 
 Each counter is 16 bits and stops at 0xFFFF. It counts one per clock in which its event is high, so an event
-during cycle t is visible from cycle t+1. ``IRQ_STATUS.CNT_SAT`` is set at the edge at which any counter reaches
+during cycle t is visible from cycle t+1. The events of ``CNT_ADC_CLIP`` and ``CNT_ILLEGAL_TX`` are registered
+port values, so a clipped sample or an illegal code on the port in cycle t is visible from cycle t+2. ``IRQ_STATUS.CNT_SAT`` is set at the edge at which any counter reaches
 0xFFFF. Writing 1 to bit i of ``CNT_CLEAR`` sets counter i to 0 at the end of the access phase.
 
 .. list-table::
@@ -494,15 +498,16 @@ during cycle t is visible from cycle t+1. ``IRQ_STATUS.CNT_SAT`` is set at the e
    * - 0x300
      - 0
      - ``CNT_LINK_LOSS``
-     - Link losses declared by the sequencer
+     - Link losses declared by the sequencer, in automatic or manual mode, a full elastic buffer included
    * - 0x304
      - 1
      - ``CNT_RETRAIN``
-     - Retrains started by the sequencer, requested or after a loss
+     - Retrains started by the sequencer: requested, after a loss or after a training failure. A start from
+       ``SEQ_IDLE`` or ``SEQ_MANUAL`` is not a retrain.
    * - 0x308
      - 2
      - ``CNT_ADC_CLIP``
-     - Clocks with a clipped ADC sample
+     - Clocks with a clipped ADC sample (``adc_data`` = -512 or 511)
    * - 0x30C
      - 3
      - ``CNT_SAT_EC``
@@ -557,13 +562,14 @@ the same cycle. A status bit is set at the edge after its event and stays set un
    * - ``LINK_UP`` [0]
      - The sequencer reporting the link up (``link_ok`` rises)
    * - ``LINK_DOWN`` [1]
-     - ``link_ok`` falling, whatever the cause (loss, retrain request, soft reset)
+     - ``link_ok`` falling, whatever the cause (loss, retrain request, ``CTRL.ENABLE`` = 0, a change of
+       ``CTRL.MANUAL``, soft reset), but not ``rst_n``
    * - ``SNAP_DONE`` [2]
      - A snapshot (``CMD.SNAPSHOT``)
    * - ``CNT_SAT`` [3]
      - A counter reaching 0xFFFF
    * - ``TRAIN_FAIL`` [4]
-     - Any bit being set in ``TRAIN_FAIL``
+     - A training failure reported by the sequencer, also one whose ``TRAIN_FAIL`` bit is already set
    * - ``SLIP`` [5]
      - A master slip in either direction
 
@@ -603,41 +609,3 @@ already sees the new snapshot.
 A write forces the live coefficient: the unit loads the written word, read as a signed number and saturated to
 the accumulator's range, at the edge that ends the access phase, and adaptation continues from there unless the loop is frozen. The shadow
 is not changed by a force.
-
-Soft reset
-~~~~~~~~~~
-
-``CTRL.SOFT_RESET`` = 1 drives the DSP reset low from the cycle after the write (``dsp_rst_n`` =
-``rst_n`` and not ``SOFT_RESET``, with no further delay) and holds every DSP unit and the sequencer in reset
-until software writes 0. The bank keeps every register and counter and answers its own registers normally,
-so the bus is never stalled. Accesses that need a unit complete with ``pslverr`` and have no effect, as listed
-under the error responses. Because the units are in reset, their events are low and the counters do not
-move. ``link_ok`` falls, which sets ``IRQ_STATUS.LINK_DOWN`` if the link was up. The first transfer after the
-write that clears ``SOFT_RESET`` is accepted normally and reaches the units, which are out of reset from that
-cycle.
-
-Requests that meet
-~~~~~~~~~~~~~~~~~~
-
-Only one transfer completes per access phase, so two APB requests never meet in one cycle. These are the
-outcomes where a request meets an event of the design.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Requests in the same cycle
-     - Outcome
-   * - Coefficient force and the LMS update of that coefficient
-     - The force wins and the update is dropped.
-   * - Snapshot and force of a coefficient
-     - Cannot come from APB in one cycle. A snapshot taken by an earlier write holds the value before a later
-       force. At the unit, a force in the snapshot cycle is not in the snapshot.
-   * - ``CNT_CLEAR`` and an event of that counter
-     - The clear wins. The counter reads 0 and the event of that cycle is not counted.
-   * - ``IRQ_STATUS`` or ``TRAIN_FAIL`` write-one-to-clear and a new event of that bit
-     - The event wins and the bit stays set.
-   * - ``CMD.RETRAIN`` and a link loss
-     - One retrain starts. It is counted once in ``CNT_RETRAIN`` and the loss once in ``CNT_LINK_LOSS``.
-   * - Write of ``CTRL.SOFT_RESET`` = 1 and an event of a unit
-     - The event of that cycle is counted. Nothing is counted from the next cycle.
