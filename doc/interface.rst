@@ -166,12 +166,14 @@ and after a link loss. In manual mode it follows the receive stream. Note that a
 decisions of the stream come from the cleared FFE delay line (samples taken in reset count as 0), so in manual
 mode software should skip them.
 
-``link_ok`` rises when the MSE has stayed below ``QUAL_THRESH`` for ``QUAL_TIME`` in full-duplex tracking. It
-falls on a link loss: for ``LOSS_TIME`` the MSE stays above ``LOSS_THRESH`` or the received signal level stays
-below ``LEVEL_MIN``. On a loss the block also drops ``rx_valid``, freezes adaptation, counts the event, raises
-``IRQ_STATUS.LINK_DOWN`` and retrains through the schedule without a reset.
-Once the disturbance has ended and the PHY control has restarted its training schedule, ``link_ok`` returns
-within the cold-start budget of 150,000 symbols from the start of window 1, in either role.
+``link_ok`` rises when, in full-duplex tracking, the MSE has stayed below ``QUAL_THRESH`` with the received
+signal level at or above ``LEVEL_MIN`` for ``QUAL_TIME``. It falls on a link loss: for ``LOSS_TIME`` the MSE
+stays above ``LOSS_THRESH`` or the received signal level stays below ``LEVEL_MIN``. On a loss the block also
+drops ``rx_valid``, freezes adaptation, counts the event, raises ``IRQ_STATUS.LINK_DOWN`` and retrains through
+the schedule without a reset. Once the disturbance has ended and the PHY control has restarted its training
+schedule, ``link_ok`` returns within the cold-start budget of 150,000 symbols from the start of window 1, in
+either role. In manual mode ``link_ok`` follows the same qualification and loss rules, and a loss is counted
+and raises ``LINK_DOWN`` but starts no retrain.
 
 The slicer SNR used throughout the documents is 10 log10(mean((L d)^2) / mean(e^2)), where L is the slicer
 level, d the decision and e the slicer error, over the measured symbols. The MSE register holds the leaky

@@ -158,17 +158,18 @@ Register map
      - ``SEQ_TIMEOUT_ECHO``
      - RW
      - 2500
-     - Echo-training window timeout [15:0]
+     - Echo-training window timeout [15:0], in units of 16 symbols
    * - 0x064
      - ``SEQ_TIMEOUT_ACQ``
      - RW
      - 2500
-     - Acquisition window timeout [15:0]
+     - Acquisition window timeout [15:0], in units of 16 symbols, for the search and both acquisition
+       states together
    * - 0x068
      - ``SEQ_TIMEOUT_QUALIFY``
      - RW
      - 2500
-     - Qualification timeout [15:0]
+     - Qualification timeout [15:0], in units of 16 symbols
    * - 0x06C
      - ``MSE_CFG``
      - RW
@@ -188,7 +189,7 @@ Register map
      - ``QUAL_TIME``
      - RW
      - 64
-     - Qualification time [15:0]
+     - Qualification time [15:0], in units of 16 symbols
    * - 0x07C
      - ``LOSS_THRESH``
      - RW
@@ -198,7 +199,7 @@ Register map
      - ``LOSS_TIME``
      - RW
      - 32
-     - Loss time [15:0]
+     - Loss time [15:0], in units of 16 symbols
    * - 0x084
      - ``LEVEL_MIN``
      - RW
@@ -295,10 +296,14 @@ Register map
      - 0
      - DFE coefficient k, k = 0 to 11
 
+A timeout of 0 switches that timeout off. A qualification or loss time of 0 ends the run at the first symbol
+that meets its condition.
+
 The reset values of ``STATUS``, ``MSE``, ``LEVEL``, ``PI_CODE``, ``FREQ``, ``AGC_GAIN``, ``OFFSET``, ``BW`` and
 ``BW_TRAIN`` are those of the units in reset. From the first cycle after a reset these registers follow the
-units (Resets), and when training starts the ``MSE`` estimate is preset to 0xFFFFF and decays from there. The register header ``include/dfy_regs.h`` gives every
-address, field and reset value above, and ``make test`` checks it against the package.
+units (Resets), and when training starts the ``MSE`` estimate is preset to 0xFFFFF and decays from there. The
+register header ``include/dfy_regs.h`` gives every address, field and reset value above, and ``make test``
+checks it against the package.
 
 Control
 ~~~~~~~
