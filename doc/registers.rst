@@ -474,11 +474,28 @@ For example, the echo-training gear 0 word 0x00400007 is a step of 2^-7 for 64 x
 Status
 ~~~~~~
 
-``STATUS``, ``MSE`` and ``LEVEL`` show the sequencer's outputs in the access phase of the read. ``STATE`` uses the
-sequencer's state numbers (``SEQ_IDLE`` = 0 to ``SEQ_LOSS`` = 10, ``SEQ_MANUAL`` = 15). ``PI_CODE`` and
-``FREQ`` show the timing unit. ``AGC_GAIN``, ``OFFSET``, ``BW`` and ``BW_TRAIN`` read the live loop state of the front end,
-sign-extended to 32 bits (the AGC gain is unsigned). Apart from ``PI_CODE``, whose register only ``rst_n``
-resets, none of these registers can be read during soft reset (Error responses).
+``STATUS``, ``MSE`` and ``LEVEL`` show the sequencer's outputs in the access phase of the read.
+
+.. list-table:: ``STATUS`` fields
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``STATE`` [3:0]
+     - Sequencer state number (``SEQ_IDLE`` = 0 to ``SEQ_LOSS`` = 10, ``SEQ_MANUAL`` = 15)
+   * - ``LINK_OK`` [4]
+     - The ``link_ok`` port
+   * - ``ROLE_MASTER`` [5]
+     - The role in use, sampled from ``role_master`` when training last started or manual mode was entered
+   * - ``RETRAIN_BUSY`` [6]
+     - 1 while the sequencer trains, which is every state except ``SEQ_IDLE``, ``SEQ_LINK_UP`` and
+       ``SEQ_MANUAL``
+
+``PI_CODE`` and ``FREQ`` show the timing unit. ``AGC_GAIN``, ``OFFSET``, ``BW`` and ``BW_TRAIN`` read the live
+loop state of the front end, sign-extended to 32 bits (the AGC gain is unsigned). Apart from ``PI_CODE``,
+whose register only ``rst_n`` resets, none of the registers in this section can be read during soft reset
+(Error responses).
 
 Writing ``AGC_GAIN``, ``OFFSET``, ``BW`` or ``BW_TRAIN`` forces that loop state to the written word (saturated to the state's
 range), at the same edge as the write and with the same rules as a coefficient force. This is
