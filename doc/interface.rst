@@ -341,8 +341,8 @@ with a reset are given under Resets.
      - ``FORCE_AGC`` wins. The gain stays at ``FORCE_AGC.GAIN``, and the write changes nothing and raises no
        event.
    * - ``FORCE_PI.ENABLE`` and the timing loop, the master's coarse search or ``FREEZE`` bit 6
-     - ``FORCE_PI`` wins. The loop makes no steps and its frequency holds. A coarse search stops, and starts
-       again from its first phase if the loop is still searching when the force ends.
+     - ``FORCE_PI`` wins, as under Forces and saturation events. A coarse search stops, and starts again from
+       its first phase if the loop is still searching when the force ends.
    * - Snapshot and the updates, leak steps, restarts or slip shifts of cycle A
      - The shadow holds every EC, FFE and DFE coefficient and the tail gain as they are during cycle A, before
        any of them, all taken at the same edge.

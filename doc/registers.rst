@@ -317,13 +317,15 @@ Control
      - Meaning
    * - ``ENABLE`` [0]
      - 1
-     - Enables the sequencer (``cfg.ctrl.enable``).
+     - Enables the sequencer (``cfg.ctrl.enable``). With 0 the sequencer stays in ``SEQ_IDLE`` with every loop
+       in HOLD and ``rx_valid`` and ``link_ok`` low, whatever ``MANUAL`` says.
    * - ``SOFT_RESET`` [1]
      - 0
      - 1 holds every DSP unit and the sequencer in reset (Resets). Cleared only by writing 0.
    * - ``MANUAL`` [2]
      - 0
-     - 1 hands every loop mode and the gear index to ``MANUAL_MODE``.
+     - 1 puts the sequencer in ``SEQ_MANUAL`` and hands every loop mode and the gear index to ``MANUAL_MODE``.
+       ``rx_valid`` then follows the receive stream.
 
 ``CMD`` acts once per write. ``RETRAIN`` [0] asks the sequencer to retrain (``cfg.ctrl.retrain`` is high for
 the one cycle of the access phase). ``SNAPSHOT`` [1] copies every EC, FFE and DFE coefficient into the shadow
@@ -334,11 +336,13 @@ may be set in one write, and both act.
 ``FREEZE`` bit l stops the updates of loop l and keeps its state: EC [0], FFE [1], DFE [2], AGC [3], baseline
 wander [4], offset [5], timing [6]. The same loop numbers place the modes in ``MANUAL_MODE``, where loop l has
 its mode (0 hold, 1 train, 2 track, 3 full-duplex track) in bits [2l+1:2l] and ``GEAR`` [17:16] selects the
-gear of every schedule.
+gear of every schedule. The gear schedule of a frozen loop pauses with it, except that of the timing loop.
 
 ``FORCE_PI.ENABLE`` makes the timing unit walk ``pi_code`` to ``FORCE_PI.CODE`` at one step per clock and hold
-it there. ``FORCE_AGC.ENABLE`` replaces the AGC gain by ``FORCE_AGC.GAIN`` (unsigned, 1024 = 1.0) for as long as
-it is set. Both take effect from the cycle after the write.
+it there. The walk goes the shorter way round the 128 codes (up at a distance of exactly 64), and in the master
+a step across the wrap is a slip like any other. ``FORCE_AGC.ENABLE`` replaces the AGC gain by
+``FORCE_AGC.GAIN`` (unsigned, 1024 = 1.0) for as long as it is set. Both take effect from the cycle after the
+write. When a force ends, its loop continues from the forced code or gain.
 
 Configuration
 ~~~~~~~~~~~~~
