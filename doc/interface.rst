@@ -328,8 +328,10 @@ with a reset are given under Resets.
    * - Force and the LMS update or leak step of the same coefficient or loop state in cycle A
      - The force wins and the update is dropped. The other coefficients of the loop update as usual.
    * - Force and a restart of the same loop in cycle A
-     - The force wins in every loop. The forced coefficient or state takes the forced value and the rest of the
-       loop restarts.
+     - In the echo canceller and the DFE the force wins. The forced coefficient takes the forced value and the
+       rest of the loop restarts. In the FFE and the front-end loops the restart wins, and the force changes
+       nothing and raises no event, although its APB write completes without error. A force sent while
+       software retrains or re-enables the block can therefore be lost, so it is sent again after the restart.
    * - Force of an echo tap and a master slip shift in cycle A
      - The forced tap takes the forced value and the other taps shift.
    * - Force while the loop is frozen or in HOLD
@@ -446,8 +448,9 @@ Every loop, the echo canceller included, counts only the value it loads, so an u
 that a force, a restart or a slip shift of the same clock replaces raises no event.
 
 Only a force that is applied can raise the event. A force to a coefficient beyond the tap count or to the
-anchored FFE main tap, a write refused during soft reset and an ``AGC_GAIN`` write while
-``FORCE_AGC.ENABLE`` holds the gain change nothing and raise no event.
+anchored FFE main tap, a write refused during soft reset, a front-end or FFE force that a restart of the
+same cycle overrides, and an ``AGC_GAIN`` write while ``FORCE_AGC.ENABLE`` holds the gain change nothing and
+raise no event.
 
 Two forces cannot be out of range. ``FORCE_PI.CODE`` is a 7-bit code and every value is a valid target,
 and ``FORCE_AGC.GAIN`` x 1024 always fits the 24-bit gain accumulator. These forces never clamp, so they
