@@ -316,9 +316,7 @@ PHY control outside the block.
 The conditions are:
 
 - echo_done = ``echo_quiet`` and the echo canceller on gear 3 of ``SCHED_EC_TRAIN``.
-- far_overlap = in window 1, ``far_present`` and ``tx_active`` high together in 64 consecutive cycles. The
-  count is registered, so the sequencer acts on it one cycle later and window 1 ends at the edge after the
-  65th cycle.
+- far_overlap = in window 1, ``far_present`` and ``tx_active`` high together in 64 consecutive cycles.
 - acq_done = in ACQ_DD, MSE < ``DD_THRESH``, and the FFE and timing loops on gear 3. The slave must reach
   timing gear 3 before its transmitter starts, because window 2 runs on the frequency held at that gear.
 - qualified = MSE < ``QUAL_THRESH`` and level >= ``LEVEL_MIN`` in max(1, 16 x ``QUAL_TIME``) consecutive

@@ -149,8 +149,9 @@ module dfy_sequencer_chk
 
   // Window-1 far end over our own transmitter
   // Window 1 is the master's ECHO_TRAIN entered from WAIT. far_present and tx_active together for
-  // 64 cycles in a row end it as FAR_END_IN_ECHO at the edge after the 65th cycle, because the
-  // sequencer registers the count before it acts on it.
+  // 64 cycles in a row end it as FAR_END_IN_ECHO, never earlier. The unit document leaves open whether
+  // the deciding cycle is one of the 64, so the window may end at the edge after the 64th or after the
+  // next cycle. The second cover point shows the later edge.
   localparam logic [OVERLAP_W-1:0] OVERLAP_LAST = OVERLAP_W'(FAR_OVERLAP_CYCLES);
 
   logic                 window1;
@@ -192,8 +193,8 @@ module dfy_sequencer_chk
 
   a_far_overlap_fails :
   assert property (@(posedge clk) disable iff (!rst_n)
-      overlap_run == OVERLAP_LAST && state == SEQ_ECHO_TRAIN && ctrl.enable && !ctrl.manual
-      |=> state == SEQ_ECHO_TRAIN);
+      overlap_run == OVERLAP_LAST && ctrl.enable && !ctrl.manual
+      |=> far_fail || state == SEQ_ECHO_TRAIN);
 
   a_far_overlap_fails_late :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -201,7 +202,8 @@ module dfy_sequencer_chk
 
   a_far_overlap_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == SEQ_ECHO_TRAIN && window1 && !overlap_due |=> !fail_event[FAIL_FAR_END_IN_ECHO]);
+      state == SEQ_ECHO_TRAIN && window1 && overlap_run < OVERLAP_LAST && !overlap_due
+      |=> !fail_event[FAIL_FAR_END_IN_ECHO]);
 
   c_far_overlap_fails :
   cover property (@(posedge clk) disable iff (!rst_n) far_fail && (overlap_due || overlap_due_before));
