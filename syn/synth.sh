@@ -9,12 +9,16 @@ export FAST_LIB=$lib_dir/sg13g2_stdcell_fast_1p32V_m40C.lib
 export SYNTH_OUT=$out TMPDIR=/tmp TERM=${TERM:-xterm}
 [[ $TERM == dumb ]] && TERM=xterm
 sources=$(sed -e 's/#.*//' "$root/rtl/dfy.f" | sed -e "s|^rtl/|$root/rtl/|" | tr '\n' ' ')
+
+# Top parameters, for example SYNTH_PARAMS="EC_TAP_COUNT=16 FFE_TAP_COUNT=8" for the reduced top
+params=""
+for param in ${SYNTH_PARAMS:-}; do params+=" -G $param"; done
 rm -f "$out"/*.json "$out"/*.rpt "$out"/*.v
 
 # Synthesis, unit statistics taken before flattening
 yosys -q -l "$out/synth.log" -p "
   read_liberty -lib $SLOW_LIB
-  read_slang --keep-hierarchy --top dfy_top $sources
+  read_slang --keep-hierarchy --top dfy_top$params $sources
   synth -top dfy_top -noabc
   dfflibmap -liberty $SLOW_LIB
   abc -liberty $SLOW_LIB -D 14880
