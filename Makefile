@@ -33,7 +33,7 @@ FORMAL_TARGETS :=
 -include dv/tb/tb.mk
 -include $(sort $(filter-out dv/tb/tb.mk,$(wildcard dv/tb/*.mk)))
 
-.PHONY: all lint test elab formal coverage mutants synth pnr help clean
+.PHONY: all lint test elab formal coverage mutants synth gls pnr help clean
 
 all: lint elab test
 
@@ -96,6 +96,14 @@ coverage:
 synth:
 	@mkdir -p $(BUILD)/synth
 	bash syn/synth.sh $(BUILD)/synth
+
+# Gate-level datapath test on the reduced top, synthesized here unless GLS_NETLIST names a netlist
+GLS_NETLIST ?=
+
+gls:
+	@mkdir -p $(BUILD)/gls
+	$(if $(GLS_NETLIST),,SYNTH_PARAMS="EC_TAP_COUNT=16 FFE_TAP_COUNT=8" bash syn/synth.sh $(BUILD)/gls/synth)
+	JOBS=$(JOBS) bash dv/gls/datapath.sh $(or $(GLS_NETLIST),$(BUILD)/gls/synth/dfy_top_netlist.v) $(BUILD)/gls/datapath
 
 # Unit-by-unit layout, three cores unless PNR_CORES says otherwise, every unit unless PNR_UNITS names some
 pnr:

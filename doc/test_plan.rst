@@ -581,6 +581,26 @@ figures are fixed before the first run.
      - Echo freeze
      - DR-8
 
+Gate-level datapath test
+------------------------
+
+``make pnr`` runs this test on the synthesized netlist of the reduced top (16 echo and 8 FFE taps), and
+``make gls`` runs it on a netlist made by the ``make synth`` recipe at the same sizes. A small Verilator
+testbench (``dv/gls``) runs the RTL of the reduced top with the line model, the PHY-control model and the APB
+model. It resets the block and loads the model's ``ideal`` scenario for a master on ``len05_con2`` the way
+the fixed test does, with the echo and FFE coefficients cut to the reduced tap counts. Then it releases the
+timing loop on gear 0 and runs 2,000 symbols, reading the MSE, level, offset and code registers in turn. Every
+cycle it writes one line with all top-level inputs and outputs. An Icarus testbench replays the
+inputs on the netlist from X (cell models with ``-gno-specify``) and compares every output, ``rx_symbol``,
+``rx_valid``, ``link_ok`` and ``pi_code`` included, from the cycle after the first reset edge. An unknown bit
+is a mismatch, so the control outputs must be known from reset on. The replay of ADC samples stays exact as
+long as ``pi_code`` matches, because ``pi_code`` is the only output that feeds the line model.
+
+The test prints ``gls-datapath: PASS`` or ``gls-datapath: FAIL`` with the first mismatch and its cycle.
+The trace must hold at least 1,800 valid decisions with both nonzero symbols, so a receiver that never
+starts cannot pass. On the ``make synth`` netlist (73,090 cells) the replay of 2,174 cycles took 122 s, and a
+copy with one XOR of the FFE adder tree changed to an OR failed at cycle 123 on ``rx_symbol``.
+
 Cover points
 ------------
 
