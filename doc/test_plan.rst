@@ -584,22 +584,55 @@ figures are fixed before the first run.
 Gate-level datapath test
 ------------------------
 
-``make pnr`` runs this test on the synthesized netlist of the reduced top (16 echo and 8 FFE taps), and
-``make gls`` runs it on a netlist made by the ``make synth`` recipe at the same sizes. A small Verilator
-testbench (``dv/gls``) runs the RTL of the reduced top with the line model, the PHY-control model and the APB
-model. It resets the block and loads the model's ``ideal`` scenario for a master on ``len05_con2`` the way
-the fixed test does, with the echo and FFE coefficients cut to the reduced tap counts. Then it releases the
-timing loop on gear 0 and runs 2,000 symbols, reading the MSE, level, offset and code registers in turn. Every
-cycle it writes one line with all top-level inputs and outputs. An Icarus testbench replays the
-inputs on the netlist from X (cell models with ``-gno-specify``) and compares every output, ``rx_symbol``,
-``rx_valid``, ``link_ok`` and ``pi_code`` included, from the cycle after the first reset edge. An unknown bit
-is a mismatch, so the control outputs must be known from reset on. The replay of ADC samples stays exact as
-long as ``pi_code`` matches, because ``pi_code`` is the only output that feeds the line model.
+The synthesized netlist of the reduced top (16 echo and 8 FFE taps) must behave exactly like the RTL. We run
+the RTL once, record every top-level input and output in every cycle, and replay the inputs on the netlist.
 
-The test prints ``gls-datapath: PASS`` or ``gls-datapath: FAIL`` with the first mismatch and its cycle.
-The trace must hold at least 1,800 valid decisions with both nonzero symbols, so a receiver that never
-starts cannot pass. On the ``make synth`` netlist (73,090 cells) the replay of 2,174 cycles took 122 s, and a
-copy with one XOR of the FFE adder tree changed to an OR failed at cycle 123 on ``rx_symbol``.
+The recording comes from a small Verilator testbench (``dv/gls``) with the line model, the PHY-control model
+and the APB model of the top-level testbench. It resets the block and loads the model's ``ideal`` scenario for
+a master on ``len05_con2`` as the fixed test does, with the echo and FFE coefficients cut to the reduced tap
+counts. It then releases the timing loop on gear 0 and runs 2,000 symbols while it reads the MSE, level,
+offset and code registers in turn. For 1,000 more symbols every loop except the forced AGC tracks, and at the
+end a snapshot of all 36 coefficients is read, so the adaptation logic is compared as well. The recording must
+hold at least 1,800 valid decisions with both nonzero symbols among them, so a receiver that never starts
+cannot pass.
+
+An Icarus testbench replays the inputs on the netlist, which starts from X (cell models with
+``-gno-specify``), and compares every output from the cycle after the first reset edge: ``rx_symbol``,
+``rx_valid``, ``link_ok``, ``pi_code`` and the APB outputs. An unknown bit counts as a mismatch, so every
+control output must be known from the first reset edge on. Replaying the recorded ADC samples is exact as long
+as ``pi_code`` matches, because ``pi_code`` is the only output that feeds the line model. The test prints
+``gls-datapath: PASS``, or ``gls-datapath: FAIL`` with the first mismatch and its cycle.
+
+``make pnr`` runs the test on the flow's synthesized top, and ``make gls`` on a netlist made by the
+``make synth`` recipe at the reduced sizes. The last row below is a check of the test itself, on a copy of the
+``make gls`` netlist with one XOR of the FFE adder tree changed to an OR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 14 20 14
+
+   * - Netlist
+     - Cells
+     - Cycles compared
+     - Replay, wall / CPU
+     - Result
+   * - ``make gls``
+     - 73,090
+     - 3,296
+     - 473 s / 305 s
+     - PASS
+   * - Flow synthesis step of ``make pnr``, run alone
+     - 169,097
+     - 3,296
+     - 822 s / 435 s
+     - PASS
+   * - ``make gls`` netlist with one gate changed
+     - 73,090
+     - 122
+     - 9 s / 8 s
+     - FAIL at cycle 123, ``rx_symbol``
+
+The replay times were taken on a shared machine under a load of about 20 on eight cores.
 
 Cover points
 ------------

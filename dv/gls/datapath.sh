@@ -49,10 +49,9 @@ grep "^gls_trace:" "$out/trace.log"
 iverilog -g2012 -gno-specify -o "$out/replay.vvp" rtl/dfy_pkg.sv dv/gls/dfy_gls_replay_tb.sv \
   "$netlist" "$cell_models/sg13g2_stdcell.v" "$cell_models/sg13g2_udp.v" > "$out/iverilog.log" 2>&1 ||
   fail "Icarus compile, see $out/iverilog.log"
-start=$(date +%s)
-timeout 3600 vvp -n "$out/replay.vvp" +trace="$out/trace.txt" +min_cycles=$symbols \
-  > "$out/replay.log" 2>&1
-echo "gls-datapath: netlist replay took $(($(date +%s) - start)) s"
+TIMEFORMAT="gls-datapath: netlist replay took %0R s, %0U s CPU"
+{ time timeout 3600 vvp -n "$out/replay.vvp" +trace="$out/trace.txt" +min_cycles=$symbols \
+  > "$out/replay.log" 2>&1; } 2>&1
 verdict=$(grep -m 1 "^replay: " "$out/replay.log") || fail "no verdict in $out/replay.log"
 [[ $verdict == "replay: PASS"* ]] || fail "${verdict#replay: FAIL }"
 echo "gls-datapath: PASS (${verdict#replay: PASS, })"

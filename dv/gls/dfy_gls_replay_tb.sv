@@ -74,13 +74,18 @@ module dfy_gls_replay_tb;
   initial begin
     string trace_path;
     string line;
+    string extra;
     int fd;
     int fields;
-    int cycle = 0;
-    int min_cycles = 0;
-    bit reset_seen = 1'b0;
-    int compared = 0;
+    int cycle;
+    int min_cycles;
+    bit reset_seen;
+    int compared;
 
+    cycle = 0;
+    min_cycles = 0;
+    reset_seen = 1'b0;
+    compared = 0;
     if (!$value$plusargs("trace=%s", trace_path)) finish("FAIL no +trace= file");
     void'($value$plusargs("min_cycles=%d", min_cycles));
     fd = $fopen(trace_path, "r");
@@ -88,10 +93,10 @@ module dfy_gls_replay_tb;
 
     while ($fgets(line, fd) > 0) begin
       if (line.substr(0, 0) == "#") continue;
-      fields = $sscanf(line, "%b %b %h %h %h %b %b %b %h %h %h %b %b %h %b %b %b", rst_n,
+      fields = $sscanf(line, "%b %b %h %h %h %b %b %b %h %h %h %b %b %h %b %b %b %s", rst_n,
                        role_master, adc_data, tx_symbol, paddr, psel, penable, pwrite, pwdata,
                        rtl_pi_code, rtl_rx_symbol, rtl_rx_valid, rtl_link_ok, rtl_prdata,
-                       rtl_pready, rtl_pslverr, rtl_irq);
+                       rtl_pready, rtl_pslverr, rtl_irq, extra);
       if (fields != Fields)
         finish($sformatf("FAIL unparsed trace line at cycle %0d: %s", cycle, line));
 

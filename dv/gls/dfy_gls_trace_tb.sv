@@ -15,6 +15,7 @@ module dfy_gls_trace_tb
   string scenario_path = "";
   string trace_path = "";
   longint symbols = 2000;
+  longint adapt_symbols = 1000;
   int unsigned seed = 1;
 
   logic clk = 1'b0;
@@ -216,11 +217,18 @@ module dfy_gls_trace_tb
     apb_write(REG_MANUAL_MODE, manual_word(modes, 0));
   endtask
 
+  // Then every loop adapts from the fixed coefficients, the AGC still forced
+  task automatic release_loops();
+    loop_mode_e modes[NUM_LOOPS];
+    foreach (modes[k]) modes[k] = MODE_TRACK;
+    apb_write(REG_MANUAL_MODE, manual_word(modes, scenario_gear));
+  endtask
+
   // Live state over APB while the symbols run, so prdata carries datapath results too
-  task automatic run_symbols();
+  task automatic run_symbols(input longint count);
     logic [APB_ADDR_W-1:0] live[4] = '{REG_MSE, REG_LEVEL, REG_OFFSET, REG_PI_CODE};
     logic [31:0] word;
-    longint stop = trace_lines + symbols;
+    longint stop = trace_lines + count;
     int index = 0;
     while (trace_lines < stop) begin
       apb_read(live[index%4], word);
@@ -229,11 +237,21 @@ module dfy_gls_trace_tb
     end
   endtask
 
+  // Adapted coefficients onto prdata through a snapshot
+  task automatic read_coefficients();
+    logic [31:0] word;
+    apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT));
+    for (int k = 0; k < EcTapCount; k++) apb_read(REG_EC_COEF_BASE + 12'(4 * k), word);
+    for (int k = 0; k < FfeTapCount; k++) apb_read(REG_FFE_COEF_BASE + 12'(4 * k), word);
+    for (int k = 0; k < DFE_TAPS; k++) apb_read(REG_DFE_COEF_BASE + 12'(4 * k), word);
+  endtask
+
   initial begin
     void'($value$plusargs("profile=%s", profile_path));
     void'($value$plusargs("scenario=%s", scenario_path));
     void'($value$plusargs("trace=%s", trace_path));
     void'($value$plusargs("symbols=%d", symbols));
+    void'($value$plusargs("adapt_symbols=%d", adapt_symbols));
     void'($value$plusargs("seed=%d", seed));
     test_name = "gls_trace";
     if (trace_path.len() == 0) fail("no +trace= file");
@@ -250,7 +268,10 @@ module dfy_gls_trace_tb
     configure_reduced();
     wait_code(scenario_pi_code);
     release_timing();
-    run_symbols();
+    run_symbols(symbols);
+    release_loops();
+    run_symbols(adapt_symbols);
+    read_coefficients();
     @(negedge clk);
     $fclose(trace_fd);
     trace_fd = 0;
