@@ -58,11 +58,34 @@ Missed targets
 - Equalizer optimum. Use case 1 reports the RTL against the least-squares fit of the same FFE and DFE
   structure on the same samples, without a target. On this tree ``make test-top-steady`` gives 0.5 to 4.8 dB
   below it, most on ``slave-len15_con4`` (24.0 dB against 28.8 dB). The fit has no slicer wander correction
-  and no step noise, and the remaining gap is the slow direction along which FFE postcursor taps and DFE
-  taps share the postcursor ISI (see the FFE document). On a build with only the new FFE and DFE shifts of
-  9 and 8, that case gave 25.6 dB, and the 1.6 dB it lost after the later merges (tail gain bound, timing
-  dead band and frequency limit, training wander floor) has not been traced to one of them. The model run
-  from the restart defaults on the same samples loses as much (23.8 dB), so the record itself differs.
+  and no step noise, and the remaining gap is the slow direction along which FFE postcursor taps and DFE taps
+  share the postcursor ISI (see the FFE document). On ``slave-len15_con4`` most of the gap is the tail gain g
+  rather than the equalizer. The slave has a single echo-training window (window 2, 40,000 symbols in the
+  testbench's schedule), and g leaves it at -12.2 SAMPLE. In that window g swings from +17.0 to -14.4 SAMPLE
+  and is still on its way back when the window ends. The NumPy model's echo training (``echo-model``) on this
+  profile is not settled after 40,000 symbols either. On three seeds it leaves g at -0.95 to -2.29 LSB (-3.8
+  to -9.2 SAMPLE), against -0.72 LSB after 120,000 symbols. A least-squares fit of the echo and tail on the
+  same record gives -2.85 SAMPLE, and the master's second training window takes its own g on this profile from
+  -12.0 to -2.4 SAMPLE. In full duplex the slicer error moves the slave's g towards the fit at g's tracking
+  step, which DR-21 set to 2^-4 of the normalized one (offset +4). That offset alone took the case from 27.5
+  to 24.0 dB in ``make test-top-steady``. With an offset of 0, g reached -3.3 SAMPLE by the end of the record
+  and the SNR per 10,000 symbols was 27.4 to 28.1 dB over the last 50,000. With the offset of 4, g is still at
+  -10.3 SAMPLE at the end and the SNR climbs from 22.5 to 24.9 dB. The sampling phase (code 61 to 62) and the
+  sequencer's state times are the same in both runs, so the equalizer heads for the same point, only more
+  slowly. In the run of 1e6 symbols (``steady-slave-len15_con4`` of ``make accept``) the SNR per 1e5 symbols
+  rises from 23.6 to 28.0 dB and the case passes at 26.7 dB, 0.02 dB below the model. The model run from the
+  restart defaults keeps the RTL's g and uses the same step, which is why it loses as much. The build with
+  only the new FFE and DFE shifts gave 25.6 dB with the earlier echo tracking gears (shifts 12 to 16), whose
+  last gear at shift 16 and offset +1 gives g about the present step. Merged with the tracking gears at shift
+  11 the shifts gave 27.6 dB, and the timing dead band, the frequency limit and the window-1 rule together
+  moved the figure by 0.01 dB. The same test with seeds 22 and 23 loses as much (24.1 and 24.6 dB against 27.9
+  and 28.1 dB with the offset of 0) and ``slave-len15_con3`` loses 1.4 dB (26.8 against 28.2 dB).
+  ``slave-len12_con2`` (8 kHz corner) and ``master-len15_con4`` do not change. An offset of 2 gives 25.7 dB on
+  ``slave-len15_con4`` and 27.3 dB on ``slave-len15_con3`` with ``drift-wander`` unchanged at 42.9 dB, but the
+  ERLE of ``drift-crossing`` falls from 40.6 and 38.4 dB to 39.2 and 37.6 dB, because the master's g strays
+  further (-0.18 against -0.16). A faster tracking step trades the master's ERLE for the slave's SNR early in
+  the link. The fix belongs in the slave's echo training, which should leave g near its full-duplex value (a
+  longer window 2 or a g that settles faster in training), and has not been made.
 
 Features and tests not run
 --------------------------
