@@ -84,8 +84,11 @@ Missed targets
   ``slave-len15_con4`` and 27.3 dB on ``slave-len15_con3`` with ``drift-wander`` unchanged at 42.9 dB, but the
   ERLE of ``drift-crossing`` falls from 40.6 and 38.4 dB to 39.2 and 37.6 dB, because the master's g strays
   further (-0.18 against -0.16). A faster tracking step trades the master's ERLE for the slave's SNR early in
-  the link. The fix belongs in the slave's echo training, which should leave g near its full-duplex value (a
-  longer window 2 or a g that settles faster in training), and has not been made.
+  the link. With window 2 set to 120,000 symbols in the steady test's schedule, g leaves training at -3.1
+  SAMPLE and hardly moves in tracking, and the case gives 27.7 dB on this tree (27.5 to 28.1 dB per 10,000
+  symbols from the start of the record). The fix belongs in the slave's echo training, which should leave g
+  near its full-duplex value (a longer window 2 or a g that settles faster in training), and has not been
+  made.
 
 Features and tests not run
 --------------------------
