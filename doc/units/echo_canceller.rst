@@ -208,8 +208,9 @@ constant bulk delay.
 For example, with K1 = 2, K2 = 0 and U = 4096 after the last nonzero symbol, U takes 3072, 2304, 1728, 1296,
 972, 729, 546 and so on down to 3, 2, 1 and 0. With U = -5, K1 = 2: D_1 = -2 and U becomes -3.
 
-U cannot leave ±(2^(K1+13) + 4096), which is below 2^28 for every K1, so it needs no saturation. The checker
-asserts the bound.
+U cannot leave ±(2^(K1+13) + 4096). At the largest K1 of 15 that is 2^28 + 4096, below 2^29 and inside the
+30-bit register, and R then stays within its 22 bits, so U needs no saturation. The checker asserts the
+bound.
 
 Product
 ~~~~~~~
@@ -477,10 +478,12 @@ show next:
 
    \mathrm{ptr}' = (\mathrm{ptr} + L(c)) \bmod 81, \qquad a(c+1) = c_{\mathrm{ptr}'}(c) \gg \ell(c)
 
-with c_80 = g, and a(c+1) = 0 when ℓ(c) = 0 or when a force, a forward slip shift or a backward slip shift
-happens in cycle c (these may replace the value the amount was read from). The leaked coefficient skips its
-LMS term in that cycle. ``restart`` and reset clear the counter, the pointer and the amount, so the first
-adaptation cycle after them is a leak step for tap 0. The default ℓ = 0 switches leakage off.
+with c_80 = g, and a(c+1) = 0 when ℓ(c) = 0, when ``force_valid`` is high in cycle c or when a forward or
+backward slip shift happens in cycle c (these may replace the value the amount was read from). Every force
+request counts, also one to an index of 80 to 126 that changes no coefficient. The amount is read in every
+cycle, whether or not the unit adapts. The leaked coefficient skips its LMS term in that cycle. ``restart``
+and reset clear the counter, the pointer and the amount, so the first adaptation cycle after them is a leak
+step for tap 0. The default ℓ = 0 switches leakage off.
 
 A tap takes the amount in its own LSBs, raw_k = w_k - a(c). The tail gain takes the same amount in LSBs of
 its accumulator, raw_G = G - a(c), and those are 2^-12 of an LSB of g. Because g = floor(G / 4096), the
@@ -495,11 +498,15 @@ floor(w / 2^ℓ) there and G loses floor(g / 2^ℓ). Both round toward minus inf
 G). For example, at ℓ = 8 a tap at 300000 drops by 1171 to 298829 and one at -300 rises by 2 to -298. A g of
 -20000 gives a = -79, so G rises by 79 (0.019 LSB of g), and a g of 100 gives a = 0.
 
-Because A(c) includes ``tx_active``, updates and leakage stop while the local transmitter has been silent
-for 32 symbols, and the trained coefficients survive any window in which it is off. Freeze and HOLD keep
-every tap, G, the leak counter, pointer and amount. The gradient pipeline of g keeps running, but its steps
-are dropped while A is low. A master slip still shifts the taps in HOLD and while frozen, because the shift
-follows the sampling phase rather than adaptation.
+Because A(c) includes ``tx_active``, updates and leakage stop while the local transmitter has been silent for
+32 symbols, and the trained coefficients survive any window in which it is off. Freeze and HOLD keep every
+tap, G, the leak counter and the pointer. The amount is not kept but read again in every cycle, so the first
+leak step after A returns takes the coefficient as it stands then. For example, with ``INTERVAL`` = 256
+and ℓ = 8, let a freeze start when the counter is 0 and let the tap under the pointer be forced to 51200
+during the freeze. The first adaptation cycle after the freeze is a leak step, and it takes 200 from that
+tap. Only if the force came in the last frozen cycle is the amount 0, and the tap then keeps 51200. The
+gradient pipeline of g keeps running, but its steps are dropped while A is low. A master slip still shifts
+the taps in HOLD and while frozen, because the shift follows the sampling phase rather than adaptation.
 
 ``loop.sat_event`` is high in cycle c+1 when a coefficient loaded at edge c+1 had to be clamped, or when
 O(c) >> 4 was outside the SAMPLE range. A coefficient is clamped when it takes a v_k or v_g whose raw sum
@@ -543,8 +550,16 @@ restart or a slip shift ends the stretch, because it may drop one visit (the amo
 
 For example, with ℓ = 4, an interval of 1 and training errors of ±127 at shift 8 (D = 508), B is
 16 (81 x 508 + 1) = 658,384. At the full-duplex setting below (ℓ = 8, N = 20,736) B is 5.3e6 for D = 1 and
-beyond the 24-bit range for any larger D, so there the leakage limits only a slow drift: a coefficient whose
+beyond the 24-bit range for any larger D, so there the leakage limits only a slow drift. A coefficient whose
 steps have a mean of d LSB per adaptation cycle settles near 2^ℓ N d, 5.3e6 d for a tap.
+
+In full-duplex tracking at that setting the bound is beyond the range in practice. A tracking step at shift 11
+is about e/2 LSB, so D is tens to thousands, and B_G is beyond G's range for every D_g of 2 or more.
+``a_leak_drift_bound`` and ``a_leak_drift_bound_gain`` cannot fire there. In tracking the invariant is held by
+the saturating clamp, which ``a_coef_saturates`` and ``a_tail_gain_saturates`` assert, and by the comparison
+of g with the model's g in ``make test-top-leak``, which sees a tail gain that leaks too fast. The bound
+assertions can fire in training and at small steps and short intervals, as in the example above and in
+``ec_leak``.
 
 Leakage in full-duplex tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -554,8 +569,13 @@ For full-duplex tracking we recommend ``EC_LEAK`` = 0x01000008, that is ``SHIFT`
 (2^-(ℓ+12) / N for g), and LMS pulls it back toward its best value at a rate r. The two settle where the
 coefficient has lost λ / (λ + r) of its best value. A tap in tracking has r = 2^-shift G (2/3), which is
 3.3e-4 G at shift 11 (see `Loop delay and step range`_). The error of g reaches it through the FFE, whose
-DC gain is small, and through the slicer wander loop, so g's r is much lower: 2.3e-7 on ``len01_con2``
-(4 kHz corner) and about 160 times more at 400 kHz (Design review, DR-20).
+DC gain is small, and through the slicer wander loop, so g's r is much lower. At shift 11 with the
+tracking offset +4, g's product lies between 2^-17 G and 2^-15 G (see `Tail gain`_), that is 4.7e-6 to
+1.9e-5 at G = 0.61. Against the main-tap path that the step assumes, g's loop gain through the FFE is
+0.0005 on ``len01_con2`` (4 kHz corner) and 0.08 at 400 kHz (Design review, DR-20). So r is 2.3e-9 to
+9.3e-9 on ``len01_con2`` and about 160 times more at 400 kHz. These rates are computed from those figures,
+not measured. A measurement would come from ``make test-top-leak``, which prints the RTL's g against the
+model's at every snapshot.
 
 .. list-table::
    :header-rows: 1
@@ -573,18 +593,20 @@ DC gain is small, and through the slicer wander loop, so g's r is much lower: 2.
    * - Leak time constant
      - 5.3e6 symbols (80 ms)
      - 2.2e10 symbols (5.4 min)
-   * - Restoring rate r in tracking
+   * - Restoring rate r in tracking (computed)
      - 3.3e-4 G
-     - 2.3e-7 at 4 kHz
+     - 2.3e-9 to 9.3e-9 at 4 kHz
    * - Settled loss λ / (λ + r)
      - 5.8e-4 / G (0.1 % at G = 0.61)
-     - 2.0e-4 (0.02 %)
+     - 0.5 % to 2 % at 4 kHz
 
 A uniform loss b of the taps leaves the fraction b of the echo, so the setting keeps the taps' share of the
 residual echo at -50.8 dB or below for every G from 0.2 up, more than 10 dB under the 40 dB ERLE target. Each
-step of ℓ below 8 doubles λ. With ℓ = 4, the case of DR-20, a tap loses 1.5 % at G = 0.61, which caps the
-ERLE near 36 dB (33 dB in ``ec_leak_track``), while g loses 0.3 %. Before g took its amount in G's LSBs it leaked like a tap, and at ℓ = 4
-it settled near 7 % of its trained value.
+step of ℓ below 8 doubles λ. With ℓ = 4, the case of DR-20, a tap loses 1.5 % at G = 0.61, which caps the ERLE
+near 36 dB (33 dB in ``ec_leak_track``), while g loses 7 % to 24 % at 4 kHz. g's loss costs less than it
+seems, because the tail is 29 to 35 dB below the echo. A loss of 2 % leaves the tail's share at about -63 dB
+of the echo or below, and a loss of 24 % at about -41 dB or below. Before g took its amount in G's LSBs it
+leaked like a tap, and at ℓ = 4 it kept only about 7 % of its trained value.
 
 Snapshot and readback
 ~~~~~~~~~~~~~~~~~~~~~
@@ -758,18 +780,19 @@ gain and is stable only while
 
    2^{-\mathrm{shift}_g}\, G\, u^2 < 2 \sin\frac{\pi}{2\,(2 L_g - 1)}
 
-for the present u. The power-of-two normalization keeps that product in a fixed range. With
-2^(E-1) <= \|u\| < 2^E and shift_g >= ``loop.shift`` + max(2E, K1 - 1) - O,
+for the present u. The power-of-two normalization keeps that product in a fixed range. O is the offset of
+`Tail gain update`_, -3 for a training step and +4 for a tracking step. With 2^(E-1) <= \|u\| < 2^E and
+shift_g >= ``loop.shift`` + max(2E, K1 - 1) + O,
 
 .. math::
 
-   2^{-\mathrm{shift}_g}\, G\, u^2 < 2^{-(\mathrm{loop.shift} - O)}\, G
+   2^{-\mathrm{shift}_g}\, G\, u^2 < 2^{-(\mathrm{loop.shift} + O)}\, G
 
 whatever u is, that is 2^-(shift-3) in training (G = 1) and 2^-(shift+4) G in tracking. The floor of 2E
 only lowers the product. The taps' own bound asks 2^-shift G < 1.5 x 2 sin(π / (2 (2 L_79 - 1))). In
 tracking, any gear that keeps the taps stable keeps g's product below 1.5 / 16 of that bound, far inside
 g's bound.
-In training, g's bound is 7.3 times the taps', which leaves room for the offset 3. The smallest shift the
+In training, g's bound is 7.3 times the taps', which leaves room for the offset of -3. The smallest shift the
 taps allow there is 6, and it keeps g's product below 2^-3 = 0.125 against 0.209. The default training
 gears start at shift 7 (below 0.0625).
 
@@ -782,7 +805,7 @@ gears start at shift 7 (below 0.0625).
      - Bound for g
      - L_79
      - Largest product under the taps' bound
-   * - Training (O = 3)
+   * - Training (O = -3)
      - 8
      - 0.209
      - 83
@@ -804,9 +827,10 @@ gears start at shift 7 (below 0.0625).
      - 0.0014
 
 Training at shift 6 has the least margin (1.67x), and tracking keeps at least 36x. Wherever neither the pole
-nor the floor caps the step, the product lies between 2^-(shift+2+O) G and 2^-(shift+O) G. So in training
-g converges about four times faster than a tap at the same gear, and in tracking about 30 to 100 times
-slower, whatever the corner. At G = 0.61 and shift 11 that is a time constant of about 1e5 symbols.
+nor the floor caps the step, the product lies between 2^-(shift+2+O) G and 2^-(shift+O) G. A tap at the
+same gear has 2^-shift G (2/3), so in training g converges 3 to 12 times faster than a tap, and in tracking
+11 to 43 times slower, whatever the corner. At G = 0.61 and shift 11 the tracking time constant of g is
+5e4 to 2e5 symbols, about 1e5 in the middle.
 
 The error bound scales each error by a factor between 0 and 1, so it can only lower the product of a
 step. With a factor that changes from step to step the bound above is no proof, so we ran the delayed loop
