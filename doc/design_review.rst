@@ -250,6 +250,123 @@ test or run that covers the case, and says so plainly where that test is not wri
        counts in ``CNT_SAT_TR``.
      - ``test-tr`` (the integrator stops at the limit with a saturation event). ``test-top-ppm``,
        ``test-top-cold`` (pull-in at +/-200 ppm). ``test-top-disturb`` (``loss_burst``).
+   * - DR-25
+     - A master in TRACK_FD (gear 3, kp 12, ki 24, ``DEAD_BAND`` 1) on a still round trip whose lock point is
+       0.3 code from ``pi_code`` (Kd 0.75, raw detector noise 12 X) never moves its code. The detector error
+       then follows neither the frequency nor the phase register, and in every cycle that the band leaves free
+       both integrate the mean error of 0.225 X open-loop. In a stand-alone model of the specified equations
+       FREQ reached 3.2 ppm after 2e5 symbols and 54 ppm after 2e7, growing as the square root of time to the
+       244 ppm clip after about 4e8 symbols (6 s), after which ``CNT_SAT_TR`` counts on a healthy link. From
+       FREQ = 47.8 ppm, ``drift-wander`` moved the code 3 times instead of 17, and the worst 5,000-symbol mean
+       phase error was 6.63 codes against the DR-22 bound of 3.03 (2.82 from FREQ = 0). A warm retrain keeps
+       that FREQ through LOSS, WAIT and window 1, so the code ramps during window-1 echo training.
+     - medium
+     - Open. In the master's TRACK_FD the frequency register would hold and the leaky phase update
+       (phase + prop - dev / 2^kp) would run in every cycle, which is the filter the DR-22 bound assumes. The
+       same model then gives 2.81 codes for ``drift-wander`` and 1.82 codes for the 0.05 ppm drift (bound
+       2.03).
+     - Not written yet: the round trip held 0.3 code off for 2e7 symbols, then ``drift-wander``, with FREQ
+       and ``CNT_SAT_TR`` checked.
+   * - DR-26
+     - In window 2 (TRACK, hysteresis 8) the code is held at 127 while round(dev) <= 8, and dev settles at
+       Kd times the offset, so at Kd 0.75 a lock point up to (8 + 1/2) / 0.75 = 11.3 codes beyond the wrap
+       is held. With the lock point 10 codes beyond, dev = 7.5 rounds to 8, the window-3 HOLD crossing walks
+       8 codes and the echo is trained there. In window 4 the far end is 2 codes away, the filtered error of
+       1.5 X rounds to a move, and the code steps once away from the trained echo (about -30 dB of the
+       echo). At 11 codes beyond it steps twice. Every lock point 8 to 11.3 codes beyond the wrap does this,
+       about 2.6 % of master starts.
+     - medium
+     - Open. The default ``HYSTERESIS`` would drop to 4, or the window-3 walk would go to
+       round(dev + dev / 4), and the held range would be stated as (``hysteresis`` + 1/2) / Kd. With 4,
+       every held offset leaves at most 1.49 X after the crossing for Kd 0.75 to 1.2.
+     - Not written yet: a ``drift-crossing`` case with the lock point 10 codes beyond the wrap.
+   * - DR-27
+     - With the far end one code away, the partner's holdover limit, a dead band of 1 leaves a margin of
+       1.5 - Kd, that is 0.65 X at Kd 0.85 and 0.75 X at Kd 0.75. The filtered detector noise may be up to
+       0.3 X, so the margin is only 2.2 to 2.5 sigma. In 20 seeds of 1e5 symbols of a stand-alone model of the
+       specified loop the code moved in 14 (Kd 0.85) and 8 (Kd 0.75) at 0.3 X, in 5 at 0.22 X and in none at
+       0.13 X (``len07_con4``). The zero-code-change figure of ``holdover_master``, which runs only on
+       ``len07_con4``, therefore holds only below about 0.15 X, and each step costs about -30 dB of the echo
+       in window 4. A noisier profile can miss the figure.
+     - medium
+     - Open. The filtered noise of each profile would be given and ``holdover_master`` run on the noisiest.
+       Then either one step toward the far end is accepted, with the figure and the text changed, or the
+       threshold must hold for a dwell before a step, and the dwell's lag is added to the DR-22 bound.
+     - Not written yet: ``holdover_master`` on the noisiest profile.
+   * - DR-28
+     - ``FREQ_LIMIT`` clips the absolute frequency, but the trapped state it guards against (the code turning
+       against the far end at about 0.03 code per symbol) is an offset relative to the far end. For a slave at
+       +200 ppm the default clips sit at -444 and +44 ppm relative to the far end, so a burst that drives the
+       gear-0 integrator negative stops beyond the -427 ppm clip that held the slave at the limit after the
+       ``loss_burst`` burst (known issues). A warm retrain keeps the timing integrator, so a clipped value
+       also carries into the next acquisition. ``loss_burst`` runs only at 0 ppm.
+     - medium
+     - Open. On a warm start the clip window would be centred on the frequency held at the start of
+       acquisition, and ``clear_int`` would pulse on ACQ_TIMEOUT so that the next pull-in starts from 0.
+     - Not written yet: ``loss_burst`` at +200 and -200 ppm in ``test-top-disturb``.
+   * - DR-29
+     - The leak amount was read again in every cycle and cleared after a force or a slip shift, while freeze
+       and HOLD were said to keep it. With ``INTERVAL`` 256 and ℓ = 8, a freeze that starts at a zero count
+       and a force of the tap under the pointer during it gave either 0 or w_forced >> 8 at the first
+       adaptation cycle after the freeze. Whether a force to an ignored index (80 to 126) clears the amount
+       was not stated. A cycle-level model written from either reading fails against the other.
+     - low
+     - The echo canceller document now states the rule the RTL has. The amount is read in every cycle, also
+       while frozen, in HOLD or with the transmitter off, so those keep the taps, G, the counter and the
+       pointer but not the amount. Every force request clears the next amount whatever its index, 80 to 126
+       included. The case above gives w_forced >> 8, or 0 if the force came in the last frozen cycle.
+     - ``test-ec`` (``ec_freeze``, ``ec_force``) against the cycle-level model, which reads the amount the
+       same way. No test forces the tap under the pointer during a freeze.
+   * - DR-30
+     - The tail gain update defines shift_g = shift + max(2E, K1 - 1) + O with O = -3 in training and +4 in
+       tracking. The stability section of the tail gain wrote - O and labelled training O = 3, so with its
+       own O training gave 2^-(shift+3) where it stated 2^-(shift-3). It also put g's tracking rate 30 to
+       100 times below a tap's, where its own range of 2^-(shift+6) to 2^-(shift+4) against
+       2^-shift x 2/3 gives 10.7 to 43.
+     - low
+     - The stability section now uses the update's O throughout (product below 2^-(shift + O) G, training
+       row O = -3). It gives g 3 to 12 times a tap's rate in training and 11 to 43 times less in tracking,
+       a tracking time constant of 5e4 to 2e5 symbols at G = 0.61 and shift 11.
+     - Documentation only. The RTL and ``a_tail_step`` use the update's O.
+   * - DR-31
+     - The leakage table took g's restoring rate in tracking as 2.3e-7 at 4 kHz. The specification's own
+       figures give far less. g's product at shift 11 with O = +4 is 2^-17 to 2^-15 G (4.7e-6 to 1.9e-5 at
+       G = 0.61), and g's loop gain through the FFE of 0.0005 (DR-20) makes r 2.3e-9 to 9.3e-9. g then
+       settles 0.5 to 2 % low at ℓ = 8, where the table said 0.02 %, and 7 to 24 % low at ℓ = 4, where the
+       text said 0.3 %. The ERLE at ℓ = 8 is not affected, because the tail is 29 to 35 dB below the echo.
+     - low
+     - The leakage table is restated from the tracking step and loop gain (r 2.3e-9 to 9.3e-9, g's settled
+       loss 0.5 to 2 % at ℓ = 8 and 7 to 24 % at ℓ = 4) and marked as computed, not measured. The 0.02 %
+       in DR-20 is the earlier figure.
+     - Documentation only. A measured rate would come from ``test-top-leak``, which prints the RTL's g
+       against the model's at every snapshot. No rate has been taken from those runs.
+   * - DR-32
+     - At ``EC_LEAK`` = 0x01000008, B = 256 (20,736 D + 1) is 5.3e6 for D = 1 and beyond 2^23 for every
+       D >= 2. Tracking steps at shift 11 are about e/2 LSB, so D is tens to thousands, and B_G is beyond
+       G's range for every D_g >= 2. ``a_leak_drift_bound`` and ``a_leak_drift_bound_gain`` cannot fire in
+       full-duplex tracking, where only the clamp checks that the drift stays bounded.
+     - low
+     - The echo canceller document now states that at this setting the bound is beyond the 24-bit range, so
+       in tracking the invariant is held by the saturating clamp (asserted) and the comparison of g with the
+       model, and that the bound assertions can fire in training and at small steps. No check on the mean
+       drift in tracking was added.
+     - ``a_coef_saturates``, ``a_tail_gain_saturates``. ``test-top-leak`` (g against the model).
+       ``test-ec`` (``ec_leak``: B = 658,384 at ℓ = 4, peak 25k).
+   * - DR-33
+     - The known issues still said that ``dfy_loop_step`` rounds halves up and that the training wander
+       floor stops at shift 10, while the front end and reference model documents and DR-19 specify ties
+       away from zero and s_t = max(s, K1 - 2) up to 13. The known issues also named DR-21 to DR-24 as
+       unreviewed rules but not DR-19's new rounding and floor.
+     - low
+     - The known-issues list was updated on both points.
+     - Documentation only.
+   * - DR-34
+     - The tail state section said that \|U\| <= 2^(K1+13) + 4096 is below 2^28 for every K1. At K1 = 15,
+       which the wander-floor runs of DR-19 use (300 Hz corner), the bound is 2^28 + 4096.
+     - low
+     - The echo canceller document now gives 2^28 + 4096 at K1 = 15, below 2^29 and inside the 30-bit
+       register, with R inside its 22 bits.
+     - Documentation only. ``a_tail_state_bounded`` already allows 2^28 + 4096.
    * - R2-1
      - The master trains at code 3 and the round trip then shrinks by 12 codes. The code wraps from 0 to 127,
        one far-end symbol is never sampled and the PCS loses its alignment with nothing marked at the ports.
