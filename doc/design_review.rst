@@ -11,7 +11,9 @@ of the tail gain, the training wander floor of DR-17, the echo tracking gears at
 gear rows, and the sequencer's WAIT rule after a retrain with the delayed ``tx_settled`` term of
 ``far_present``. The error bound and step floor of the tail gain (DR-21), which came from simulation, and
 the timing rules DR-22 to DR-24, which came from measurements on the channel profiles, were made after that
-review and have had no separate review. Each fix is part of the specification. The last column names the
+review. They were reviewed later, together with the leakage rule of the tail gain (DR-20) and the symmetric
+rounding of the shared loop step, by one reviewer with the requirements and the specification (DR-25 to
+DR-34). Each fix is part of the specification. The last column names the
 test or run that covers the case, and says so plainly where that test is not written yet.
 
 .. list-table::
@@ -201,12 +203,14 @@ test or run that covers the case, and says so plainly where that test is not wri
        0x01000008 (shift 8, interval 256), where g settles within 0.02 % of its trained value on
        len01_con2 and the taps lose 5.8e-4 / G. The drift bound is 2^ℓ (N D + 1) for a tap and
        2^(ℓ+12) (N D_g + 1) for G (echo canceller document, leakage, drift bound under leakage and
-       leakage in full-duplex tracking). The fix came after the review and has had no review of its own.
+       leakage in full-duplex tracking). The fix was reviewed with DR-25 to DR-34, and DR-31 corrects the
+       0.02 % above to a computed 0.5 to 2 %.
      - ``test-ec`` (``ec_leak_track``: g within 0.7 % of its trained value at the setting and at shift 4,
        every coefficient within its bound; ``ec_leak``), with ``a_leak_drift_bound`` and
        ``a_leak_drift_bound_gain`` in the checker. The top-level ``leak-*`` runs (len01_con2 at 4 kHz and
        the 400 kHz profile, both roles, 1e5 symbols: ERLE at the echo subtraction >= 40 dB, slicer SNR
-       >= 21 dB, drift bound) are written from the specification and have not been run with this change.
+       >= 21 dB, drift bound, g against the model) keep g within 0.9 to 2.9 LSB of the model in all four
+       cases. Three of them miss the ERLE target with leakage off as well (known issues).
    * - DR-21
      - In the master, the far end starts about 30 symbols before the sequencer ends echo training, and the
        residual then carries errors up to about 900 SAMPLE. The tail gain's step, normalized to the present
