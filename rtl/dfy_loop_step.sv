@@ -1,4 +1,4 @@
-// Power-of-two loop step: round(value * 2^PRE_SHIFT / 2^shift), halves rounded up
+// Power-of-two loop step: value * 2^PRE_SHIFT / 2^shift, rounded to nearest with ties away from zero
 module dfy_loop_step
   import dfy_pkg::*;
 #(
@@ -14,18 +14,23 @@ module dfy_loop_step
   localparam int unsigned SCALED_W = IN_W + PRE_SHIFT;
 
   logic signed [OUT_W-1:0] scaled;
-  logic signed [OUT_W-1:0] half;
+  logic signed [OUT_W-1:0] bias;
 
   always_comb begin
     scaled = OUT_W'(value) <<< PRE_SHIFT;
-    half   = '0;
+    bias   = '0;
     step   = scaled;
-    // Past SCALED_W the quotient lies in [-1/2, 1/2) and rounds to zero
+    // Past SCALED_W the quotient lies within +/-1/4 and rounds to zero
     if (32'(shift) > SCALED_W) begin
       step = '0;
     end else if (shift != '0) begin
-      half = OUT_W'(1) <<< (shift - 1'b1);
-      step = (scaled + half) >>> shift;
+      // A negative value adds one less than half, so a tie floors away from zero on the same adder
+      if (value[IN_W-1]) begin
+        bias = ~({OUT_W{1'b1}} << (shift - 1'b1));
+      end else begin
+        bias = OUT_W'(1) << (shift - 1'b1);
+      end
+      step = (scaled + bias) >>> shift;
     end
   end
 

@@ -130,11 +130,12 @@ With s = ``loop.shift`` in cycle c (0 to 31),
 
 .. math::
 
-   \Delta(c+1) = \Big\lfloor \frac{e(c)\cdot 2^{13} + 2^{s-1}}{2^{s}} \Big\rfloor \quad (s \ge 1),
-   \qquad \Delta(c+1) = e(c)\cdot 2^{13} \quad (s = 0)
+   \Delta(c+1) = \mathrm{sgn}(e(c)) \Big\lfloor \frac{|e(c)|\cdot 2^{13} + 2^{s-1}}{2^{s}} \Big\rfloor
+   \quad (s \ge 1), \qquad \Delta(c+1) = e(c)\cdot 2^{13} \quad (s = 0)
 
-and the step flag is V(c+1) = ``err.valid`` and q(c) and not ``freeze`` and not ``restart``, with the mode not
-HOLD, all in cycle c. q(c) is ``sample.valid`` of cycle c-6, the sample whose output the error belongs to.
+which is e 2^(13-s) rounded to the nearest integer with a tie rounded away from zero (Δ_13 in the notation
+of the front end document). The step flag is V(c+1) = ``err.valid`` and q(c) and not ``freeze`` and not
+``restart``, with the mode not HOLD, all in cycle c. q(c) is ``sample.valid`` of cycle c-6, the sample whose output the error belongs to.
 An error from a sample that was not valid never arrives from a correct DFE, and the checker asserts that.
 Reset clears Δ and V.
 

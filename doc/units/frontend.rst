@@ -74,10 +74,12 @@ in which the step is formed, 0 to 31) and a pre-scale K fixed per loop,
 .. math::
 
    \Delta_K(v, s) = v \cdot 2^{K} \quad (s = 0), \qquad
-   \Delta_K(v, s) = \Big\lfloor \frac{v \cdot 2^{K} + 2^{s-1}}{2^{s}} \Big\rfloor \quad (s \ge 1)
+   \Delta_K(v, s) = \mathrm{sgn}(v) \Big\lfloor \frac{|v| \cdot 2^{K} + 2^{s-1}}{2^{s}} \Big\rfloor \quad (s \ge 1)
 
-which is v 2^(K-s) rounded half up. The formula holds for every shift. Once 2^s exceeds twice the largest
-\|v 2^K\| the result is 0.
+which is v 2^(K-s) rounded to the nearest integer, with a tie rounded away from zero. So Δ_K(-v, s) =
+-Δ_K(v, s), and a zero-mean error with a symmetric distribution gives a zero-mean step at every shift. With
+K = 10 and s = 13, for example, v = 3 gives 0, v = 4 and -4 give 1 and -1, and v = 12 and -12 give 2 and
+-2. The formula holds for every shift. Once 2^s exceeds twice the largest \|v 2^K\| the result is 0.
 
 Pipeline
 --------
@@ -482,9 +484,9 @@ is then a few times the coupling corner. At the profiles' corners the floor give
      - 663 kHz
      - 1.7 to 4.4
 
-A much higher floor does not work. The step scaler rounds halves up, and above s = 10 that adds half an
-error LSB to every step on average (the mean c of the reference model), so the loop settles with a mean
-residual of -0.5 SAMPLE. g tries to cancel that constant through the slow excursions of u and wanders
+The floor is capped at 10. The cap was set while the step scaler still rounded halves up. Above s = 10 that
+added half an error LSB to every step on average (the mean c of the reference model), so the loop settled
+with a mean residual of -0.5 SAMPLE. g tried to cancel that constant through the slow excursions of u and wandered
 by about 0.01 LSB. The floor K1 - 2 stays at or below 10 up to K1 = 12, which is a corner of about 3 kHz.
 Below 1.79 kHz software programs K1 = 13 to 15, so the floor stops at 10 there. The wander corner is then
 about 10 kHz whatever the coupling corner, and it is the slow error between the tail pole and 10 kHz that g

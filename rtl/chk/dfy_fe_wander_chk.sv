@@ -18,6 +18,7 @@ module dfy_fe_wander_chk
 
   int unsigned expected_shift;
   int expected_floor;
+  longint magnitude;
   longint expected_step;
 
   always_comb begin
@@ -29,13 +30,13 @@ module dfy_fe_wander_chk
     if (expected_floor > int'(expected_shift)) begin
       expected_shift = expected_floor;
     end
-    if (expected_shift == 0) begin
-      expected_step = longint'(residual) * (64'sd1 <<< PRE_SHIFT);
-    end else begin
-      // floor division by a power of two, halves rounded up
-      expected_step = ((longint'(residual) * (64'sd1 <<< PRE_SHIFT)) +
-                       (64'sd1 <<< (expected_shift - 1))) >>> expected_shift;
+    magnitude = (residual < 0) ? -longint'(residual) : longint'(residual);
+    magnitude = magnitude * (64'sd1 <<< PRE_SHIFT);
+    if (expected_shift != 0) begin
+      // nearest on the magnitude, ties up, then the sign
+      magnitude = (magnitude + (64'sd1 <<< (expected_shift - 1))) >>> expected_shift;
     end
+    expected_step = (residual < 0) ? -magnitude : magnitude;
   end
 
   a_bw_train_step :
