@@ -176,17 +176,25 @@ test or run that covers the case, and says so plainly where that test is not wri
        ``test-top-disturb`` (masters through the normal window 1 to 2 boundary).
    * - DR-19
      - A coupling corner below 1.79 kHz gives K1 = 13 to 15, so the training wander floor K1 - 2 is 11 to
-       13, above the shift of 10 where the step's rounding leaves a mean residual that g follows. The
+       13, above the shift of 10 where a step rounded half up leaves a mean residual that g follows. The
        model's echo training on len01_con2 with the corner moved to 1.5 and 1 kHz (K1 = 13) gave ERLE 41.0
        and 46.8 dB with taps and tail at -29.9 and -30.2 dB (seed 1), and ERLE 29.2 and 29.6 dB (seed 2).
        At 600 and 300 Hz (K1 = 14 and 15) taps and tail reached only -36.0 and -37.6 dB.
      - medium
-     - The floor stops at 10, s_t = max(s, min(K1 - 2, 10)). The same runs then gave ERLE 52.0 dB and taps
-       and tail at -64.6 to -75.6 dB. Nothing changes up to K1 = 12, so every profile's figures stand.
-     - ``test-model-wander`` (``echo-model`` on ``len01_con2`` moved to 1.5 kHz with seeds 1 and 2, and to
-       600 and 300 Hz with seed 2: ERLE and taps and tail against their targets). ``test-top-wander-floor``
-       (echo training on ``len01_con2`` with the line moved to 1.5 kHz and 300 Hz, so K1 = 13 and 15, with
-       ``dfy_fe_wander_chk`` bound: ``a_bw_train_step``, echo taps, taps and tail and ERLE).
+     - The step scaler rounds to the nearest integer with a tie rounded away from zero, so a symmetric error
+       gives a zero-mean step at every shift, and the floor is K1 - 2 over the whole range of K1, s_t =
+       max(s, K1 - 2). At 1.5 kHz, 600 Hz and 300 Hz with seeds 1 to 3 the model then gave ERLE 52.0 to
+       52.1 dB and taps and tail at -71.7 to -76.0 dB, and ``make test-top-wander-floor`` with its 600 Hz
+       cases in both roles ERLE 45.7 to 49.6 dB and taps and tail at -41.3 to -58.4 dB (front end document,
+       coupling corners below 1.79 kHz). The first fix, which stopped the floor at 10 while the step still rounded half up, was reviewed.
+       The rounding rule and the floor without the cap came from these measurements and have had no review
+       of their own. Nothing changes up to K1 = 12, so every profile's figures stand.
+     - ``test-loop-step`` (every input at every shift against the rounding rule, and a zero-mean step from a
+       symmetric error at every shift). ``test-model-wander`` (``echo-model`` on ``len01_con2`` moved to
+       1.5 kHz with seeds 1 and 2, and to 600 and 300 Hz with seed 2: ERLE and taps and tail against their
+       targets). ``test-top-wander-floor`` (echo training on ``len01_con2`` with the line moved to 1.5 kHz
+       and 300 Hz, so K1 = 13 and 15 and the floor 11 and 13, with ``dfy_fe_wander_chk`` bound:
+       ``a_bw_train_step``, echo taps, taps and tail and ERLE).
    * - DR-20
      - In tracking, g's error reaches it through the FFE, whose DC gain is 0.03 to 0.14 in the model's
        least-squares fits of the eight profiles, and through the slicer wander loop, a high-pass at 0.66 to

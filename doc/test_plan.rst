@@ -498,14 +498,15 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      - ``test-top-wander-floor``
      - The ``erle`` run and checks on ``len01_con2`` in both roles with the line's coupling corner moved to
        1.5 kHz and 300 Hz (``+hp_corner_hz``, ``EC_TAIL`` from the moved corner, so K1 = 13 and 15). The
-       training wander floor is then 10, and ``a_bw_train_step`` checks every training step against it.
+       training wander floor is then 11 and 13, and ``a_bw_train_step`` checks every training step against
+       it.
      - Use case 2
      - DR-17, DR-19
    * - ``wander_floor`` (model)
      - ``test-model-wander``
      - ``dfy_model.py echo-model`` on ``len01_con2`` with its corner moved to 1.5 kHz (seeds 1 and 2), 600
-       Hz and 300 Hz (seed 2): ERLE at least 40 dB and taps and tail within -35 dB of the applied echo. All
-       four runs missed a target with the floor K1 - 2.
+       Hz and 300 Hz (seed 2): ERLE at least 40 dB and taps and tail within -35 dB of the applied echo. With
+       the step rounded half up, all four runs missed a target with the floor K1 - 2.
      - Use case 2
      - DR-19
 

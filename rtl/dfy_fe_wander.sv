@@ -8,9 +8,9 @@
 // stops moving outward at 3/8 of the slicer level, because a correction
 // near a whole level turns a silent line into a constant decision with a
 // small error, which the sequencer would qualify as a link. With the echo
-// tail section on, the training shift is at least min(K1 - 2, 10), because
-// a wander loop far above the coupling corner takes the slow error that the
-// tail gain adapts on.
+// tail section on, the training shift is at least K1 - 2, because a wander
+// loop far above the coupling corner takes the slow error that the tail
+// gain adapts on.
 module dfy_fe_wander
   import dfy_pkg::*;
 (
@@ -70,8 +70,6 @@ module dfy_fe_wander
   always_comb begin
     if (32'(tail_k1) <= EC_TAIL_WANDER_OCTAVES) begin
       train_floor = '0;
-    end else if (32'(tail_k1) - EC_TAIL_WANDER_OCTAVES > EC_TAIL_WANDER_SHIFT_MAX) begin
-      train_floor = SHIFT_W'(EC_TAIL_WANDER_SHIFT_MAX);
     end else begin
       train_floor = SHIFT_W'(32'(tail_k1) - EC_TAIL_WANDER_OCTAVES);
     end

@@ -59,9 +59,6 @@ package dfy_pkg;
   // The training wander step's shift is at least K1 minus this, so its corner stays within about two
   // octaves of the tail pole and g keeps the error of the tail's band
   localparam int unsigned EC_TAIL_WANDER_OCTAVES = 2;
-  // Above this shift the wander step's rounding leaves a mean residual that g follows, so the floor
-  // stops here for corners below about 1.8 kHz (K1 of 13 to 15)
-  localparam int unsigned EC_TAIL_WANDER_SHIFT_MAX = 10;
 
   localparam int unsigned FFE_COEF_W = 16;
   localparam int unsigned FFE_COEF_FRAC = 14;

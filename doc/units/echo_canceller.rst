@@ -738,7 +738,7 @@ given K1. It binds only while \|u\| is small, where the normalized step would be
 
 In training, g adapts on the same residual as the front end's training wander correction, and a wander
 loop far above the coupling corner takes the slow error that g needs. The front end therefore keeps the
-training wander shift at min(K1 - 2, 10) or above while the tail section is on, which puts its corner
+training wander shift at K1 - 2 or above while the tail section is on, which puts its corner
 within a few times the coupling corner (Front end, Training wander and the echo tail section). With the
 wander floor, and with g's error bound and step floor below, the taps and tail of ``make test-top-erle``
 came within -44.7 to -58.6 dB of the applied echo on all 16 nominal cases, against -19.7 dB at worst

@@ -235,11 +235,12 @@ echo tail section`_). With K1 = ``cfg.ec.tail_k1`` in the update cycle,
 
 .. math::
 
-   s_t = \max(s,\ \min(K_1 - 2,\ 10)) \quad (K_1 > 2), \qquad s_t = s \quad (K_1 \le 2)
+   s_t = \max(s,\ K_1 - 2) \quad (K_1 > 2), \qquad s_t = s \quad (K_1 \le 2)
 
-where 2 is ``EC_TAIL_WANDER_OCTAVES`` and 10 is ``EC_TAIL_WANDER_SHIFT_MAX``. K1 = 0 is the tail section switched off, so the floor only acts
-while the tail gain adapts. The tracking mode always uses s. The corrections move by 2^-s_t and 2^-s
-of their error, in SAMPLE units for bt and Z units for ``bw_slicer``. Restart clears both. A force loads
+where 2 is ``EC_TAIL_WANDER_OCTAVES``. K1 is at most 15, so the floor is at most 13. K1 = 0 is the tail
+section switched off, so the floor only acts while the tail gain adapts. The tracking mode always uses s.
+The corrections move by 2^-s_t and 2^-s of their error, in SAMPLE units for bt and Z units for
+``bw_slicer``. Restart clears both. A force loads
 acc_s when ``force_index`` bit 0 is 0 and acc_t when it is 1, and the other accumulator updates as usual.
 ``read_data`` shows acc_s when ``read_index`` bit 0 was 0 and acc_t when it was 1. The register bank uses
 index 0, so ``BW`` shows the slicer correction.
@@ -484,38 +485,6 @@ is then a few times the coupling corner. At the profiles' corners the floor give
      - 663 kHz
      - 1.7 to 4.4
 
-The floor is capped at 10. The cap was set while the step scaler still rounded halves up. Above s = 10 that
-added half an error LSB to every step on average (the mean c of the reference model), so the loop settled
-with a mean residual of -0.5 SAMPLE. g tried to cancel that constant through the slow excursions of u and wandered
-by about 0.01 LSB. The floor K1 - 2 stays at or below 10 up to K1 = 12, which is a corner of about 3 kHz.
-Below 1.79 kHz software programs K1 = 13 to 15, so the floor stops at 10 there. The wander corner is then
-about 10 kHz whatever the coupling corner, and it is the slow error between the tail pole and 10 kHz that g
-adapts on.
-
-The cap came from the model's echo training on ``len01_con2`` with its coupling corner moved below 1.79
-kHz (``echo-model --corner-hz``, which moves the line and ``EC_TAIL`` together). Each entry gives the ERLE
-and the error of taps and tail against the applied echo for seeds 1 and 2:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 26 26 26
-
-   * - Training shift
-     - 1.5 kHz (K1 = 13)
-     - 600 Hz (K1 = 14)
-     - 300 Hz (K1 = 15)
-   * - floor K1 - 2
-     - 41.0 and 29.2 dB, -29.9 and -41.2 dB
-     - 44.3 and 36.6 dB, -36.0 and -19.5 dB
-     - 42.2 and 46.7 dB, -37.6 and -29.6 dB
-   * - floor min(K1 - 2, 10)
-     - 52.0 and 52.0 dB, -64.6 and -73.7 dB
-     - 52.0 and 52.1 dB, -66.9 and -60.9 dB
-     - 52.0 and 52.1 dB, -65.2 and -75.8 dB
-
-Up to K1 = 12 the cap changes nothing, so every profile's figures in this section stand.
-``make test`` repeats four of these runs (``test-model-wander``).
-
 We picked the floor from runs of the model's echo training as ``dfy_model.py echo-model`` runs it (2.07e5
 of the model's own transmit symbols, the ``echo_train`` gears, ``EC_TAIL`` from the corner), with the
 training shift rule changed by hand for every row but K1 - 2. The figures are the model's ERLE with the
@@ -558,15 +527,88 @@ wander correction and the error of taps and tail against the applied echo, as ``
      - not run
      - not run
 
-A floor at or above K1 (a wander corner at or below the coupling corner) works only where it stays at or
-below 10, as the rows K1 and K1 + 2 show. A fixed floor of 9 or 10 for every profile fits g as well, but it
-leaves a pole that is 20 % off entirely to g. The model's ERLE with the real corner 20 % off is then 47.7 to
-59.4 dB, against 51.6 to 61.4 dB with the floor K1 - 2, because the faster wander loop still follows the
-mismatch at the high corners. The reference model document lists every profile for the floor K1 - 2.
+These runs still rounded halves up. A floor at or above K1 (a wander corner at or below the coupling
+corner) then worked only where it stayed at or below 10, as the rows K1 and K1 + 2 show, and the row with
+the rounding mean removed shows that the rounding was the cause. A fixed floor of 9 or 10 for every profile
+fits g as well, but it leaves a pole that is 20 % off entirely to g. The model's ERLE with the real corner
+20 % off is then 47.7 to 59.4 dB, against 51.6 to 61.4 dB with the floor K1 - 2, because the faster wander
+loop still follows the mismatch at the high corners. The reference model document lists every profile for
+the floor K1 - 2.
 
 The tracking mode keeps the gear's shift, so long same-symbol runs and the coupling tail of the far-end
 signal are handled as before. With the tail section off the training loop keeps the gear's shift too, and
 then it has to remove the coupling tail alone (see above).
+
+Coupling corners below 1.79 kHz
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Below 1.79 kHz software programs K1 = 13 to 15, so the floor is 11 to 13 and the wander corner 5.2, 2.6
+and 1.3 kHz, which is 3.5 to 4.3 times the corners of 1.5 kHz, 600 Hz and 300 Hz. An earlier rule capped
+the floor at 10, because the step scaler then rounded halves up. Above s = 10 that added half an error LSB
+to every step on average (the mean c of the reference model), so the loop settled with a mean residual of -0.5
+SAMPLE, and g tried to cancel that constant through the slow excursions of u. Now that a tie rounds away
+from zero, a symmetric error gives a zero-mean step at every shift, and we measured the floor again without
+the cap.
+
+The model's echo training on ``len01_con2`` with its coupling corner moved below 1.79 kHz (``dfy_model.py
+echo-model --corner-hz``, which moves the line and ``EC_TAIL`` together), seeds 1 to 3, gave the following
+ERLE and error of taps and tail against the applied echo. The rounding mean c of the wander loop and the
+floor rule were set by hand in each row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Training shift
+     - 1.5 kHz (K1 = 13)
+     - 600 Hz (K1 = 14)
+     - 300 Hz (K1 = 15)
+   * - K1 - 2, halves rounded up (c = 0.5)
+     - 38.6 to 49.3 dB, -32.4 to -39.5 dB
+     - 42.1 to 46.6 dB, -26.4 to -37.8 dB
+     - 46.4 to 48.4 dB, -30.6 to -37.5 dB
+   * - min(K1 - 2, 10), ties away from zero (c = 0)
+     - 52.0 dB, -73.0 to -75.3 dB
+     - 52.0 to 52.1 dB, -67.3 to -71.0 dB
+     - 52.0 to 52.1 dB, -56.1 to -75.9 dB
+   * - K1 - 2, ties away from zero (c = 0)
+     - 52.0 dB, -72.9 to -75.6 dB
+     - 52.0 to 52.1 dB, -71.7 to -75.8 dB
+     - 52.0 to 52.1 dB, -72.2 to -76.0 dB
+
+The RTL's echo training on the same profile (``make test-top-wander-floor``, the 600 Hz cases run as single
+targets of the same rule) gave, as ERLE at the echo subtraction and taps and tail against the applied echo:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Case
+     - min(K1 - 2, 10)
+     - K1 - 2
+   * - master, 1.5 kHz
+     - 47.7 dB, -57.0 dB
+     - 47.7 dB, -58.4 dB
+   * - slave, 1.5 kHz
+     - 45.9 dB, -53.8 dB
+     - 45.7 dB, -56.1 dB
+   * - master, 600 Hz
+     - not run
+     - 47.8 dB, -57.2 dB
+   * - slave, 600 Hz
+     - not run
+     - 45.7 dB, -55.4 dB
+   * - master, 300 Hz
+     - 48.1 dB, -39.0 dB
+     - 49.6 dB, -42.5 dB
+   * - slave, 300 Hz
+     - 46.8 dB, -42.1 dB
+     - 47.0 dB, -41.3 dB
+
+Without the cap the model's taps and tail are as good or better at every corner and seed, and the RTL's ERLE
+and taps and tail are within 0.3 and 0.8 dB of the capped figures or better. So the floor is K1 - 2 over the
+whole range of K1. Up to K1 = 12 the rule is the same as before, so every profile's figures in this section
+stand. ``make test`` repeats four of the model runs (``test-model-wander``).
 
 Default gears
 -------------

@@ -1,4 +1,4 @@
-// Wander-loop step checks: the training step uses the shift floor from the tail pole, capped at 10
+// Wander-loop step checks: the training step uses the shift floor K1 - 2 from the tail pole
 module dfy_fe_wander_chk
   import dfy_pkg::*;
 #(
@@ -23,9 +23,6 @@ module dfy_fe_wander_chk
 
   always_comb begin
     expected_floor = int'(tail_k1) - int'(EC_TAIL_WANDER_OCTAVES);
-    if (expected_floor > int'(EC_TAIL_WANDER_SHIFT_MAX)) begin
-      expected_floor = int'(EC_TAIL_WANDER_SHIFT_MAX);
-    end
     expected_shift = int'(shift);
     if (expected_floor > int'(expected_shift)) begin
       expected_shift = expected_floor;
