@@ -82,9 +82,12 @@ Features and tests not run
   last design review and have had no review of their own.
 - DR-20 is not fixed. With leakage switched on in tracking (``EC_LEAK.SHIFT`` is 0 after reset), g leaks
   faster than its slow tracking error restores it and settles near a small part of its trained value.
-- The step scaler shared by the loops (``dfy_loop_step``) rounds halves up, so a loop at a shift above 10 fed
-  a zero-mean error settles at a mean error of about -0.5 error LSB. The training wander floor stops at
-  shift 10 for this reason (DR-19). The other loops have not been checked for it.
+- The echo taps, the DFE and the tail gain scale their steps in scalers of their own (in
+  ``dfy_echo_canceller``, ``dfy_dfe_adapt`` and ``dfy_ec_tail``), which still round halves up, while the
+  shared loop step scaler rounds a tie away from zero. Above the pre-scale (echo shifts 11 and 13, the DFE
+  at shift 8, the tail gain above shift 18) their steps carry a mean of half an error LSB. For the taps it
+  multiplies a zero-mean symbol and averages out, and for g it is the c_g of the reference model. These
+  scalers have not been changed, and the effect on g has not been measured.
 - The sequencer's WAIT arming rule after a retrain and the 64-cycle far-end rule of window 1 (DR-18) have no
   assertion in the sequencer checker. The far tests cover them.
 - With the slow tracking step, g still moves in tracking (in ``drift-wander`` it ended at -0.111 against a
