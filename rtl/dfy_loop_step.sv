@@ -24,11 +24,13 @@ module dfy_loop_step
     if (32'(shift) > SCALED_W) begin
       step = '0;
     end else if (shift != '0) begin
-      // A negative value adds one less than half, so a tie floors away from zero on the same adder
+      // A negative value adds one less than half, so a tie floors away from zero on the same adder.
+      // Both biases are decoded from the shift itself, not from shift - 1, which keeps the decrement
+      // off the path from the sequencer's shift register.
       if (value[IN_W-1]) begin
-        bias = ~({OUT_W{1'b1}} << (shift - 1'b1));
+        bias = ~({OUT_W{1'b1}} << shift) >> 1;
       end else begin
-        bias = OUT_W'(1) << (shift - 1'b1);
+        bias = (OUT_W'(1) << shift) >> 1;
       end
       step = (scaled + bias) >>> shift;
     end

@@ -692,9 +692,10 @@ The figures come from Yosys with the slow-corner library, before placement. Each
 five-level barrel shifter with the rounding add) is 240 to 280 cells and each accumulator about 340. The
 loops hold the unit's longest paths, from the sequencer's shift through the scaler, the add and the
 saturation into an accumulator. The slicer wander accumulator is the worst at 3.4 ns of setup slack at the
-slow corner before placement, and the AGC, whose step is registered, has more. The training shift floor puts a
-5-bit comparison and a multiplexer between the shift and the wander loop's scaler. It came after these
-figures, and ``make synth`` has not been run with it.
+slow corner before placement, and the AGC, whose step is registered, has more. The training shift floor puts
+a 5-bit comparison and a multiplexer between the shift and the wander loop's scaler. The rounding of a tie
+away from zero adds a second bias decode from the shift and a multiplexer on the sign of the value to each
+scaler. Both came after these figures, and ``make synth`` has not been run with them.
 
 Verification
 ------------
