@@ -135,9 +135,9 @@ With s = ``loop.shift`` in cycle c (0 to 31),
 
 which is e 2^(13-s) rounded to the nearest integer with a tie rounded away from zero (Δ_13 in the notation
 of the front end document). The step flag is V(c+1) = ``err.valid`` and q(c) and not ``freeze`` and not
-``restart``, with the mode not HOLD, all in cycle c. q(c) is ``sample.valid`` of cycle c-6, the sample whose output the error belongs to.
-An error from a sample that was not valid never arrives from a correct DFE, and the checker asserts that.
-Reset clears Δ and V.
+``restart``, with the mode not HOLD, all in cycle c. q(c) is ``sample.valid`` of cycle c-6, the sample whose
+output the error belongs to. An error from a sample that was not valid never arrives from a correct DFE, and
+the checker asserts that. Reset clears Δ and V.
 
 An accumulator LSB is 2^-22 of a coefficient, so Δ is e / 512 x 2^-s in coefficient units: an error of one
 slicer level (512) moves a tap by 2^-s.
