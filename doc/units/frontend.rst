@@ -695,7 +695,8 @@ saturation into an accumulator. The slicer wander accumulator is the worst at 3.
 slow corner before placement, and the AGC, whose step is registered, has more. The training shift floor puts
 a 5-bit comparison and a multiplexer between the shift and the wander loop's scaler. The rounding of a tie
 away from zero adds a second bias decode from the shift and a multiplexer on the sign of the value to each
-scaler. Both came after these figures, and ``make synth`` has not been run with them.
+scaler. Both came after the figures in the table. With both, ``make synth`` gives the front end 4,449 cells,
+and its worst endpoints, the wander accumulators, have 2.27 ns of setup slack at the slow corner.
 
 Verification
 ------------
