@@ -153,8 +153,9 @@ test or run that covers the case, and says so plainly where that test is not wri
      - high
      - While the tail section is on, the training wander shift has a floor of K1 - 2, so its corner stays
        within 1.7 to 5.5 times the coupling corner at the profiles' corners. A wander corner below the
-       coupling corner was rejected, because above shift 10 the step's rounding leaves a mean residual that
-       g follows (front end document, training wander and the echo tail section).
+       coupling corner was rejected, because above shift 10 the step's rounding, then half up, left a mean
+       residual that g follows (front end document, training wander and the echo tail section). The
+       rounding is now symmetric (DR-19).
      - ``test-top-erle`` (taps and tail against the applied echo on every profile in both roles, four cases
        20 % off the corner) and ``make accept`` (every profile 20 % off). ``dfy_fe_wander_chk``
        (``a_bw_train_step``).
@@ -189,8 +190,8 @@ test or run that covers the case, and says so plainly where that test is not wri
        52.1 dB and taps and tail at -71.7 to -76.0 dB, and ``make test-top-wander-floor`` with its 600 Hz
        cases in both roles ERLE 45.7 to 49.6 dB and taps and tail at -41.3 to -58.4 dB (front end document,
        coupling corners below 1.79 kHz). The first fix, which stopped the floor at 10 while the step still rounded half up, was reviewed.
-       The rounding rule and the floor without the cap came from these measurements and have had no review
-       of their own. Nothing changes up to K1 = 12, so every profile's figures stand.
+       The rounding rule and the floor without the cap came from these measurements and were reviewed with
+       DR-25 to DR-34, which found no fault in them. Nothing changes up to K1 = 12, so every profile's figures stand.
      - ``test-loop-step`` (every input at every shift against the rounding rule, and a zero-mean step from a
        symmetric error at every shift). ``test-model-wander`` (``echo-model`` on ``len01_con2`` moved to
        1.5 kHz with seeds 1 and 2, and to 600 and 300 Hz with seed 2: ERLE and taps and tail against their
