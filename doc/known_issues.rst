@@ -9,6 +9,20 @@ check target. Figures were taken from ``make test`` on this tree unless a line s
 Failing tests
 -------------
 
+- ``test:leak-slave-len15_con3`` ERLE at the echo subtraction 27.3 dB in full-duplex tracking against 40 dB,
+  with leakage on at the specified setting and with leakage off alike, and the model's own estimate on the
+  same samples gives the same figure. The slave has no dead band and its code moved 11,740 times in 1e5
+  symbols, and the best fixed fit of 80 taps and the tail to the recorded echo reaches only 41.7 dB (76.3 dB
+  for the master). The ERLE runs of ``test-top-erle`` measure in echo training, where the code stands still,
+  so the slave's echo in full-duplex tracking had not been measured before. SNR 26.8 dB, no symbol error,
+  g within 2.7 LSB of the model.
+- ``test:leak-slave-len01_con2`` ERLE at the echo subtraction 36.0 dB against 40 dB, 35.9 dB with leakage off.
+  The estimate alone gives 38.0 dB (model 38.2 dB), and the offset and wander corrections follow 0.25 LSB rms
+  of the line's low frequencies. SNR 34.3 dB, g within 1.2 LSB of the model.
+- ``test:leak-master-len01_con2`` ERLE at the echo subtraction 38.8 dB against 40 dB, the same with leakage
+  off. The estimate alone gives 40.8 dB (model 41.0 dB), with 0.21 LSB rms of corrections. SNR 34.3 dB, g
+  within 1.0 LSB of the model.
+
 - ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 40.6 dB
   after the forward slip and 38.4 dB after the backward one, 20,000 symbols after each, no link loss, no
   symbol error, SNR 31.5 dB. The tail gain is -0.164 after both slips, near its best value (about -0.143). In
@@ -104,16 +118,37 @@ Features and tests not run
   were run and passed (all but ``slave-len15_con3`` and ``slave-len15_con4``, RTL within -0.02 to +0.05 dB
   of the model, symbol error rate below 1e-5). The 16 ``restart_steady`` runs at 1e6 symbols have not been
   run.
-- The tail gain's error bound and step floor (DR-21) and the timing rules DR-22 to DR-24 were made after the
-  last design review and have had no review of their own.
+- The review of the late loop rules left four medium findings open (design review, DR-25 to DR-28). While a
+  master holds its code in the dead band, its frequency register keeps integrating and can reach the
+  frequency limit after a few seconds of link (DR-25). The window-3 crossing can hold a lock point up to
+  11.3 codes beyond the wrap and then step in window 4 (DR-26). A dead band of 1 does not keep the code still
+  at the noisy end of the specified detector noise (DR-27). ``FREQ_LIMIT`` clips the absolute frequency
+  while the trap it guards against is relative to the far end (DR-28). Their figures come from a
+  stand-alone model of the specified equations. None has a fix or a test yet.
 - The echo taps, the DFE and the tail gain scale their steps in scalers of their own (in
   ``dfy_echo_canceller``, ``dfy_dfe_adapt`` and ``dfy_ec_tail``), which still round halves up, while the
   shared loop step scaler rounds a tie away from zero. Above the pre-scale (echo shifts 11 and 13, the DFE
   at shift 8, the tail gain above shift 18) their steps carry a mean of half an error LSB. For the taps it
   multiplies a zero-mean symbol and averages out, and for g it is the c_g of the reference model. These
   scalers have not been changed, and the effect on g has not been measured.
-- The sequencer's WAIT arming rule after a retrain and the 64-cycle far-end rule of window 1 (DR-18) have no
-  assertion in the sequencer checker. The far tests cover them.
+- The sequencer document does not say whether the cycle that decides the 64-cycle far-end rule of window 1
+  (DR-18) is one of the 64. The design ends window 1 at the edge after the 65th cycle in ``far_in_echo``,
+  ``far_retrain_gap`` and ``far_silent_window2`` (cover point ``far_overlap_fails_late``), and
+  ``dfy_sequencer_chk`` accepts the edge after the 64th or the 65th.
+- The cover points ``training_to_idle`` and ``training_to_manual`` count a disable and a manual entry from
+  any training state as one point each, so the eleven source states are not covered one by one. A link
+  loss on a full output buffer has no cover point.
+- The gate-level datapath test (``dv/gls/datapath.sh``, run by ``make gls`` and ``make pnr``) runs one master
+  scenario with fixed coefficients and then tracking, 3,000 symbols in all. The sequencer's automatic
+  training, the slave's rotating clock and the slips are not run on a netlist.
+- ``make lint`` lints the reduced build without the checkers only. With the checkers at ``EC_TAP_COUNT`` = 16,
+  Verilator warns in ``dfy_echo_canceller_chk`` that a 7-bit tap index is cut to the 4 bits of a 16-entry
+  array, so at a reduced size the checker could alias a force beyond the tap count to a lower tap.
+- In the full-duplex leakage runs the drift bound of the echo document is beyond the 24-bit range, so it
+  cannot fail there. Only the comparison of g with the model sees a faulty leak of g (design review, DR-32).
+- A slave at -200 ppm with a 20,000-symbol burst in window 1, run by hand outside the suite, linked with
+  ``FREQ`` at +228.6 ppm against about +200 expected, 93,794 symbols after the burst (80,879 at +200 ppm).
+  The link met its figures. This is the state that DR-28 describes and is not in the sweep.
 - With the slow tracking step, g still moves in tracking (in ``drift-wander`` it ended at -0.111 against a
   best of about -0.149, while the run still met 42.9 dB). Some slow part of the slicer error correlates with the tail state u;
   its source was not found.
