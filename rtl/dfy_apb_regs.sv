@@ -94,6 +94,7 @@ module dfy_apb_regs
   logic retrain;
 
   logic status_hit;
+  logic status_blocked;
   logic [APB_DATA_W-1:0] status_rdata;
 
   dfy_regs_config u_config (
@@ -200,6 +201,10 @@ module dfy_apb_regs
     endcase
   end
 
+  // Only ID and PI_CODE can be read in soft reset. The pi_code register is
+  // reset by rst_n alone, and every other field comes from a unit in reset.
+  assign status_blocked = status_hit && word != reg_word(REG_ID) && word != reg_word(REG_PI_CODE);
+
   // Response
   logic hit;
   logic writable;
@@ -207,7 +212,8 @@ module dfy_apb_regs
   assign hit = config_hit || count_hit || irq_hit || window_hit || status_hit;
   assign writable = config_hit || (count_hit && count_writable) || irq_hit ||
       (window_hit && window_writable);
-  assign access_error = !hit || (write && !writable) || (soft_reset && window_blocked);
+  assign access_error = !hit || (write && !writable) ||
+      (soft_reset && (window_blocked || status_blocked));
   assign write_strobe = armed && write && !access_error;
 
   assign pready = rst_n && armed;

@@ -146,7 +146,7 @@ module dfy_regs_coef_window
 
   assign hit = coef_target || state_target || cmd_q || snap_status_hit;
   assign writable = !snap_status_hit;
-  assign blocked = coef_target || (write && (state_target || (cmd_q && cmd_acts)));
+  assign blocked = coef_target || state_target || (write && cmd_q && cmd_acts);
 
   always_comb begin
     rdata = '0;
