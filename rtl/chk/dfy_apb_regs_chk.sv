@@ -53,6 +53,9 @@ module dfy_apb_regs_chk
   a_read_data_only_on_completion :
   assert property (@(posedge clk) !pready |-> prdata == '0);
 
+  a_error_reads_zero :
+  assert property (@(posedge clk) pslverr |-> prdata == '0);
+
   a_no_wait_after_setup :
   assert property (@(posedge clk) disable iff (!rst_n)
     psel && !penable |=> !(psel && penable) || pready);

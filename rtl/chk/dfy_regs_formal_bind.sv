@@ -15,6 +15,8 @@ bind dfy_apb_regs dfy_regs_formal_chk #(
     .pready(pready),
     .pslverr(pslverr),
     .dsp_rst_n(dsp_rst_n),
+    .pi_code(timing.pi_code),
+    .snap_seq(u_coef_window.snap_seq),
     .force_valid({
       ofs_loop.force_valid,
       bw_loop.force_valid,

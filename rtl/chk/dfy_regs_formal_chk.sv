@@ -17,6 +17,8 @@ module dfy_regs_formal_chk
     input logic                              pready,
     input logic                              pslverr,
     input logic                              dsp_rst_n,
+    input logic [      PI_W-1:0]             pi_code,
+    input logic [SNAP_SEQ_W-1:0]             snap_seq,
     input logic [   LOOP_TR-1:0]             force_valid,
     input logic [COEF_IDX_W-1:0]             force_index,
     input logic [   LOOP_TR-1:0][WORD_W-1:0] force_data,
@@ -83,6 +85,31 @@ module dfy_regs_formal_chk
   assign cmd_write  = good_write && word == reg_word(REG_CMD);
   assign coef_force = force_valid[LOOP_EC] || force_valid[LOOP_FFE] || force_valid[LOOP_DFE];
 
+  // Accesses that need a unit
+  logic needs_unit;
+
+  always_comb begin
+    needs_unit = expect_force != '0;
+    if (!pwrite) begin
+      needs_unit = needs_unit || word == reg_word(REG_STATUS) || word == reg_word(REG_MSE) ||
+          word == reg_word(REG_LEVEL) || word == reg_word(REG_FREQ);
+    end
+    if (pwrite && word == reg_word(REG_CMD)) begin
+      needs_unit = pwdata[CMD_RETRAIN] || pwdata[CMD_SNAPSHOT];
+    end
+  end
+
+  // Soft reset as software wrote it
+  logic soft_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_reset <= 1'b0;
+    end else if (complete && pwrite && word == reg_word(REG_CTRL)) begin
+      soft_reset <= pwdata[CTRL_SOFT_RESET];
+    end
+  end
+
   // A force reaches exactly the addressed coefficient, once, with the written word
   a_force_addressed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -109,10 +136,40 @@ module dfy_regs_formal_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       retrain == (cmd_write && pwdata[CMD_RETRAIN]));
 
-  // A write that needs a unit is refused exactly in soft reset
+  // The soft reset still covers the access phase of the clearing write
+  a_soft_reset_span :
+  assert property (@(posedge clk) disable iff (!rst_n) dsp_rst_n == !soft_reset);
+
+  // A unit access is refused exactly in soft reset, reads 0 and sends nothing
   a_soft_reset_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      complete && pwrite && expect_force != '0 |-> pslverr == !dsp_rst_n);
+      complete && needs_unit |-> pslverr == soft_reset);
+
+  a_soft_reset_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      complete && needs_unit && soft_reset |-> prdata == '0);
+
+  a_soft_reset_no_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_reset |=> $stable(snap_seq));
+
+  // The bank's own registers are served in soft reset too
+  logic plain_cmd_write;
+  logic id_read;
+  logic pi_code_read;
+
+  assign plain_cmd_write = complete && pwrite && word == reg_word(REG_CMD) && !needs_unit;
+  assign id_read = complete && !pwrite && word == reg_word(REG_ID);
+  assign pi_code_read = complete && !pwrite && word == reg_word(REG_PI_CODE);
+
+  a_cmd_plain_served :
+  assert property (@(posedge clk) disable iff (!rst_n) plain_cmd_write |-> !pslverr);
+
+  a_id_served :
+  assert property (@(posedge clk) disable iff (!rst_n) id_read |-> !pslverr && prdata == ID_VALUE);
+
+  a_pi_code_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pi_code_read |-> !pslverr && prdata == APB_DATA_W'(pi_code));
 
   // Counter model, a clear wins over an event of the same cycle
   logic [NUM_CNT-1:0] events;
@@ -162,5 +219,7 @@ module dfy_regs_formal_chk
   c_force_refused :
   cover property (@(posedge clk) disable iff (!rst_n)
       complete && pwrite && expect_force != '0 && pslverr);
+  c_read_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) complete && !pwrite && needs_unit && pslverr);
 
 endmodule

@@ -1,4 +1,4 @@
-// Register bank: coefficient forces, unit pulses in soft reset, counters
+// Register bank: coefficient forces, unit accesses in soft reset, counters
 module dfy_regs_formal
   import dfy_pkg::*;
 (
@@ -160,6 +160,36 @@ module dfy_regs_formal
 
   assign cmd_write = good_write && word == reg_word(REG_CMD);
 
+  // Accesses that need a unit
+  logic needs_unit;
+
+  always_comb begin
+    needs_unit = expect_force != '0;
+    if (!pwrite) begin
+      needs_unit = needs_unit || word == reg_word(REG_STATUS) || word == reg_word(REG_MSE) ||
+          word == reg_word(REG_LEVEL) || word == reg_word(REG_FREQ);
+    end
+    if (pwrite && word == reg_word(REG_CMD)) begin
+      needs_unit = pwdata[CMD_RETRAIN] || pwdata[CMD_SNAPSHOT];
+    end
+  end
+
+  // Soft reset as the CTRL writes set it. It still covers the access phase of the
+  // clearing write.
+  logic soft_reset;
+  logic soft_reset_q;
+  logic [SNAP_SEQ_W-1:0] snap_seq_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_reset <= 1'b0;
+    end else if (complete && pwrite && word == reg_word(REG_CTRL)) begin
+      soft_reset <= pwdata[CTRL_SOFT_RESET];
+    end
+    soft_reset_q <= rst_n && soft_reset;
+    snap_seq_q   <= u_bank.u_coef_window.snap_seq;
+  end
+
   // Unit pulses as the bank drives them
   logic [LOOP_TR-1:0] force_valid;
   logic [LOOP_TR-1:0] force_valid_q;
@@ -194,9 +224,23 @@ module dfy_regs_formal
       assert (ec_loop.snap_req == (cmd_write && pwdata[CMD_SNAPSHOT]));
       assert (cfg.ctrl.retrain == (cmd_write && pwdata[CMD_RETRAIN]));
 
-      // Nothing leaves the bank in soft reset, and such a write is refused
-      if (!dsp_rst_n) assert (!unit_pulse);
-      if (complete && pwrite && expect_force != '0) assert (pslverr == !dsp_rst_n);
+      // A unit access is refused exactly in soft reset, reads 0 and sends nothing
+      assert (dsp_rst_n == !soft_reset);
+      if (soft_reset) assert (!unit_pulse);
+      if (soft_reset_q) assert (u_bank.u_coef_window.snap_seq == snap_seq_q);
+      if (complete && needs_unit) assert (pslverr == soft_reset);
+      if (complete && needs_unit && soft_reset) assert (prdata == '0);
+
+      // The bank's own registers are served in soft reset too
+      if (complete && pwrite && word == reg_word(REG_CMD) && !needs_unit) assert (!pslverr);
+      if (complete && !pwrite && word == reg_word(REG_ID)) begin
+        assert (!pslverr);
+        assert (prdata == ID_VALUE);
+      end
+      if (complete && !pwrite && word == reg_word(REG_PI_CODE)) begin
+        assert (!pslverr);
+        assert (prdata == APB_DATA_W'(pi_code));
+      end
     end
   end
 
@@ -252,6 +296,10 @@ module dfy_regs_formal
       cover (force_valid[LOOP_FFE] && ec_loop.force_index == COEF_IDX_W'(FFE_TAPS - 1));
       cover (clear[CNT_SLIP_BWD] && slip_bwd);
       cover (complete && pwrite && expect_force != '0 && pslverr);
+      cover (complete && !pwrite && word == reg_word(REG_AGC_GAIN) && pslverr);
+      cover (complete && !pwrite && word == reg_word(REG_STATUS) && pslverr);
+      cover (complete && !pwrite && word == reg_word(REG_PI_CODE) && soft_reset);
+      cover (complete && pwrite && word == reg_word(REG_CMD) && !needs_unit && soft_reset);
     end
   end
 

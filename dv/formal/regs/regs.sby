@@ -1,4 +1,4 @@
-# Register bank at full size: forces, unit pulses in soft reset, counters.
+# Register bank at full size: forces, unit accesses in soft reset, counters.
 # Unbounded proof by k-induction.
 [tasks]
 prove
