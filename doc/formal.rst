@@ -102,14 +102,16 @@ using the bank's decode. The proof shows:
 - ``force_valid`` is high for exactly the loop whose window or state register the completed write addressed,
   with the word offset as ``force_index`` and the written word as ``force_data``, and only in that cycle;
 - a snapshot or retrain pulse comes exactly from a completed ``CMD`` write with that bit set;
-- with ``dsp_rst_n`` low from a soft reset no force, snapshot or retrain leaves the bank, and a write to a
-  coefficient or to ``AGC_GAIN``, ``OFFSET`` or ``BW`` completes with ``pslverr`` exactly when the DSP is in
-  soft reset;
+- with the soft reset taken from the completed ``CTRL`` writes, ``dsp_rst_n`` is low exactly during it, no
+  force, snapshot, retrain or snapshot count change leaves the bank, every access that needs a unit
+  completes with ``pslverr`` and ``prdata`` = 0 exactly in soft reset, and ``ID``, ``PI_CODE`` and a ``CMD``
+  write without ``RETRAIN`` or ``SNAPSHOT`` are still served;
 - every counter equals a model that counts its event, stops at 0xFFFF and clears on a ``CNT_CLEAR`` bit, with
   the clear winning over an event in the same cycle, and a counter read returns the model's value.
 
 The counter model equality is proved by induction, so saturation is covered without running 65,535 events.
-Covers show a force of the last FFE tap, a clear meeting an event and a refused write in soft reset. Cycles
+Covers show a force of the last FFE tap, a clear meeting an event, a refused write in soft reset, refused
+reads of ``AGC_GAIN`` and ``STATUS``, and a ``PI_CODE`` read and a plain ``CMD`` write in soft reset. Cycles
 with ``rst_n`` low are left out of the checks, because the units are then in reset themselves. A force pulse
 registered in the cycle before ``rst_n`` falls is still visible to the units in the first reset cycle, where
 their own reset wins.
@@ -136,7 +138,7 @@ each bound into its unit:
      - progress within the bound, exact hold rule, reset load
    * - ``dfy_regs_formal_chk``
      - ``dfy_apb_regs``
-     - addressed force, one-cycle pulse, snapshot and retrain, refusal in soft reset, counter model and
+     - addressed force, one-cycle pulse, snapshot and retrain, refusal of unit accesses in soft reset, counter model and
        readback
 
 The timing recovery unit test passes with ``dfy_tr_slew_formal_chk`` bound.
