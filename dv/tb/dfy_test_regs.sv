@@ -3,6 +3,8 @@
 localparam logic [31:0] RegsCtrlManual = 32'((1 << CTRL_ENABLE) | (1 << CTRL_MANUAL));
 localparam logic [31:0] RegsCtrlSoft = 32'((1 << CTRL_ENABLE) | (1 << CTRL_SOFT_RESET));
 localparam logic [31:0] RegsSnapValid = 32'h0001_0000;
+localparam logic [31:0] RegsAgcCfgInit = 32'h0800_0064;
+localparam logic [APB_ADDR_W-1:0] RegsTailGain = 12'h9FC;
 localparam int RegsIllegalCounter = int'(CNT_ILLEGAL_TX);
 
 typedef struct {
@@ -358,60 +360,174 @@ task automatic regs_readback_during_adaptation();
 endtask
 
 task automatic regs_soft_reset();
+  logic [APB_ADDR_W-1:0] refused_reads[13] = '{
+      REG_EC_COEF_BASE,
+      REG_EC_COEF_BASE + 12'(4 * (EC_TAPS - 1)),
+      RegsTailGain,
+      REG_FFE_COEF_BASE,
+      REG_DFE_COEF_BASE + 12'(4 * (DFE_TAPS - 1)),
+      REG_AGC_GAIN,
+      REG_OFFSET,
+      REG_BW,
+      REG_BW_TRAIN,
+      REG_STATUS,
+      REG_MSE,
+      REG_LEVEL,
+      REG_FREQ
+  };
+  logic [APB_ADDR_W-1:0] refused_writes[11] = '{
+      REG_EC_COEF_BASE,
+      RegsTailGain,
+      REG_FFE_COEF_BASE,
+      REG_DFE_COEF_BASE + 12'(4 * 3),
+      REG_AGC_GAIN,
+      REG_OFFSET,
+      REG_BW,
+      REG_BW_TRAIN,
+      REG_CMD,
+      REG_CMD,
+      REG_CMD
+  };
+  // Out-of-range words would raise sat_event if a refused force were applied
+  logic [31:0] refused_data[11] = '{
+      32'h0000_1000,
+      32'h0000_1000,
+      32'h0000_1000,
+      32'h0008_0000,
+      32'hFFFF_FFFF,
+      32'h7FFF_FFFF,
+      32'h0000_0010,
+      32'h8000_0000,
+      32'(1 << CMD_SNAPSHOT),
+      32'(1 << CMD_RETRAIN),
+      32'((1 << CMD_RETRAIN) | (1 << CMD_SNAPSHOT))
+  };
+  logic [APB_ADDR_W-1:0] counter = regs_cnt_addr(RegsIllegalCounter);
+  logic [31:0] counts[NUM_CNT];
   logic [31:0] sequence_before;
   logic [31:0] count_before;
   logic [31:0] data;
 
+  apb_write(REG_IRQ_STATUS, 32'(1 << IRQ_SNAP_DONE));
   apb_read(REG_SNAP_STATUS, sequence_before);
+
+  // An illegal code in every clock. The read sees the codes up to two cycles before its access
+  // phase and the setting write's access phase A follows two cycles after the read's. The codes up to
+  // A add four, the last one reaching the bank in the first cycle of soft reset, and the codes from
+  // the first cycle of soft reset on add nothing.
   u_phy.illegal_every = 1;
   u_phy.free_run(1'b1, 1'b0);
+  wait_cycles(4);
+  apb_read(counter, count_before);
+  apb.back_to_back();
   apb_write(REG_CTRL, RegsCtrlSoft);
 
   // First cycle of soft reset: the units are already in reset
   apb.back_to_back();
   apb_read(REG_EC_COEF_BASE, data, 1'b1);
-  apb_read(REG_CNT_BASE + 12'(4 * RegsIllegalCounter), count_before);
+  for (int k = 0; k < NUM_CNT; k++) apb_read(regs_cnt_addr(k), counts[k]);
+  if (counts[RegsIllegalCounter] !== count_before + 4)
+    fail($sformatf(
+         "CNT_ILLEGAL_TX %0d in soft reset, expected %0d (codes up to the access phase of the write)",
+         counts[RegsIllegalCounter],
+         count_before + 4
+         ));
 
-  apb_read_expect(REG_SNAP_STATUS, sequence_before & 32'h0000_FFFF);
-  apb_read(REG_FFE_COEF_BASE, data, 1'b1);
-  apb_read(REG_DFE_COEF_BASE, data, 1'b1);
-  apb_write(REG_EC_COEF_BASE, 32'h0000_1000, 1'b1);
-  apb_write(REG_FFE_COEF_BASE, 32'h0000_1000, 1'b1);
-  apb_write(REG_DFE_COEF_BASE, 32'h0000_1000, 1'b1);
-  apb_write(REG_AGC_GAIN, 32'd2048, 1'b1);
-  apb_write(REG_OFFSET, 32'd16, 1'b1);
-  apb_write(REG_BW, 32'd16, 1'b1);
-  apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT), 1'b1);
-  apb_write(REG_CMD, 32'(1 << CMD_RETRAIN), 1'b1);
-  apb_write(REG_CMD, 32'((1 << CMD_RETRAIN) | (1 << CMD_SNAPSHOT)), 1'b1);
+  // Accesses that need a unit
+  foreach (refused_reads[i]) begin
+    apb_read(refused_reads[i], data, 1'b1);
+    if (data !== '0) fail($sformatf("refused read of 0x%03h returned 0x%08h", refused_reads[i], data));
+  end
+  foreach (refused_writes[i]) apb_write(refused_writes[i], refused_data[i], 1'b1);
 
-  // The bank's own registers answer normally
+  // Accesses the bank serves itself
   apb_write(REG_CMD, '0);
-  apb_read(REG_AGC_GAIN, data);
-  apb_read(REG_OFFSET, data);
-  apb_read(REG_BW, data);
+  apb_read_expect(REG_CMD, '0);
+  apb_read_expect(REG_PI_CODE, 32'(pi_code));
   apb_read_expect(REG_ID, ID_VALUE);
   apb_read_expect(REG_CTRL, RegsCtrlSoft);
-  apb_read_expect(REG_STATUS, 32'(SEQ_IDLE), 32'h0000_007F);
   apb_write(REG_MSE_CFG, 32'd5);
   apb_read_expect(REG_MSE_CFG, 32'd5);
   apb_write(REG_MSE_CFG, 32'd7);
+  apb_read_expect(REG_CNT_CLEAR, '0);
+
+  // No snapshot, retrain, force or count, and VALID reads 0
+  wait_cycles(8);
   apb_read_expect(REG_SNAP_STATUS, sequence_before & 32'h0000_FFFF);
-  apb_read_expect(REG_CNT_BASE + 12'(4 * RegsIllegalCounter), count_before);
+  apb_read_expect(REG_IRQ_STATUS, '0, 32'(1 << IRQ_SNAP_DONE));
+  for (int k = 0; k < NUM_CNT; k++) apb_read_expect(regs_cnt_addr(k), counts[k]);
   if (rx_valid !== 1'b0 || link_ok !== 1'b0) fail("rx_valid or link_ok high in soft reset");
 
-  // First transfer after the clear reaches the units
   u_phy.illegal_every = 0;
   u_phy.free_run(1'b0, 1'b0);
-  apb_write(REG_CTRL, '0);
+endtask
+
+// Leaves rst_n or the soft reset so that the next transfer has its setup phase in the first cycle.
+// The soft reset is cleared with ENABLE set, as rst_n leaves CTRL.
+task automatic regs_leave_reset(input bit soft_reset);
+  if (soft_reset) begin
+    apb_write(REG_CTRL, RegsCtrlSoft);
+    wait_cycles(4);
+    apb_write(REG_CTRL, 32'(1 << CTRL_ENABLE));
+  end else begin
+    apply_reset(4);
+  end
   apb.back_to_back();
-  apb_write(REG_EC_COEF_BASE + 12'd8, 32'h0000_5A5A);
   cover_apb_first_cycle++;
-  apb_read_expect(REG_EC_COEF_BASE + 12'd8, '0);
+endtask
+
+// Requests in the first cycle after a reset. On the quiet line the sequencer stays in SEQ_WAIT from
+// the second cycle, with every loop held.
+task automatic regs_first_cycle(input bit soft_reset);
+  logic [APB_ADDR_W-1:0] forced = REG_EC_COEF_BASE + 12'(4 * 7);
+  logic [APB_ADDR_W-1:0] main_tap = REG_FFE_COEF_BASE + 12'(4 * FFE_MAIN_POS_DEF);
+  logic [APB_ADDR_W-1:0] retrain_counter = regs_cnt_addr(int'(CNT_RETRAIN));
+  logic [31:0] status_wait;
+  logic [31:0] sequence_before;
+  logic [31:0] retrains;
+
+  status_wait = 32'(SEQ_WAIT) | 32'(1 << STATUS_RETRAIN_BUSY) |
+      (32'(role_master) << STATUS_ROLE_MASTER);
+
+  // A gain init other than 1.0 tells the first cycle from the later ones
+  if (soft_reset) apb_write(REG_AGC_CFG, RegsAgcCfgInit);
+
+  regs_leave_reset(soft_reset);
+  apb_read_expect(REG_STATUS, status_wait);
+
+  regs_leave_reset(soft_reset);
+  apb_read_expect(REG_AGC_GAIN, 32'd1024);
+  apb.back_to_back();
+  apb_read_expect(REG_AGC_GAIN, soft_reset ? 32'd2048 : 32'd1024);
+
+  // Force
+  regs_leave_reset(soft_reset);
+  apb_write(forced, 32'h0000_1234);
+  apb_read_expect(forced, '0);
   regs_snapshot();
-  apb_read_expect(REG_SNAP_STATUS, RegsSnapValid | ((sequence_before + 1) & 32'h0000_FFFF));
-  apb_read_expect(REG_EC_COEF_BASE + 12'd8, 32'h0000_5A5A);
-  apb_read_expect(REG_EC_COEF_BASE, '0);
+  apb_read_expect(forced, 32'h0000_1234);
+
+  // Snapshot: the reset has cleared the tap forced before it
+  apb_write(forced, 32'h0000_0777);
+  apb_write(REG_IRQ_STATUS, 32'(1 << IRQ_SNAP_DONE));
+  apb_read(REG_SNAP_STATUS, sequence_before);
+  regs_leave_reset(soft_reset);
+  regs_snapshot();
+  apb_read_expect(REG_SNAP_STATUS,
+                  RegsSnapValid | (soft_reset ? (sequence_before + 1) & 32'h0000_FFFF : 32'd1));
+  apb_read_expect(REG_IRQ_STATUS, 32'(1 << IRQ_SNAP_DONE), 32'(1 << IRQ_SNAP_DONE));
+  apb_read_expect(forced, '0);
+  apb_read_expect(main_tap, 32'(FFE_MAIN_VALUE_DEF) << (FFE_ACC_W - FFE_COEF_W));
+
+  // Retrain: one retrain from SEQ_WAIT, counted once
+  apb_read(retrain_counter, retrains);
+  regs_leave_reset(soft_reset);
+  apb_write(REG_CMD, 32'(1 << CMD_RETRAIN));
+  wait_cycles(4);
+  apb_read_expect(retrain_counter, soft_reset ? retrains + 1 : 32'd1);
+  apb_read_expect(REG_STATUS, status_wait);
+
+  if (soft_reset) apb_write(REG_AGC_CFG, 32'h0400_0064);
 endtask
 
 task automatic test_regs();
@@ -434,6 +550,8 @@ task automatic test_regs();
   regs_snapshot_window();
   regs_readback_during_adaptation();
   regs_soft_reset();
+  regs_first_cycle(1'b1);
+  regs_first_cycle(1'b0);
 
   // rst_n brings back every reset value, and the first access after it is served
   apb_write(REG_MSE_CFG, 32'd3);
