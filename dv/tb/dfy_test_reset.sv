@@ -14,6 +14,8 @@ int reset_adc[ResetRing];
 bit reset_err_valid[ResetRing];
 int reset_slicer_in[ResetRing];
 bit reset_rx_valid[ResetRing];
+bit reset_link_ok[ResetRing];
+bit reset_irq[ResetRing];
 int reset_rx_symbol[ResetRing];
 longint reset_illegal_sent = 0;
 longint reset_illegal_upto[ResetRing];
@@ -29,6 +31,8 @@ always @(posedge clk) begin
   reset_err_valid[slot] = u_dut.err_bus.valid;
   reset_slicer_in[slot] = int'($signed(u_dut.err_bus.slicer_in));
   reset_rx_valid[slot] = rx_valid;
+  reset_link_ok[slot] = link_ok;
+  reset_irq[slot] = irq;
   reset_rx_symbol[slot] = from_sym(rx_symbol);
   if (tx_symbol == SYM_ILLEGAL) reset_illegal_sent++;
   reset_illegal_upto[slot] = reset_illegal_sent;
@@ -103,6 +107,69 @@ task automatic wait_code(input int code);
   end
 endtask
 
+task automatic wait_link_up(input longint limit);
+  longint cycles = 0;
+  while (link_ok !== 1'b1) begin
+    @(posedge clk);
+    cycles++;
+    if (cycles > limit) fail("link_ok never rose on the fixed chain in manual mode");
+  end
+endtask
+
+// One transfer driven around an rst_n pulse of ResetCutCycles cycles, with its setup phase in cycle
+// setup_cycle counted from the first reset cycle (-1 puts the access phase in that cycle). The
+// master keeps it on the bus, and it must complete in the second cycle after the pulse, one wait
+// state after the first. The BFM is bypassed because it allows no wait state.
+localparam int ResetCutCycles = 4;
+
+task automatic reset_cut_transfer(input logic [APB_ADDR_W-1:0] addr, input logic write,
+                                  input logic [31:0] write_data, input int setup_cycle,
+                                  output logic [31:0] read_data);
+  int first = (setup_cycle < 0) ? setup_cycle : 0;
+  int done = ResetCutCycles + 1;
+
+  if (rx_valid !== 1'b1) fail("rst_n pulse expected in mid-traffic, rx_valid low");
+  for (int n = first; n <= done; n++) begin
+    @(posedge clk);
+    rst_n <= !(n >= 0 && n < ResetCutCycles);
+    if (n == setup_cycle) begin
+      apb.paddr <= addr;
+      apb.pwrite <= write;
+      apb.pwdata <= write ? write_data : '0;
+      apb.psel <= 1'b1;
+      apb.penable <= 1'b0;
+    end
+    if (n == setup_cycle + 1) apb.penable <= 1'b1;
+
+    @(negedge clk);
+    if (pready !== (n == done))
+      fail($sformatf(
+           "%s 0x%03h around rst_n (setup in cycle %0d): pready %b in cycle %0d, expected only in %0d",
+           write ? "write" : "read",
+           addr,
+           setup_cycle,
+           pready,
+           n,
+           done
+           ));
+    if (n == done) begin
+      read_data = prdata;
+      if (pslverr !== 1'b0) fail($sformatf("transfer 0x%03h around rst_n: pslverr", addr));
+    end
+  end
+
+  @(posedge clk);
+  apb.psel <= 1'b0;
+  apb.penable <= 1'b0;
+  apb.pwdata <= '0;
+endtask
+
+task automatic restart_traffic();
+  configure_manual(scenario_ofs_mode != 0);
+  wait_code(scenario_pi_code);
+  wait_cycles(4 * EC_TAPS);
+endtask
+
 task automatic expect_clean_run(input longint count, input string phase);
   u_monitor.start();
   wait_cycles(count);
@@ -120,6 +187,7 @@ task automatic test_soft_reset();
   logic [31:0] count_held;
   logic [31:0] count_after;
   logic [31:0] retrains;
+  logic [31:0] counts[NUM_CNT];
   longint read_before;
   longint soft_set;
   longint soft_clear;
@@ -130,18 +198,41 @@ task automatic test_soft_reset();
   u_phy.illegal_every = 97;
   expect_clean_run(symbols, "before soft reset");
   ctrl_run = 32'((1 << CTRL_MANUAL) | (1 << CTRL_ENABLE));
+
+  // Link up in manual mode, LINK_DOWN the only enabled interrupt
+  wait_link_up(4 * symbols);
+  apb_write(REG_IRQ_STATUS, 32'h3F);
+  apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_LINK_DOWN));
   apb_read(REG_CNT_BASE + 4 * CNT_RETRAIN, retrains);
+
+  // An illegal code in every clock around the setting write. The code of its access phase still
+  // counts, although its event reaches the bank in the first cycle of soft reset, and the next does not.
+  u_phy.illegal_every = 1;
   apb_read(REG_CNT_BASE + 4 * CNT_ILLEGAL_TX, count_before);
   wait_cycles(1);
   read_before = counter_access;
   if (count_before == 0) fail("CNT_ILLEGAL_TX 0 with illegal codes on tx_symbol");
 
-  // Outputs are low from the first edge that sees the reset, one cycle after the write
   held_code = pi_code;
   apb_write(REG_CTRL, ctrl_run | 32'(1 << CTRL_SOFT_RESET));
-  repeat (2) @(posedge clk);
+  u_phy.illegal_every = 97;
+  repeat (4) @(posedge clk);
   soft_set = ctrl_access;
+
+  // Outputs: rx_valid and link_ok from the second cycle, LINK_DOWN and irq after link_ok falls
+  if (!reset_link_ok[reset_ring(soft_set)] || !reset_rx_valid[reset_ring(soft_set)])
+    fail("link_ok or rx_valid low in the access phase of the soft-reset write");
+  if (!reset_link_ok[reset_ring(soft_set+1)] || !reset_rx_valid[reset_ring(soft_set+1)])
+    fail("link_ok or rx_valid fell in the first cycle of soft reset, the registers hold until its edge");
+  for (longint c = soft_set + 2; c <= soft_set + 3; c++)
+    if (reset_link_ok[reset_ring(c)] || reset_rx_valid[reset_ring(c)])
+      fail($sformatf("link_ok or rx_valid high in cycle %0d of soft reset", c - soft_set));
+  if (reset_irq[reset_ring(soft_set)] || reset_irq[reset_ring(soft_set+1)])
+    fail("irq high before link_ok fell");
+  if (!reset_irq[reset_ring(soft_set+3)]) fail("irq low in the third cycle of soft reset");
   if (rx_valid !== 1'b0 || link_ok !== 1'b0) fail("rx_valid or link_ok high in soft reset");
+  apb_read_expect(REG_IRQ_STATUS, 32'(1 << IRQ_LINK_DOWN), 32'(1 << IRQ_LINK_DOWN));
+  for (int k = 0; k < NUM_CNT; k++) apb_read(REG_CNT_BASE + APB_ADDR_W'(4 * k), counts[k]);
 
   // Requests to units in reset fail and have no effect, the bank answers normally
   apb_read_expect(REG_ID, ID_VALUE);
@@ -159,30 +250,37 @@ task automatic test_soft_reset();
   apb_write(REG_CMD, 32'(1 << CMD_RETRAIN), 1'b1);
   apb_write(REG_CMD, 32'((1 << CMD_RETRAIN) | (1 << CMD_SNAPSHOT)), 1'b1);
   apb_write(REG_CMD, '0);
-  apb_read(REG_AGC_GAIN, data);
-  apb_read(REG_OFFSET, data);
-  apb_read(REG_BW, data);
+  apb_read_expect(REG_AGC_GAIN, '0, '1, 1'b1);
+  apb_read_expect(REG_OFFSET, '0, '1, 1'b1);
+  apb_read_expect(REG_BW, '0, '1, 1'b1);
+  apb_read_expect(REG_STATUS, '0, '1, 1'b1);
+  apb_read_expect(REG_PI_CODE, 32'(held_code));
   apb_read_expect(REG_SNAP_STATUS, '0, 32'h0001_0000);
   apb_read_expect(REG_IRQ_STATUS, '0, 32'(1 << IRQ_SNAP_DONE));
   apb_read_expect(REG_CNT_BASE + 4 * CNT_RETRAIN, retrains);
   apb_read(REG_CNT_BASE + 4 * CNT_ILLEGAL_TX, count_held);
 
-  // Every loop held and the AGC gain forced to 1.0, so the first samples are checked exactly
+  // Every loop held and the AGC gain forced to 1.0, so the first samples are checked exactly.
+  // pi_code holds against a force as well.
   foreach (modes[k]) modes[k] = MODE_HOLD;
   apb_write(REG_MANUAL_MODE, manual_word(modes, scenario_gear));
   apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 1024));
+  apb_write(REG_FORCE_PI, force_pi_word(1'b1, int'(PI_W'(held_code + 7'd40))));
   repeat (200) begin
     @(posedge clk);
     if (pi_code !== held_code)
       fail($sformatf("pi_code moved from %0d to %0d in soft reset", held_code, pi_code));
     if (rx_valid !== 1'b0) fail("rx_valid high in soft reset");
+    if (irq !== 1'b1) fail("irq low in soft reset with LINK_DOWN set and enabled");
   end
-  apb_read_expect(REG_CNT_BASE + 4 * CNT_ILLEGAL_TX, count_held);
+  apb_write(REG_FORCE_PI, '0);
+  for (int k = 0; k < NUM_CNT; k++) apb_read_expect(REG_CNT_BASE + APB_ADDR_W'(4 * k), counts[k]);
+  apb_write(REG_IRQ_ENABLE, '0);
 
   // An access and a sample in the first cycle after soft reset
   apb_write(REG_CTRL, ctrl_run);
   apb.back_to_back();
-  apb_read_expect(REG_CTRL, ctrl_run, 32'h7);
+  apb_read_expect(REG_STATUS, 32'(SEQ_MANUAL) | (32'(role_master) << STATUS_ROLE_MASTER));
   cover_apb_first_cycle++;
   if (pi_code !== held_code) fail("pi_code moved when soft reset ended");
   soft_clear  = ctrl_access;
@@ -190,13 +288,13 @@ task automatic test_soft_reset();
   expect_first_samples(first_cycle, 16, scenario_main_value, scenario_main_pos, scenario_level,
                        1'b1);
 
-  // Counters kept: an illegal code in cycle c is counted from cycle c + 2, and none sent
-  // from the cycle of the soft-reset write to the cycle of the write that ends it is counted.
+  // Counters kept: an illegal code in cycle c is counted from cycle c + 2, and none sent after the
+  // access phase of the soft-reset write up to that of the write that ends it is counted.
   u_phy.illegal_every = 0;
   wait_cycles(8);
   apb_read(REG_CNT_BASE + 4 * CNT_ILLEGAL_TX, count_after);
   wait_cycles(1);
-  expected_count = longint'(count_before) + illegal_between(read_before - 1, soft_set - 1) +
+  expected_count = longint'(count_before) + illegal_between(read_before - 1, soft_set) +
       illegal_between(soft_clear + 1, counter_access - 2);
   if (longint'(count_after) != expected_count)
     fail($sformatf(
@@ -211,7 +309,21 @@ task automatic test_soft_reset();
   wait_cycles(4 * EC_TAPS);
   expect_clean_run(symbols, "after soft reset");
 
+  // rst_n cuts a snapshot write in its access phase. It completes after the pulse and acts on the
+  // reset values, so the sequence count restarts from 0.
+  reset_cut_transfer(REG_CMD, 1'b1, 32'(1 << CMD_SNAPSHOT), -1, data);
+  apb_read_expect(REG_SNAP_STATUS, 32'h0001_0001);
+  apb_read_expect(REG_IRQ_STATUS, 32'(1 << IRQ_SNAP_DONE), 32'(1 << IRQ_SNAP_DONE));
+
+  // A read whose setup phase falls in rst_n sees the reset value
+  restart_traffic();
+  apb_write(REG_MSE_CFG, 32'd3);
+  reset_cut_transfer(REG_MSE_CFG, 1'b0, '0, 2, data);
+  if (data !== 32'd7) fail($sformatf("MSE_CFG read across rst_n returned %0d, reset value 7", data));
+  if (pi_code !== '0) fail($sformatf("pi_code %0d after rst_n, expected 0", pi_code));
+
   // rst_n in mid-traffic, an access and a sample in the first cycle after it
+  restart_traffic();
   apply_reset(5);
   apb.back_to_back();
   apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 1024));
@@ -223,9 +335,7 @@ task automatic test_soft_reset();
   expect_first_samples(first_cycle, 4, FFE_MAIN_VALUE_DEF, FFE_MAIN_POS_DEF, SLICER_LEVEL_DEF,
                        1'b0);
 
-  configure_manual(scenario_ofs_mode != 0);
-  wait_code(scenario_pi_code);
-  wait_cycles(4 * EC_TAPS);
+  restart_traffic();
   expect_clean_run(symbols, "after rst_n");
 endtask
 
