@@ -129,20 +129,45 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
    * - ``soft_reset``
      - ``test-top-reset``
      - Slave on the fixed chain with an illegal transmit code every 97 symbols. Soft reset in mid-traffic:
-       ``rx_valid`` and ``link_ok`` low from the first edge after the write, ``pi_code`` held for 200 cycles.
-       Coefficient window reads and writes, writes to ``AGC_GAIN``, ``OFFSET`` and ``BW``, and ``CMD`` with
-       ``SNAPSHOT``, ``RETRAIN`` or both complete with ``pslverr`` and change neither ``SNAP_STATUS``,
-       ``IRQ_STATUS.SNAP_DONE`` nor ``CNT_RETRAIN``. ``CMD`` = 0, reads of ``AGC_GAIN``, ``OFFSET``, ``BW``,
-       ``ID`` and ``CTRL`` and writes of ``MANUAL_MODE`` and ``FORCE_AGC`` answer normally. A read has its setup
-       phase and an ADC sample is taken in the first cycle after the soft reset ends. That sample and the next
-       15 reach the error bus 11 + p cycles later as the main tap times the ADC code (every loop held, AGC
-       forced to 1.0, units just out of reset), and ``rx_symbol`` one cycle later. ``CNT_ILLEGAL_TX`` holds in soft reset and afterwards equals its earlier value plus
-       the illegal codes the testbench sent outside the soft reset. Then ``rst_n`` in mid-traffic with a write
-       of ``FORCE_AGC`` and a sample in the first cycle after it: ``pi_code`` = 0, the counter reads 0, and the
-       first four samples reach the error bus as above. Zero symbol errors before, between and after (3,000
-       symbols each).
+       ``pi_code`` held for 200 cycles. Coefficient window reads and writes, reads and writes of
+       ``AGC_GAIN``, ``OFFSET`` and ``BW``, a read of ``STATUS``, and ``CMD`` with ``SNAPSHOT``, ``RETRAIN``
+       or both complete with ``pslverr`` and ``prdata`` = 0 and change neither ``SNAP_STATUS``,
+       ``IRQ_STATUS.SNAP_DONE`` nor ``CNT_RETRAIN``. ``CMD`` = 0, reads of ``ID``, ``CTRL`` and ``PI_CODE``
+       (the held code) and writes of ``MANUAL_MODE`` and ``FORCE_AGC`` answer normally. A read of ``STATUS``
+       has its setup phase and an ADC sample is taken in the first cycle after the soft reset ends. The read
+       returns ``SEQ_MANUAL`` with the role. That sample and the next 15 reach the error bus 11 + p cycles
+       later as the main tap times the ADC code (every loop held, AGC forced to 1.0, units just out of
+       reset), and ``rx_symbol`` one cycle later. ``CNT_ILLEGAL_TX`` afterwards equals its earlier value plus
+       the illegal codes the testbench sent outside the soft reset. Then ``rst_n`` in mid-traffic with a
+       write of ``FORCE_AGC`` and a sample in the first cycle after it: ``pi_code`` = 0, the counter reads 0,
+       and the first four samples reach the error bus as above. Zero symbol errors before, between and after
+       (3,000 symbols each).
      - Resets
      - DR-3, DR-10
+   * - ``soft_reset`` (outputs and counters)
+     - ``test-top-reset``
+     - The same soft reset with the link up in manual mode and only ``LINK_DOWN`` enabled in ``IRQ_ENABLE``.
+       ``rx_valid`` and ``link_ok`` stay high in the first cycle of the soft reset and are low from the
+       second. ``irq`` is low in the access phase of the setting write and in the first cycle and high from
+       the third cycle to the end of the soft reset, and ``IRQ_STATUS.LINK_DOWN`` reads 1. ``pi_code`` holds
+       while ``FORCE_PI.ENABLE`` asks for a code 40 steps away. An illegal code is sent in every clock from
+       the counter read before the write to the first cycle of the soft reset. The code of the access phase is
+       counted, although its event reaches the bank in the first cycle of the soft reset, and the code of
+       that first cycle is not. All 12 counters read the same at the start
+       and at the end of the soft reset.
+     - Resets
+     -
+   * - ``soft_reset`` (``rst_n`` across a transfer)
+     - ``test-top-reset``
+     - Two ``rst_n`` pulses of four cycles in mid-traffic (fixed chain running, ``rx_valid`` high). The
+       first cuts a write of ``CMD.SNAPSHOT`` in its access phase, and the second falls on a read of
+       ``MSE_CFG`` (3 written before) whose setup phase is the third cycle of the pulse. In both ``pready``
+       stays low through the pulse and the first cycle after it, and the transfer completes without
+       ``pslverr`` in the second cycle. The write acts on the reset values (``SNAP_STATUS`` then reads
+       0x00010001 and ``SNAP_DONE`` is set), and the read returns the reset value 7. The test drives these two
+       transfers itself, because the BFM allows no wait state.
+     - Resets, APB transfers
+     -
    * - ``pi_force``
      - ``test-top-reset``
      - Slave on the fixed chain, PI forced to 1, 40, 64 and 100 in turn, then a soft reset. The clock
@@ -188,6 +213,30 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        responses in soft reset, and the reset values again after ``rst_n``. The ADC input is held at 0 so that
        only the illegal transmit codes move a counter.
      - Register bank
+     - DR-10
+   * - ``regs`` (soft reset errors)
+     - ``test-top-regs``
+     - One access of each kind in the Error responses table during soft reset. Reads of two echo words,
+       ``EC_TAIL_GAIN``, an FFE and a DFE word, ``AGC_GAIN``, ``OFFSET``, ``BW``, ``BW_TRAIN``, ``STATUS``,
+       ``MSE``, ``LEVEL`` and ``FREQ``, and writes of the echo, tail gain, FFE and DFE words, the four loop
+       states and ``CMD`` with ``SNAPSHOT``, ``RETRAIN`` or both, complete with ``pslverr`` and ``prdata`` = 0.
+       The DFE, ``AGC_GAIN`` and ``OFFSET`` words are out of range, so an applied force would count. A
+       write of 0 to ``CMD``, reads of ``CMD``, ``CNT_CLEAR``, ``PI_CODE``, ``ID`` and ``CTRL``, and a write
+       and read of ``MSE_CFG`` complete normally. Afterwards ``SNAP_STATUS`` keeps its sequence count with
+       ``VALID`` = 0, ``SNAP_DONE`` stays clear and all 12 counters hold. With an illegal code in every clock
+       and the setting write two cycles after a counter read, ``CNT_ILLEGAL_TX`` rises by exactly 4, the last for the code of the write's access phase.
+     - Resets, Error responses
+     -
+   * - ``regs`` (first cycle)
+     - ``test-top-regs``
+     - After ``rst_n`` and after a soft reset cleared with ``CTRL.ENABLE`` = 1, a transfer whose setup phase
+       is the first cycle, one per reset: a read of ``STATUS`` returns 0x00000041 (``SEQ_WAIT``, slave); a
+       read of ``AGC_GAIN`` returns 0x00000400, and the next read 0x00000800 after the soft reset with
+       ``AGC_CFG.GAIN_INIT`` = 2048; a force of ``EC_COEF[7]`` reads 0 until a snapshot and then the forced
+       word; ``CMD.SNAPSHOT`` adds one to the sequence count (1 after ``rst_n``), sets ``SNAP_DONE`` and shows
+       ``EC_COEF[7]`` cleared by the reset and the FFE main tap anchored; ``CMD.RETRAIN`` adds one to
+       ``CNT_RETRAIN`` and ``STATUS`` reads ``SEQ_WAIT`` again.
+     - Resets, first cycle
      - DR-10
    * - ``snapshot``
      - ``test-top-regs``
