@@ -215,9 +215,12 @@ task automatic test_soft_reset();
 
   held_code = pi_code;
   apb_write(REG_CTRL, ctrl_run | 32'(1 << CTRL_SOFT_RESET));
+  wait_cycles(2);
   u_phy.illegal_every = 97;
-  repeat (4) @(posedge clk);
+  wait_cycles(2);
   soft_set = ctrl_access;
+  if (illegal_between(soft_set, soft_set + 1) != 2)
+    fail("no illegal code in the access phase of the soft-reset write or the cycle after it");
 
   // Outputs: rx_valid and link_ok from the second cycle, LINK_DOWN and irq after link_ok falls
   if (!reset_link_ok[reset_ring(soft_set)] || !reset_rx_valid[reset_ring(soft_set)])
