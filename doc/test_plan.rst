@@ -746,6 +746,37 @@ figures are fixed before the first run.
      - Echo freeze
      - DR-8
 
+Unit tests
+----------
+
+Only the hardest units have a testbench of their own. The others are tested at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Make target
+     - What it checks
+   * - ``test-ec``
+     - Echo canceller against a cycle model in the testbench: training, tracking, freeze, force, leakage (with
+       the drift bound and the tail gain in full-duplex tracking), transmitter off, slips, snapshot, reset
+       and the tail section
+   * - ``test-dfe``
+     - Look-ahead DFE and slicer against a direct-form reference model in the testbench: fixed taps with
+       bubbles, adaptation with every control colliding, soft reset in mid-traffic, force against an update,
+       convergence on a known postcursor set
+   * - ``test-tr``
+     - Timing recovery: detector S-curve, master search, slave acquisition, holdover, dead band, wrap
+       hysteresis and wrap modes, forced slips, saturation and the frequency limit, resets and forces
+   * - ``test-loop-step``
+     - The shared loop step scaler: every input at every shift 0 to 31 against the rounding rule (nearest,
+       ties away from zero) computed in the test, and a zero step sum for a symmetric zero-mean error at
+       every shift
+   * - ``test-model-rounding``, ``test-model-wander``
+     - The reference model's own step rounding, and its echo training at coupling corners below 1.79 kHz
+   * - ``test-regs-header``
+     - The C register header against the register map of the package
+
 Gate-level datapath test
 ------------------------
 
