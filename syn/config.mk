@@ -1,5 +1,6 @@
 # Dobsonfly-EQ layout with the stock OpenROAD flow on IHP SG13G2, one unit at a time.
-# DFY_UNIT picks dfe_slicer, timing_recovery, frontend, echo_canceller or top.
+# DFY_UNIT picks dfe_slicer, echo_canceller, ffe, frontend, timing_recovery, sequencer, apb_regs
+# or top.
 DFY_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 DFY_UNIT ?= dfe_slicer
 
@@ -16,7 +17,8 @@ export DESIGN_NAME = dfy_top
 export VERILOG_TOP_PARAMS = EC_TAP_COUNT 16 FFE_TAP_COUNT 8
 else
 export DESIGN_NAME = dfy_pnr_$(DFY_UNIT)
-export VERILOG_FILES += $(DFY_ROOT)/syn/dfy_pnr_$(DFY_UNIT).sv
+export VERILOG_FILES += $(wildcard $(DFY_ROOT)/syn/dfy_pnr_*_ports.sv) \
+  $(DFY_ROOT)/syn/dfy_pnr_$(DFY_UNIT).sv
 endif
 
 # The whole echo canceller is 67k cells. Four taps keep every tap path and the whole tail section.
@@ -26,11 +28,12 @@ endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+export SYNTH_CANONICALIZE_TCL = $(DFY_ROOT)/syn/synth_map.tcl
 export ABC_CLOCK_PERIOD_IN_PS = 14880
 export CORNERS = slow fast
 
-export CORE_UTILIZATION = 45
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.50
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
 
