@@ -161,7 +161,7 @@ module dfy_pnr_apb_regs
   assign cfg_bus.large_err = cfg_large_err;
 
   dfy_apb_regs #(
-      .EC_TAP_COUNT (EC_TAPS),
+      .EC_TAP_COUNT(EC_TAPS),
       .FFE_TAP_COUNT(FFE_TAPS),
       .DFE_TAP_COUNT(DFE_TAPS)
   ) u_unit (

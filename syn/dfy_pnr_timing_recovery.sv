@@ -2,30 +2,30 @@
 module dfy_pnr_timing_recovery
   import dfy_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
-    input  logic dsp_rst_n,
-    input  logic sample_valid,
-    input  logic signed [X_W-1:0] sample_data,
-    input  logic err_valid,
-    input  sym_t err_decision,
-    input  logic signed [Z_W-1:0] err_slicer_in,
-    input  logic signed [ERR_W-1:0] err_error,
-    input  loop_mode_e timing_mode,
-    input  logic [SHIFT_W-1:0] timing_kp_shift,
-    input  logic [SHIFT_W-1:0] timing_ki_shift,
-    input  logic timing_clear_int,
-    input  logic timing_cold_start,
-    input  logic timing_role_master,
-    input  logic timing_freeze,
+    input logic clk,
+    input logic rst_n,
+    input logic dsp_rst_n,
+    input logic sample_valid,
+    input logic signed [X_W-1:0] sample_data,
+    input logic err_valid,
+    input sym_t err_decision,
+    input logic signed [Z_W-1:0] err_slicer_in,
+    input logic signed [ERR_W-1:0] err_error,
+    input loop_mode_e timing_mode,
+    input logic [SHIFT_W-1:0] timing_kp_shift,
+    input logic [SHIFT_W-1:0] timing_ki_shift,
+    input logic timing_clear_int,
+    input logic timing_cold_start,
+    input logic timing_role_master,
+    input logic timing_freeze,
     output logic [PI_W-1:0] timing_pi_code,
     output logic signed [FREQ_W-1:0] timing_freq,
     output logic timing_search_done,
     output logic timing_slip_fwd,
     output logic timing_slip_bwd,
     output logic timing_sat_event,
-    input  tr_cfg_t cfg_tr,
-    input  ffe_cfg_t cfg_ffe
+    input tr_cfg_t cfg_tr,
+    input ffe_cfg_t cfg_ffe
 );
 
   dfy_sample_if sample_bus ();
