@@ -12,6 +12,11 @@ module dfy_gls_tb;
 
   always #7.5 clk = ~clk;
 
+  // Random bits for the widest input bundle
+  function automatic logic [1023:0] noise();
+    for (int word = 0; word < 32; word++) noise[32*word+:32] = $urandom;
+  endfunction
+
 `ifdef DFY_GLS_FRONTEND
   logic [ADC_W-1:0] adc_data;
   logic signed [SAMPLE_W-1:0] echo_estimate;
@@ -61,56 +66,73 @@ module dfy_gls_tb;
   logic timing_slip_bwd;
   logic [$bits(fe_cfg_t)-1:0] cfg_fe;
   logic [$bits(dfe_cfg_t)-1:0] cfg_dfe;
+  logic [$bits(ec_cfg_t)-1:0] cfg_ec;
   wire cfg_adc_clip;
 
   task automatic drive_inputs(input bit random);
-    adc_data <= random ? {$urandom, $urandom} : '0;
-    echo_estimate <= random ? {$urandom, $urandom} : '0;
-    err_valid <= random ? {$urandom, $urandom} : '0;
-    err_decision <= random ? {$urandom, $urandom} : '0;
-    err_slicer_in <= random ? {$urandom, $urandom} : '0;
-    err_error <= random ? {$urandom, $urandom} : '0;
-    agc_loop_mode <= random ? {$urandom, $urandom} : '0;
-    agc_loop_shift <= random ? {$urandom, $urandom} : '0;
-    agc_loop_restart <= random ? {$urandom, $urandom} : '0;
-    agc_loop_freeze <= random ? {$urandom, $urandom} : '0;
-    agc_loop_force_valid <= random ? {$urandom, $urandom} : '0;
-    agc_loop_force_index <= random ? {$urandom, $urandom} : '0;
-    agc_loop_force_data <= random ? {$urandom, $urandom} : '0;
-    agc_loop_snap_req <= random ? {$urandom, $urandom} : '0;
-    agc_loop_read_index <= random ? {$urandom, $urandom} : '0;
-    bw_loop_mode <= random ? {$urandom, $urandom} : '0;
-    bw_loop_shift <= random ? {$urandom, $urandom} : '0;
-    bw_loop_restart <= random ? {$urandom, $urandom} : '0;
-    bw_loop_freeze <= random ? {$urandom, $urandom} : '0;
-    bw_loop_force_valid <= random ? {$urandom, $urandom} : '0;
-    bw_loop_force_index <= random ? {$urandom, $urandom} : '0;
-    bw_loop_force_data <= random ? {$urandom, $urandom} : '0;
-    bw_loop_snap_req <= random ? {$urandom, $urandom} : '0;
-    bw_loop_read_index <= random ? {$urandom, $urandom} : '0;
-    ofs_loop_mode <= random ? {$urandom, $urandom} : '0;
-    ofs_loop_shift <= random ? {$urandom, $urandom} : '0;
-    ofs_loop_restart <= random ? {$urandom, $urandom} : '0;
-    ofs_loop_freeze <= random ? {$urandom, $urandom} : '0;
-    ofs_loop_force_valid <= random ? {$urandom, $urandom} : '0;
-    ofs_loop_force_index <= random ? {$urandom, $urandom} : '0;
-    ofs_loop_force_data <= random ? {$urandom, $urandom} : '0;
-    ofs_loop_snap_req <= random ? {$urandom, $urandom} : '0;
-    ofs_loop_read_index <= random ? {$urandom, $urandom} : '0;
-    timing_role_master <= random ? {$urandom, $urandom} : '0;
-    timing_slip_fwd <= random ? {$urandom, $urandom} : '0;
-    timing_slip_bwd <= random ? {$urandom, $urandom} : '0;
-    cfg_fe <= random ? {$urandom, $urandom} : '0;
-    cfg_dfe <= random ? {$urandom, $urandom} : '0;
+    {
+      adc_data,
+      echo_estimate,
+      err_valid,
+      err_decision,
+      err_slicer_in,
+      err_error,
+      agc_loop_mode,
+      agc_loop_shift,
+      agc_loop_restart,
+      agc_loop_freeze,
+      agc_loop_force_valid,
+      agc_loop_force_index,
+      agc_loop_force_data,
+      agc_loop_snap_req,
+      agc_loop_read_index,
+      bw_loop_mode,
+      bw_loop_shift,
+      bw_loop_restart,
+      bw_loop_freeze,
+      bw_loop_force_valid,
+      bw_loop_force_index,
+      bw_loop_force_data,
+      bw_loop_snap_req,
+      bw_loop_read_index,
+      ofs_loop_mode,
+      ofs_loop_shift,
+      ofs_loop_restart,
+      ofs_loop_freeze,
+      ofs_loop_force_valid,
+      ofs_loop_force_index,
+      ofs_loop_force_data,
+      ofs_loop_snap_req,
+      ofs_loop_read_index,
+      timing_role_master,
+      timing_slip_fwd,
+      timing_slip_bwd,
+      cfg_fe,
+      cfg_dfe,
+      cfg_ec
+    } <= random ? noise() : '0;
   endtask
 
   wire [$bits(
-{sample_valid, cfg_adc_clip, agc_loop_sat_event, bw_loop_sat_event, ofs_loop_sat_event}
+{
+      sample_valid,
+      agc_loop_sat_event,
+      bw_loop_sat_event,
+      ofs_loop_sat_event,
+      cfg_adc_clip
+    }
 )-1:0] control = {
-    sample_valid, cfg_adc_clip, agc_loop_sat_event, bw_loop_sat_event, ofs_loop_sat_event
+    sample_valid, agc_loop_sat_event, bw_loop_sat_event, ofs_loop_sat_event, cfg_adc_clip
   };
   wire [$bits(
-{echo_residual, sample_data, sample_bw_slicer, agc_loop_read_data, bw_loop_read_data, ofs_loop_read_data}
+{
+      echo_residual,
+      sample_data,
+      sample_bw_slicer,
+      agc_loop_read_data,
+      bw_loop_read_data,
+      ofs_loop_read_data
+    }
 )-1:0] data = {
     echo_residual,
     sample_data,
@@ -120,59 +142,7 @@ module dfy_gls_tb;
     ofs_loop_read_data
   };
 
-  dfy_pnr_frontend u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .adc_data(adc_data),
-      .echo_estimate(echo_estimate),
-      .echo_residual(echo_residual),
-      .sample_valid(sample_valid),
-      .sample_data(sample_data),
-      .sample_bw_slicer(sample_bw_slicer),
-      .err_valid(err_valid),
-      .err_decision(err_decision),
-      .err_slicer_in(err_slicer_in),
-      .err_error(err_error),
-      .agc_loop_mode(agc_loop_mode),
-      .agc_loop_shift(agc_loop_shift),
-      .agc_loop_restart(agc_loop_restart),
-      .agc_loop_freeze(agc_loop_freeze),
-      .agc_loop_force_valid(agc_loop_force_valid),
-      .agc_loop_force_index(agc_loop_force_index),
-      .agc_loop_force_data(agc_loop_force_data),
-      .agc_loop_snap_req(agc_loop_snap_req),
-      .agc_loop_read_index(agc_loop_read_index),
-      .agc_loop_read_data(agc_loop_read_data),
-      .agc_loop_sat_event(agc_loop_sat_event),
-      .bw_loop_mode(bw_loop_mode),
-      .bw_loop_shift(bw_loop_shift),
-      .bw_loop_restart(bw_loop_restart),
-      .bw_loop_freeze(bw_loop_freeze),
-      .bw_loop_force_valid(bw_loop_force_valid),
-      .bw_loop_force_index(bw_loop_force_index),
-      .bw_loop_force_data(bw_loop_force_data),
-      .bw_loop_snap_req(bw_loop_snap_req),
-      .bw_loop_read_index(bw_loop_read_index),
-      .bw_loop_read_data(bw_loop_read_data),
-      .bw_loop_sat_event(bw_loop_sat_event),
-      .ofs_loop_mode(ofs_loop_mode),
-      .ofs_loop_shift(ofs_loop_shift),
-      .ofs_loop_restart(ofs_loop_restart),
-      .ofs_loop_freeze(ofs_loop_freeze),
-      .ofs_loop_force_valid(ofs_loop_force_valid),
-      .ofs_loop_force_index(ofs_loop_force_index),
-      .ofs_loop_force_data(ofs_loop_force_data),
-      .ofs_loop_snap_req(ofs_loop_snap_req),
-      .ofs_loop_read_index(ofs_loop_read_index),
-      .ofs_loop_read_data(ofs_loop_read_data),
-      .ofs_loop_sat_event(ofs_loop_sat_event),
-      .timing_role_master(timing_role_master),
-      .timing_slip_fwd(timing_slip_fwd),
-      .timing_slip_bwd(timing_slip_bwd),
-      .cfg_fe(cfg_fe),
-      .cfg_dfe(cfg_dfe),
-      .cfg_adc_clip(cfg_adc_clip)
-  );
+  dfy_pnr_frontend u_dut (.*);
 
 `elsif DFY_GLS_ECHO_CANCELLER
   logic [$bits(sym_t)-1:0] tx_symbol;
@@ -202,61 +172,83 @@ module dfy_gls_tb;
   wire cfg_tx_illegal;
 
   task automatic drive_inputs(input bit random);
-    tx_symbol <= random ? {$urandom, $urandom} : '0;
-    echo_residual <= random ? {$urandom, $urandom} : '0;
-    err_valid <= random ? {$urandom, $urandom} : '0;
-    err_decision <= random ? {$urandom, $urandom} : '0;
-    err_slicer_in <= random ? {$urandom, $urandom} : '0;
-    err_error <= random ? {$urandom, $urandom} : '0;
-    loop_mode <= random ? {$urandom, $urandom} : '0;
-    loop_shift <= random ? {$urandom, $urandom} : '0;
-    loop_restart <= random ? {$urandom, $urandom} : '0;
-    loop_freeze <= random ? {$urandom, $urandom} : '0;
-    loop_force_valid <= random ? {$urandom, $urandom} : '0;
-    loop_force_index <= random ? {$urandom, $urandom} : '0;
-    loop_force_data <= random ? {$urandom, $urandom} : '0;
-    loop_snap_req <= random ? {$urandom, $urandom} : '0;
-    loop_read_index <= random ? {$urandom, $urandom} : '0;
-    timing_role_master <= random ? {$urandom, $urandom} : '0;
-    timing_slip_fwd <= random ? {$urandom, $urandom} : '0;
-    timing_slip_bwd <= random ? {$urandom, $urandom} : '0;
-    cfg_ec <= random ? {$urandom, $urandom} : '0;
-    cfg_ffe <= random ? {$urandom, $urandom} : '0;
-    cfg_tx_active <= random ? {$urandom, $urandom} : '0;
+    {
+      tx_symbol,
+      echo_residual,
+      err_valid,
+      err_decision,
+      err_slicer_in,
+      err_error,
+      loop_mode,
+      loop_shift,
+      loop_restart,
+      loop_freeze,
+      loop_force_valid,
+      loop_force_index,
+      loop_force_data,
+      loop_snap_req,
+      loop_read_index,
+      timing_role_master,
+      timing_slip_fwd,
+      timing_slip_bwd,
+      cfg_ec,
+      cfg_ffe,
+      cfg_tx_active
+    } <= random ? noise() : '0;
   endtask
 
-  wire [$bits({cfg_tx_illegal, loop_sat_event})-1:0] control = {cfg_tx_illegal, loop_sat_event};
+  wire [$bits({loop_sat_event, cfg_tx_illegal})-1:0] control = {loop_sat_event, cfg_tx_illegal};
   wire [ $bits({echo_estimate, loop_read_data})-1:0] data = {echo_estimate, loop_read_data};
 
-  dfy_pnr_echo_canceller u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .tx_symbol(tx_symbol),
-      .echo_estimate(echo_estimate),
-      .echo_residual(echo_residual),
-      .err_valid(err_valid),
-      .err_decision(err_decision),
-      .err_slicer_in(err_slicer_in),
-      .err_error(err_error),
-      .loop_mode(loop_mode),
-      .loop_shift(loop_shift),
-      .loop_restart(loop_restart),
-      .loop_freeze(loop_freeze),
-      .loop_force_valid(loop_force_valid),
-      .loop_force_index(loop_force_index),
-      .loop_force_data(loop_force_data),
-      .loop_snap_req(loop_snap_req),
-      .loop_read_index(loop_read_index),
-      .loop_read_data(loop_read_data),
-      .loop_sat_event(loop_sat_event),
-      .timing_role_master(timing_role_master),
-      .timing_slip_fwd(timing_slip_fwd),
-      .timing_slip_bwd(timing_slip_bwd),
-      .cfg_ec(cfg_ec),
-      .cfg_ffe(cfg_ffe),
-      .cfg_tx_active(cfg_tx_active),
-      .cfg_tx_illegal(cfg_tx_illegal)
-  );
+  dfy_pnr_echo_canceller u_dut (.*);
+
+`elsif DFY_GLS_FFE
+  logic sample_valid;
+  logic signed [X_W-1:0] sample_data;
+  wire eq_valid;
+  wire signed [Z_W-1:0] eq_data;
+  logic err_valid;
+  logic [$bits(sym_t)-1:0] err_decision;
+  logic signed [Z_W-1:0] err_slicer_in;
+  logic signed [ERR_W-1:0] err_error;
+  logic [$bits(loop_mode_e)-1:0] loop_mode;
+  logic [SHIFT_W-1:0] loop_shift;
+  logic loop_restart;
+  logic loop_freeze;
+  logic loop_force_valid;
+  logic [COEF_IDX_W-1:0] loop_force_index;
+  logic [WORD_W-1:0] loop_force_data;
+  logic loop_snap_req;
+  logic [COEF_IDX_W-1:0] loop_read_index;
+  wire [WORD_W-1:0] loop_read_data;
+  wire loop_sat_event;
+  logic [$bits(ffe_cfg_t)-1:0] cfg_ffe;
+
+  task automatic drive_inputs(input bit random);
+    {
+      sample_valid,
+      sample_data,
+      err_valid,
+      err_decision,
+      err_slicer_in,
+      err_error,
+      loop_mode,
+      loop_shift,
+      loop_restart,
+      loop_freeze,
+      loop_force_valid,
+      loop_force_index,
+      loop_force_data,
+      loop_snap_req,
+      loop_read_index,
+      cfg_ffe
+    } <= random ? noise() : '0;
+  endtask
+
+  wire [$bits({eq_valid, loop_sat_event})-1:0] control = {eq_valid, loop_sat_event};
+  wire [ $bits({eq_data, loop_read_data})-1:0] data = {eq_data, loop_read_data};
+
+  dfy_pnr_ffe u_dut (.*);
 
 `elsif DFY_GLS_DFE_SLICER
   logic eq_valid;
@@ -281,23 +273,30 @@ module dfy_gls_tb;
   wire cfg_large_err;
 
   task automatic drive_inputs(input bit random);
-    eq_valid <= random ? {$urandom, $urandom} : '0;
-    eq_data <= random ? {$urandom, $urandom} : '0;
-    sample_bw_slicer <= random ? {$urandom, $urandom} : '0;
-    loop_mode <= random ? {$urandom, $urandom} : '0;
-    loop_shift <= random ? {$urandom, $urandom} : '0;
-    loop_restart <= random ? {$urandom, $urandom} : '0;
-    loop_freeze <= random ? {$urandom, $urandom} : '0;
-    loop_force_valid <= random ? {$urandom, $urandom} : '0;
-    loop_force_index <= random ? {$urandom, $urandom} : '0;
-    loop_force_data <= random ? {$urandom, $urandom} : '0;
-    loop_snap_req <= random ? {$urandom, $urandom} : '0;
-    loop_read_index <= random ? {$urandom, $urandom} : '0;
-    cfg_dfe <= random ? {$urandom, $urandom} : '0;
+    {
+      eq_valid,
+      eq_data,
+      sample_bw_slicer,
+      loop_mode,
+      loop_shift,
+      loop_restart,
+      loop_freeze,
+      loop_force_valid,
+      loop_force_index,
+      loop_force_data,
+      loop_snap_req,
+      loop_read_index,
+      cfg_dfe
+    } <= random ? noise() : '0;
   endtask
 
   wire [$bits(
-{err_valid, err_decision, loop_sat_event, cfg_large_err}
+{
+      err_valid,
+      err_decision,
+      loop_sat_event,
+      cfg_large_err
+    }
 )-1:0] control = {
     err_valid, err_decision, loop_sat_event, cfg_large_err
   };
@@ -307,30 +306,7 @@ module dfy_gls_tb;
     err_slicer_in, err_error, loop_read_data
   };
 
-  dfy_pnr_dfe_slicer u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .eq_valid(eq_valid),
-      .eq_data(eq_data),
-      .sample_bw_slicer(sample_bw_slicer),
-      .err_valid(err_valid),
-      .err_decision(err_decision),
-      .err_slicer_in(err_slicer_in),
-      .err_error(err_error),
-      .loop_mode(loop_mode),
-      .loop_shift(loop_shift),
-      .loop_restart(loop_restart),
-      .loop_freeze(loop_freeze),
-      .loop_force_valid(loop_force_valid),
-      .loop_force_index(loop_force_index),
-      .loop_force_data(loop_force_data),
-      .loop_snap_req(loop_snap_req),
-      .loop_read_index(loop_read_index),
-      .loop_read_data(loop_read_data),
-      .loop_sat_event(loop_sat_event),
-      .cfg_dfe(cfg_dfe),
-      .cfg_large_err(cfg_large_err)
-  );
+  dfy_pnr_dfe_slicer u_dut (.*);
 
 `elsif DFY_GLS_TIMING_RECOVERY
   wire dsp_rst_n = rst_n;
@@ -357,57 +333,410 @@ module dfy_gls_tb;
   logic [$bits(ffe_cfg_t)-1:0] cfg_ffe;
 
   task automatic drive_inputs(input bit random);
-    sample_valid <= random ? {$urandom, $urandom} : '0;
-    sample_data <= random ? {$urandom, $urandom} : '0;
-    err_valid <= random ? {$urandom, $urandom} : '0;
-    err_decision <= random ? {$urandom, $urandom} : '0;
-    err_slicer_in <= random ? {$urandom, $urandom} : '0;
-    err_error <= random ? {$urandom, $urandom} : '0;
-    timing_mode <= random ? {$urandom, $urandom} : '0;
-    timing_kp_shift <= random ? {$urandom, $urandom} : '0;
-    timing_ki_shift <= random ? {$urandom, $urandom} : '0;
-    timing_clear_int <= random ? {$urandom, $urandom} : '0;
-    timing_cold_start <= random ? {$urandom, $urandom} : '0;
-    timing_role_master <= random ? {$urandom, $urandom} : '0;
-    timing_freeze <= random ? {$urandom, $urandom} : '0;
-    cfg_tr <= random ? {$urandom, $urandom} : '0;
-    cfg_ffe <= random ? {$urandom, $urandom} : '0;
+    {
+      sample_valid,
+      sample_data,
+      err_valid,
+      err_decision,
+      err_slicer_in,
+      err_error,
+      timing_mode,
+      timing_kp_shift,
+      timing_ki_shift,
+      timing_clear_int,
+      timing_cold_start,
+      timing_role_master,
+      timing_freeze,
+      cfg_tr,
+      cfg_ffe
+    } <= random ? noise() : '0;
   endtask
 
   wire [$bits(
-{timing_pi_code, timing_search_done, timing_slip_fwd, timing_slip_bwd, timing_sat_event}
+{
+      timing_pi_code,
+      timing_search_done,
+      timing_slip_fwd,
+      timing_slip_bwd,
+      timing_sat_event
+    }
 )-1:0] control = {
     timing_pi_code, timing_search_done, timing_slip_fwd, timing_slip_bwd, timing_sat_event
   };
   wire [$bits({timing_freq})-1:0] data = {timing_freq};
 
-  dfy_pnr_timing_recovery u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .dsp_rst_n(dsp_rst_n),
-      .sample_valid(sample_valid),
-      .sample_data(sample_data),
-      .err_valid(err_valid),
-      .err_decision(err_decision),
-      .err_slicer_in(err_slicer_in),
-      .err_error(err_error),
-      .timing_mode(timing_mode),
-      .timing_kp_shift(timing_kp_shift),
-      .timing_ki_shift(timing_ki_shift),
-      .timing_clear_int(timing_clear_int),
-      .timing_cold_start(timing_cold_start),
-      .timing_role_master(timing_role_master),
-      .timing_freeze(timing_freeze),
-      .timing_pi_code(timing_pi_code),
-      .timing_freq(timing_freq),
-      .timing_search_done(timing_search_done),
-      .timing_slip_fwd(timing_slip_fwd),
-      .timing_slip_bwd(timing_slip_bwd),
-      .timing_sat_event(timing_sat_event),
-      .cfg_tr(cfg_tr),
-      .cfg_ffe(cfg_ffe)
-  );
+  dfy_pnr_timing_recovery u_dut (.*);
 
+`elsif DFY_GLS_SEQUENCER
+  logic role_master;
+  logic [$bits(sym_t)-1:0] tx_symbol;
+  logic err_valid;
+  logic [$bits(sym_t)-1:0] err_decision;
+  logic signed [Z_W-1:0] err_slicer_in;
+  logic signed [ERR_W-1:0] err_error;
+  logic signed [SAMPLE_W-1:0] echo_estimate;
+  logic signed [SAMPLE_W-1:0] echo_residual;
+  logic sample_valid;
+  logic signed [X_W-1:0] sample_data;
+  logic signed [Z_W-1:0] sample_bw_slicer;
+  wire [$bits(loop_mode_e)-1:0] ec_loop_mode;
+  wire [SHIFT_W-1:0] ec_loop_shift;
+  wire ec_loop_restart;
+  logic ec_loop_freeze;
+  wire [$bits(loop_mode_e)-1:0] ffe_loop_mode;
+  wire [SHIFT_W-1:0] ffe_loop_shift;
+  wire ffe_loop_restart;
+  logic ffe_loop_freeze;
+  wire [$bits(loop_mode_e)-1:0] dfe_loop_mode;
+  wire [SHIFT_W-1:0] dfe_loop_shift;
+  wire dfe_loop_restart;
+  logic dfe_loop_freeze;
+  wire [$bits(loop_mode_e)-1:0] agc_loop_mode;
+  wire [SHIFT_W-1:0] agc_loop_shift;
+  wire agc_loop_restart;
+  logic agc_loop_freeze;
+  wire [$bits(loop_mode_e)-1:0] bw_loop_mode;
+  wire [SHIFT_W-1:0] bw_loop_shift;
+  wire bw_loop_restart;
+  logic bw_loop_freeze;
+  wire [$bits(loop_mode_e)-1:0] ofs_loop_mode;
+  wire [SHIFT_W-1:0] ofs_loop_shift;
+  wire ofs_loop_restart;
+  logic ofs_loop_freeze;
+  wire [$bits(loop_mode_e)-1:0] timing_mode;
+  wire [SHIFT_W-1:0] timing_kp_shift;
+  wire [SHIFT_W-1:0] timing_ki_shift;
+  wire timing_clear_int;
+  wire timing_cold_start;
+  wire timing_role_master;
+  logic timing_search_done;
+  logic timing_slip_fwd;
+  logic timing_slip_bwd;
+  logic [$bits(ctrl_t)-1:0] cfg_ctrl;
+  logic [$bits(manual_cfg_t)-1:0] cfg_manual;
+  logic [$bits(seq_cfg_t)-1:0] cfg_seq;
+  logic [$bits(ffe_cfg_t)-1:0] cfg_ffe;
+  wire [$bits(seq_status_t)-1:0] cfg_status;
+  wire cfg_tx_active;
+  wire [$bits(sym_t)-1:0] rx_symbol;
+  wire rx_valid;
+  wire link_ok;
+
+  task automatic drive_inputs(input bit random);
+    {
+      role_master,
+      tx_symbol,
+      err_valid,
+      err_decision,
+      err_slicer_in,
+      err_error,
+      echo_estimate,
+      echo_residual,
+      sample_valid,
+      sample_data,
+      sample_bw_slicer,
+      ec_loop_freeze,
+      ffe_loop_freeze,
+      dfe_loop_freeze,
+      agc_loop_freeze,
+      bw_loop_freeze,
+      ofs_loop_freeze,
+      timing_search_done,
+      timing_slip_fwd,
+      timing_slip_bwd,
+      cfg_ctrl,
+      cfg_manual,
+      cfg_seq,
+      cfg_ffe
+    } <= random ? noise() : '0;
+  endtask
+
+  wire [$bits(
+{
+      ec_loop_mode,
+      ec_loop_shift,
+      ec_loop_restart,
+      ffe_loop_mode,
+      ffe_loop_shift,
+      ffe_loop_restart,
+      dfe_loop_mode,
+      dfe_loop_shift,
+      dfe_loop_restart,
+      agc_loop_mode,
+      agc_loop_shift,
+      agc_loop_restart,
+      bw_loop_mode,
+      bw_loop_shift,
+      bw_loop_restart,
+      ofs_loop_mode,
+      ofs_loop_shift,
+      ofs_loop_restart,
+      timing_mode,
+      timing_kp_shift,
+      timing_ki_shift,
+      timing_clear_int,
+      timing_cold_start,
+      timing_role_master,
+      cfg_status,
+      cfg_tx_active,
+      rx_symbol,
+      rx_valid,
+      link_ok
+    }
+)-1:0] control = {
+    ec_loop_mode,
+    ec_loop_shift,
+    ec_loop_restart,
+    ffe_loop_mode,
+    ffe_loop_shift,
+    ffe_loop_restart,
+    dfe_loop_mode,
+    dfe_loop_shift,
+    dfe_loop_restart,
+    agc_loop_mode,
+    agc_loop_shift,
+    agc_loop_restart,
+    bw_loop_mode,
+    bw_loop_shift,
+    bw_loop_restart,
+    ofs_loop_mode,
+    ofs_loop_shift,
+    ofs_loop_restart,
+    timing_mode,
+    timing_kp_shift,
+    timing_ki_shift,
+    timing_clear_int,
+    timing_cold_start,
+    timing_role_master,
+    cfg_status,
+    cfg_tx_active,
+    rx_symbol,
+    rx_valid,
+    link_ok
+  };
+  wire data = 1'b0;
+
+  dfy_pnr_sequencer u_dut (.*);
+
+`elsif DFY_GLS_APB_REGS
+  logic [APB_ADDR_W-1:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_DATA_W-1:0] pwdata;
+  wire [APB_DATA_W-1:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire irq;
+  wire dsp_rst_n;
+  wire ec_loop_freeze;
+  wire ec_loop_force_valid;
+  wire [COEF_IDX_W-1:0] ec_loop_force_index;
+  wire [WORD_W-1:0] ec_loop_force_data;
+  wire ec_loop_snap_req;
+  wire [COEF_IDX_W-1:0] ec_loop_read_index;
+  logic [WORD_W-1:0] ec_loop_read_data;
+  logic ec_loop_sat_event;
+  wire ffe_loop_freeze;
+  wire ffe_loop_force_valid;
+  wire [COEF_IDX_W-1:0] ffe_loop_force_index;
+  wire [WORD_W-1:0] ffe_loop_force_data;
+  wire ffe_loop_snap_req;
+  wire [COEF_IDX_W-1:0] ffe_loop_read_index;
+  logic [WORD_W-1:0] ffe_loop_read_data;
+  logic ffe_loop_sat_event;
+  wire dfe_loop_freeze;
+  wire dfe_loop_force_valid;
+  wire [COEF_IDX_W-1:0] dfe_loop_force_index;
+  wire [WORD_W-1:0] dfe_loop_force_data;
+  wire dfe_loop_snap_req;
+  wire [COEF_IDX_W-1:0] dfe_loop_read_index;
+  logic [WORD_W-1:0] dfe_loop_read_data;
+  logic dfe_loop_sat_event;
+  wire agc_loop_freeze;
+  wire agc_loop_force_valid;
+  wire [COEF_IDX_W-1:0] agc_loop_force_index;
+  wire [WORD_W-1:0] agc_loop_force_data;
+  wire agc_loop_snap_req;
+  wire [COEF_IDX_W-1:0] agc_loop_read_index;
+  logic [WORD_W-1:0] agc_loop_read_data;
+  logic agc_loop_sat_event;
+  wire bw_loop_freeze;
+  wire bw_loop_force_valid;
+  wire [COEF_IDX_W-1:0] bw_loop_force_index;
+  wire [WORD_W-1:0] bw_loop_force_data;
+  wire bw_loop_snap_req;
+  wire [COEF_IDX_W-1:0] bw_loop_read_index;
+  logic [WORD_W-1:0] bw_loop_read_data;
+  logic bw_loop_sat_event;
+  wire ofs_loop_freeze;
+  wire ofs_loop_force_valid;
+  wire [COEF_IDX_W-1:0] ofs_loop_force_index;
+  wire [WORD_W-1:0] ofs_loop_force_data;
+  wire ofs_loop_snap_req;
+  wire [COEF_IDX_W-1:0] ofs_loop_read_index;
+  logic [WORD_W-1:0] ofs_loop_read_data;
+  logic ofs_loop_sat_event;
+  wire timing_freeze;
+  logic [PI_W-1:0] timing_pi_code;
+  logic signed [FREQ_W-1:0] timing_freq;
+  logic timing_slip_fwd;
+  logic timing_slip_bwd;
+  logic timing_sat_event;
+  logic timing_role_master;
+  wire [$bits(ctrl_t)-1:0] cfg_ctrl;
+  wire [$bits(manual_cfg_t)-1:0] cfg_manual;
+  wire [$bits(ec_cfg_t)-1:0] cfg_ec;
+  wire [$bits(ffe_cfg_t)-1:0] cfg_ffe;
+  wire [$bits(dfe_cfg_t)-1:0] cfg_dfe;
+  wire [$bits(fe_cfg_t)-1:0] cfg_fe;
+  wire [$bits(tr_cfg_t)-1:0] cfg_tr;
+  wire [$bits(seq_cfg_t)-1:0] cfg_seq;
+  logic [$bits(seq_status_t)-1:0] cfg_status;
+  logic cfg_adc_clip;
+  logic cfg_tx_illegal;
+  logic cfg_large_err;
+
+  task automatic drive_inputs(input bit random);
+    {
+      paddr,
+      psel,
+      penable,
+      pwrite,
+      pwdata,
+      ec_loop_read_data,
+      ec_loop_sat_event,
+      ffe_loop_read_data,
+      ffe_loop_sat_event,
+      dfe_loop_read_data,
+      dfe_loop_sat_event,
+      agc_loop_read_data,
+      agc_loop_sat_event,
+      bw_loop_read_data,
+      bw_loop_sat_event,
+      ofs_loop_read_data,
+      ofs_loop_sat_event,
+      timing_pi_code,
+      timing_freq,
+      timing_slip_fwd,
+      timing_slip_bwd,
+      timing_sat_event,
+      timing_role_master,
+      cfg_status,
+      cfg_adc_clip,
+      cfg_tx_illegal,
+      cfg_large_err
+    } <= random ? noise() : '0;
+  endtask
+
+  wire [$bits(
+{
+      prdata,
+      pready,
+      pslverr,
+      irq,
+      dsp_rst_n,
+      ec_loop_freeze,
+      ec_loop_force_valid,
+      ec_loop_force_index,
+      ec_loop_force_data,
+      ec_loop_snap_req,
+      ec_loop_read_index,
+      ffe_loop_freeze,
+      ffe_loop_force_valid,
+      ffe_loop_force_index,
+      ffe_loop_force_data,
+      ffe_loop_snap_req,
+      ffe_loop_read_index,
+      dfe_loop_freeze,
+      dfe_loop_force_valid,
+      dfe_loop_force_index,
+      dfe_loop_force_data,
+      dfe_loop_snap_req,
+      dfe_loop_read_index,
+      agc_loop_freeze,
+      agc_loop_force_valid,
+      agc_loop_force_index,
+      agc_loop_force_data,
+      agc_loop_snap_req,
+      agc_loop_read_index,
+      bw_loop_freeze,
+      bw_loop_force_valid,
+      bw_loop_force_index,
+      bw_loop_force_data,
+      bw_loop_snap_req,
+      bw_loop_read_index,
+      ofs_loop_freeze,
+      ofs_loop_force_valid,
+      ofs_loop_force_index,
+      ofs_loop_force_data,
+      ofs_loop_snap_req,
+      ofs_loop_read_index,
+      timing_freeze,
+      cfg_ctrl,
+      cfg_manual,
+      cfg_ec,
+      cfg_ffe,
+      cfg_dfe,
+      cfg_fe,
+      cfg_tr,
+      cfg_seq
+    }
+)-1:0] control = {
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    dsp_rst_n,
+    ec_loop_freeze,
+    ec_loop_force_valid,
+    ec_loop_force_index,
+    ec_loop_force_data,
+    ec_loop_snap_req,
+    ec_loop_read_index,
+    ffe_loop_freeze,
+    ffe_loop_force_valid,
+    ffe_loop_force_index,
+    ffe_loop_force_data,
+    ffe_loop_snap_req,
+    ffe_loop_read_index,
+    dfe_loop_freeze,
+    dfe_loop_force_valid,
+    dfe_loop_force_index,
+    dfe_loop_force_data,
+    dfe_loop_snap_req,
+    dfe_loop_read_index,
+    agc_loop_freeze,
+    agc_loop_force_valid,
+    agc_loop_force_index,
+    agc_loop_force_data,
+    agc_loop_snap_req,
+    agc_loop_read_index,
+    bw_loop_freeze,
+    bw_loop_force_valid,
+    bw_loop_force_index,
+    bw_loop_force_data,
+    bw_loop_snap_req,
+    bw_loop_read_index,
+    ofs_loop_freeze,
+    ofs_loop_force_valid,
+    ofs_loop_force_index,
+    ofs_loop_force_data,
+    ofs_loop_snap_req,
+    ofs_loop_read_index,
+    timing_freeze,
+    cfg_ctrl,
+    cfg_manual,
+    cfg_ec,
+    cfg_ffe,
+    cfg_dfe,
+    cfg_fe,
+    cfg_tr,
+    cfg_seq
+  };
+  wire data = 1'b0;
+
+  dfy_pnr_apb_regs u_dut (.*);
 `elsif DFY_GLS_TOP
   logic role_master;
   logic [ADC_W-1:0] adc_data;
