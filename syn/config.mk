@@ -21,7 +21,9 @@ export VERILOG_FILES += $(wildcard $(DFY_ROOT)/syn/dfy_pnr_*_ports.sv) \
   $(DFY_ROOT)/syn/dfy_pnr_$(DFY_UNIT).sv
 endif
 
-# The whole echo canceller is 67k cells. Four taps keep every tap path and the whole tail section.
+# The whole echo canceller is 66k cells. Four taps keep the full logic of a tap (chain stage and
+# coefficient bank), the whole tail section and the slip correction at the output. The FFE is laid
+# out whole, at 31.6k cells in this flow's synthesis.
 ifeq ($(DFY_UNIT),echo_canceller)
 export VERILOG_TOP_PARAMS = TAPS 4
 endif
@@ -33,6 +35,15 @@ export ABC_CLOCK_PERIOD_IN_PS = 14880
 export CORNERS = slow fast
 
 export CORE_UTILIZATION = 40
+# The sequencer (1,283 port bits) and the register bank (1,892) would get about one pin per
+# micrometre of die edge at 40 %, too dense for the router to reach. We lower their utilization
+# so that each port bit gets about 2 um of edge.
+ifeq ($(DFY_UNIT),sequencer)
+export CORE_UTILIZATION = 20
+endif
+ifeq ($(DFY_UNIT),apb_regs)
+export CORE_UTILIZATION = 15
+endif
 export PLACE_DENSITY = 0.50
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
