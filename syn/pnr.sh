@@ -90,4 +90,4 @@ if [[ ${#failed[@]} -gt 0 ]]; then
   echo "pnr: failed: $(tr ' ' '\n' <<<"${failed[*]}" | sort -u | tr '\n' ' ')"
   exit 1
 fi
-echo "pnr: every unit routed and signed off"
+echo "pnr: every unit asked for routed and signed off"
