@@ -51,6 +51,8 @@ module dfy_ffe_adapt
   logic leak_tick;
   logic leak_now;
   logic [LEAK_CNT_W-1:0] leak_count_q;
+  logic [SHIFT_W-1:0] leak_shift_q;
+  logic [LEAK_CNT_W-1:0] leak_interval_q;
   logic signed [FFE_ACC_W-1:0] main_acc;
 
   logic signed [FFE_ACC_W-1:0] acc_q[TAPS];
@@ -135,9 +137,21 @@ module dfy_ffe_adapt
 
   assign active = step_valid_q && (loop.mode != MODE_HOLD) && !loop.freeze;
 
+  // The leakage settings are registered here, so the update path starts at a flop and not at
+  // the register bank. A new setting takes effect one clock later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leak_shift_q <= '0;
+      leak_interval_q <= '0;
+    end else begin
+      leak_shift_q <= ffe_cfg.leak_shift;
+      leak_interval_q <= ffe_cfg.leak_interval;
+    end
+  end
+
   // leakage interval, counted in update clocks
-  assign leak_tick = active && (32'(leak_count_q) + 1 >= 32'(ffe_cfg.leak_interval));
-  assign leak_now = leak_tick && (ffe_cfg.leak_shift != '0);
+  assign leak_tick = active && (32'(leak_count_q) + 1 >= 32'(leak_interval_q));
+  assign leak_now  = leak_tick && (leak_shift_q != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -176,7 +190,7 @@ module dfy_ffe_adapt
       end
       leak[tap] = '0;
       if (leak_now) begin
-        leak[tap] = acc_q[tap] >>> ffe_cfg.leak_shift;
+        leak[tap] = acc_q[tap] >>> leak_shift_q;
       end
       sum[tap] = SUM_W'(acc_q[tap]) + SUM_W'(increment[tap]) - SUM_W'(leak[tap]);
       sum_sat[tap] = 1'b1;
