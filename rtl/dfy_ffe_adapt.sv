@@ -51,8 +51,9 @@ module dfy_ffe_adapt
   logic leak_tick;
   logic leak_now;
   logic [LEAK_CNT_W-1:0] leak_count_q;
+  logic [LEAK_CNT_W-1:0] leak_count_next;
+  logic leak_due_q;
   logic [SHIFT_W-1:0] leak_shift_q;
-  logic [LEAK_CNT_W-1:0] leak_interval_q;
   logic signed [FFE_ACC_W-1:0] main_acc;
 
   logic signed [FFE_ACC_W-1:0] acc_q[TAPS];
@@ -137,29 +138,29 @@ module dfy_ffe_adapt
 
   assign active = step_valid_q && (loop.mode != MODE_HOLD) && !loop.freeze;
 
-  // The leakage settings are registered here, so the update path starts at a flop and not at
-  // the register bank. A new setting takes effect one clock later.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      leak_shift_q <= '0;
-      leak_interval_q <= '0;
-    end else begin
-      leak_shift_q <= ffe_cfg.leak_shift;
-      leak_interval_q <= ffe_cfg.leak_interval;
+  // The leakage settings are registered, and the interval is compared with the next count a clock
+  // ahead, so the coefficient update path starts at flops. A new setting takes effect a clock later.
+  assign leak_tick = active && leak_due_q;
+  assign leak_now = leak_tick && (leak_shift_q != '0);
+
+  always_comb begin
+    leak_count_next = leak_count_q;
+    if (loop.restart || leak_tick) begin
+      leak_count_next = '0;
+    end else if (active) begin
+      leak_count_next = leak_count_q + 1'b1;
     end
   end
 
-  // leakage interval, counted in update clocks
-  assign leak_tick = active && (32'(leak_count_q) + 1 >= 32'(leak_interval_q));
-  assign leak_now  = leak_tick && (leak_shift_q != '0);
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       leak_count_q <= '0;
-    end else if (loop.restart || leak_tick) begin
-      leak_count_q <= '0;
-    end else if (active) begin
-      leak_count_q <= leak_count_q + 1'b1;
+      leak_due_q   <= 1'b0;
+      leak_shift_q <= '0;
+    end else begin
+      leak_count_q <= leak_count_next;
+      leak_due_q   <= 32'(leak_count_next) + 1 >= 32'(ffe_cfg.leak_interval);
+      leak_shift_q <= ffe_cfg.leak_shift;
     end
   end
 
