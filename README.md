@@ -131,26 +131,63 @@ No top the parameters allow comes near the 40,000 cells up to which the requirem
 because the tail section, register bank, sequencer, front end and timing recovery do not shrink with the tap
 counts. One-off Yosys runs with the `make synth` recipe gave 72,208 cells at 16 echo and 8 FFE taps, 59,290 at 8
 echo, 4 FFE and 12 DFE taps, and 49,751 at 4, 4 and 4. `make pnr` therefore lays out one unit at a time, all
-from `syn/config.mk` and `syn/constraint.sdc`: the DFE and slicer at full size, timing recovery, the front end
-and the echo canceller at 4 taps with its whole tail section. Each unit sits in a flat-port wrapper in `syn/`,
-so its interface signals become ports with the same input and output delays as the top. `make pnr
-PNR_UNITS=timing_recovery` runs one unit.
+from `syn/config.mk` and `syn/constraint.sdc`. Every unit is laid out at full size except the echo canceller,
+which is 66,458 cells whole. It is laid out at 4 taps, which keep the full logic of a tap (chain stage and
+coefficient bank), the whole tail section and the slip correction at its output. The FFE is laid out whole
+(31,611 cells in the flow's synthesis), the sequencer with its output buffer and the register bank with its
+coefficient window and counters. `make pnr PNR_UNITS=timing_recovery` runs one unit and `PNR_UNITS=top` only the
+synthesized reduced top.
+
+Each unit sits in a flat-port wrapper `dfy_pnr_<unit>` in `syn/`, so its interface signals become ports with
+the same input and output delays as the top. The wrappers connect every bus through adapters, one module per
+interface type (`dfy_pnr_loop_ports`, `dfy_pnr_err_ports` and so on). An adapter instance takes one modport of
+its bus and puts that modport's members on flat ports. In the DFE and slicer wrapper, for example,
+`dfy_pnr_loop_ports` on `loop_bus.seq` drives mode, shift and restart from the ports `loop_mode`, `loop_shift`
+and `loop_restart`, and a second instance on `loop_bus.regs` drives freeze, force and readback requests and
+returns `loop_read_data`. An adapter maps one modport rather than a whole bus because the flow's Yosys front
+end keeps the hierarchy, and there an interface port must be connected through a modport. The AGC's proof
+wrapper in `dv/mutants/flat/` uses the same adapters. The gate-level testbench cannot, because Icarus Verilog
+13 does not take interface ports, so it connects the routed netlist by port name.
+
+The flow's own synthesis maps with the same ABC recipe as `make synth`, through the flow's canonicalize step
+(`syn/synth_map.tcl`). With its own ABC scripts the flow gave about half as many cells again, and the
+difference is the ABC script alone. The figures below are for the DFE and slicer wrapper.
+
+| Synthesis of the DFE and slicer wrapper | Cells |
+|---|---|
+| `make synth` recipe: default ABC script, hierarchy kept | 11,904 |
+| Same, flattened before ABC | 11,809 |
+| Same, ABC with the flow's `abc_area.script` | 17,703 |
+| Flow as shipped: `abc_speed.script`, Kogge-Stone adders, buffering | 19,795 |
+| Flow with ripple adders (`SYNTH_OPERATIONS_ARGS`) | 18,160 |
+| Flow with `ABC_AREA=1` | 21,706 |
+| Flow with `ABC_AREA=1` and ripple adders | 17,245 |
+| Flow mapping with the `make synth` recipe (`make pnr`) | 11,806 |
+
+The liberty corner (typical or slow) and the output load given to ABC changed the count by less than 0.1 %.
+
+The sequencer and the register bank have 1,283 and 1,892 port bits. At the 40 % utilization of the other units
+that is about one pin per micrometre of die edge, so they are laid out at 20 % and 15 %, which gives each
+port bit about 2 um of edge.
 
 A routed unit passes when its extracted parasitics give no negative setup or hold slack at the slow and the fast
-corner, the router reports no DRC violation, no signal net is left without wire, and its routed netlist, run in
-Icarus from X with inputs held at zero through reset, has every control output known at the end of reset and
-every output known after 500 cycles of random inputs. The reduced top at 16 and 8 taps is synthesized by the
-same flow and its netlist runs the same check, followed by APB reads of five reset values from the register
-map and a write and readback of `IRQ_ENABLE`.
+corner, the router reports no DRC violation, no signal net is left without wire, every port but the clock has
+a separate minimum and a maximum delay in the final constraints, and its routed netlist, run in Icarus from X
+with inputs held at zero through reset, has every control output known at the end of reset and every output
+known after 500 cycles of random inputs. `syn/signoff_table.py` prints one row per unit and fails on a missing
+unit, report or figure and on a sign-off line it cannot parse. The reduced top at 16 and 8 taps is only
+synthesized by the same flow, 71,872 cells against 72,208 from the `make synth` recipe. Its netlist runs the
+same check, followed by APB reads of five reset values from the register map and a write and readback of
+`IRQ_ENABLE`. Further tests of the synthesized reduced top belong in `run_top` of `syn/pnr.sh`, where the
+netlist path is set.
 
-| Unit | Cells | Area | Setup slow, fast | Hold slow, fast | DRC, unrouted | Reset check | Make target |
-|---|---|---|---|---|---|---|---|
-| DFE and slicer (12 taps) | 21,545 | 259,521 um2, 49.6 % | +0.54 ns, worst of both | +0.21 ns, worst of both | routing | not run | `make pnr` |
-| Timing recovery | not run | | | | | | `make pnr` |
-| Front end | not run | | | | | | `make pnr` |
-| Echo canceller (4 taps) | not run | | | | | | `make pnr` |
-| Reduced top, synthesized only | 168,751 with buffers | | | | | passed, register reads as specified | `make pnr` top step, run by hand |
-
-The DFE and slicer figures are those of the global routing step, with parasitics estimated from the global
-route, because detailed routing did not finish. Iteration 0 ended with 26,152 violations, and the run was
-stopped in iteration 1 and not repeated. No unit has been signed off yet.
+| Unit | Commit | Cells | Area, utilization | Setup slow, fast | Hold slow, fast | DRC, unrouted | Reset check | Make target |
+|---|---|---|---|---|---|---|---|---|
+| DFE and slicer (12 taps) | 601bb39 | routing | | | | | | `make pnr` |
+| FFE (16 taps) | 56e9629 | routing | | | | | | `make pnr` |
+| Echo canceller (4 taps) | 56e9629 | not run | | | | | | `make pnr` |
+| Front end | 56e9629 | not run | | | | | | `make pnr` |
+| Timing recovery | 56e9629 | not run | | | | | | `make pnr` |
+| Start-up sequencer | 56e9629 | not run | | | | | | `make pnr` |
+| APB register bank | 56e9629 | not run | | | | | | `make pnr` |
+| Reduced top, synthesized only | 2038d8e | 71,872 | | | | | passed, register reads as specified | `make pnr PNR_UNITS=top` |
