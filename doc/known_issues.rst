@@ -39,18 +39,31 @@ Missed targets
   stage instead of 515), and the coefficient bank builds its operand, slip shift, clamp, restart and force as
   one AND-OR per bit (428 cells per tap instead of 486). The rest of the bank is the update adder, the 24 flops
   of each tap and the snapshot shadow with its enable multiplexers. The FFE is 31.8k cells against about 13k.
-- Layout. ``make pnr`` now lays out the units one at a time, because no top the parameters allow is near 40k
-  cells (49,751 at 4 echo, 4 FFE and 4 DFE taps). This was the second try at a layout, after an earlier one
-  of the reduced top that got through floorplan only. The DFE and slicer came first. Its detailed routing
-  ended iteration 0 with 26,152 violations, usual for a first pass, and the run was stopped in iteration 1
-  and not repeated. At global routing it had 21,545 cells, 259,521 um2 at 49.6 % utilization, +0.54 ns of setup and
-  +0.21 ns of hold slack (worst of both corners, parasitics estimated from the global route). Timing recovery,
-  the front end and the echo canceller at 4 taps were queued behind it and have not been run, and no unit has a
-  routed sign-off or routed-netlist reset check yet. On this shared machine the router's pin access alone took
-  27 minutes of the global routing step. Note also that the stock flow's synthesis gives many more cells than
-  ``make synth``: 17,607 for the DFE and slicer once its buffers are removed, against 11,666, and 168,751 with
-  buffers for the reduced top, against 72,208 from the ``make synth`` recipe. The reason has not been looked
-  into.
+- Layout. ``make pnr`` lays out the seven units one at a time (see the README), because no top the parameters
+  allow is near 40k cells. No unit had a finished sign-off when this was written. The runs below were made on
+  a shared 8-core machine with three cores each and at most two at a time.
+
+  - DFE and slicer (tree 601bb39). Detailed routing ended iteration 0 with 15,011 violations and iteration 1
+    with 8,869, and it is still running. 92 % of the iteration-0 violations are Metal2 spacing and shorts. The
+    global route used 34 % of Metal2 and Metal3 and under 2 % of Metal4 and Metal5, with no overflow, on a
+    647 um square die at 40 % utilization with 199 port bits. The violations therefore come from the crowded
+    pin-access neighbourhood on Metal2 above the Metal1 cell pins, not from the ports or the die size. The
+    earlier run, stopped in iteration 1 after 26,152 violations in iteration 0, had 17,607 cells from the
+    flow's own ABC scripts at 45 % utilization, against 11,806 cells now. After global routing the worst setup
+    slack is +0.08 ns, on the leakage path from ``cfg_dfe`` (leak shift) through a chain of fanout buffers and
+    the tap sums into the coefficient accumulators, and the worst hold slack +0.21 ns (parasitics estimated
+    from the global route).
+  - FFE. The first run gave -0.32 ns of setup slack after global routing (estimated parasitics) on the path
+    from the leakage interval in ``cfg_ffe`` through the interval compare, the leakage subtraction and the
+    clamp into the coefficient accumulators, with 2.8 ns of buffers chained by timing repair on it. It was
+    stopped and the leakage settings were registered in ``dfy_ffe_adapt``. In the second run the same path,
+    now from ``leak_count_q``, left +0.05 ns after clock-tree synthesis, with 1.8 ns of hold delay cells on
+    it, and that run was stopped too. The interval is now compared with the next count a clock ahead, so the
+    update path starts at ``leak_due_q``. The third run (tree 56e9629) is the one in the README.
+  - Echo canceller, front end, timing recovery, sequencer and register bank are queued behind these two.
+
+  The global routing step of the DFE and slicer took 27 minutes, nearly all of it pin access on one thread,
+  and detailed routing spent about 20 minutes on pin access again before its first iteration.
 - Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -718 ns) at the fast
   corner on flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. In the DFE and slicer layout,
   clock-tree synthesis added 1,564 hold buffers and left +0.20 ns, the flow's hold margin. Setup slack at
