@@ -51,6 +51,9 @@ module dfy_ffe_adapt
   logic leak_tick;
   logic leak_now;
   logic [LEAK_CNT_W-1:0] leak_count_q;
+  logic [LEAK_CNT_W-1:0] leak_count_next;
+  logic leak_due_q;
+  logic [SHIFT_W-1:0] leak_shift_q;
   logic signed [FFE_ACC_W-1:0] main_acc;
 
   logic signed [FFE_ACC_W-1:0] acc_q[TAPS];
@@ -135,17 +138,29 @@ module dfy_ffe_adapt
 
   assign active = step_valid_q && (loop.mode != MODE_HOLD) && !loop.freeze;
 
-  // leakage interval, counted in update clocks
-  assign leak_tick = active && (32'(leak_count_q) + 1 >= 32'(ffe_cfg.leak_interval));
-  assign leak_now = leak_tick && (ffe_cfg.leak_shift != '0);
+  // The leakage settings are registered, and the interval is compared with the next count a clock
+  // ahead, so the coefficient update path starts at flops. A new setting takes effect a clock later.
+  assign leak_tick = active && leak_due_q;
+  assign leak_now = leak_tick && (leak_shift_q != '0);
+
+  always_comb begin
+    leak_count_next = leak_count_q;
+    if (loop.restart || leak_tick) begin
+      leak_count_next = '0;
+    end else if (active) begin
+      leak_count_next = leak_count_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       leak_count_q <= '0;
-    end else if (loop.restart || leak_tick) begin
-      leak_count_q <= '0;
-    end else if (active) begin
-      leak_count_q <= leak_count_q + 1'b1;
+      leak_due_q   <= 1'b0;
+      leak_shift_q <= '0;
+    end else begin
+      leak_count_q <= leak_count_next;
+      leak_due_q   <= 32'(leak_count_next) + 1 >= 32'(ffe_cfg.leak_interval);
+      leak_shift_q <= ffe_cfg.leak_shift;
     end
   end
 
@@ -176,7 +191,7 @@ module dfy_ffe_adapt
       end
       leak[tap] = '0;
       if (leak_now) begin
-        leak[tap] = acc_q[tap] >>> ffe_cfg.leak_shift;
+        leak[tap] = acc_q[tap] >>> leak_shift_q;
       end
       sum[tap] = SUM_W'(acc_q[tap]) + SUM_W'(increment[tap]) - SUM_W'(leak[tap]);
       sum_sat[tap] = 1'b1;

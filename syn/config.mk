@@ -1,5 +1,6 @@
 # Dobsonfly-EQ layout with the stock OpenROAD flow on IHP SG13G2, one unit at a time.
-# DFY_UNIT picks dfe_slicer, timing_recovery, frontend, echo_canceller or top.
+# DFY_UNIT picks dfe_slicer, echo_canceller, ffe, frontend, timing_recovery, sequencer, apb_regs
+# or top.
 DFY_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 DFY_UNIT ?= dfe_slicer
 
@@ -16,21 +17,34 @@ export DESIGN_NAME = dfy_top
 export VERILOG_TOP_PARAMS = EC_TAP_COUNT 16 FFE_TAP_COUNT 8
 else
 export DESIGN_NAME = dfy_pnr_$(DFY_UNIT)
-export VERILOG_FILES += $(DFY_ROOT)/syn/dfy_pnr_$(DFY_UNIT).sv
+export VERILOG_FILES += $(wildcard $(DFY_ROOT)/syn/dfy_pnr_*_ports.sv) \
+  $(DFY_ROOT)/syn/dfy_pnr_$(DFY_UNIT).sv
 endif
 
-# The whole echo canceller is 67k cells. Four taps keep every tap path and the whole tail section.
+# The whole echo canceller is 66k cells. Four taps keep the full logic of a tap (chain stage and
+# coefficient bank), the whole tail section and the slip correction at the output. The FFE is laid
+# out whole, at 31.6k cells in this flow's synthesis.
 ifeq ($(DFY_UNIT),echo_canceller)
 export VERILOG_TOP_PARAMS = TAPS 4
 endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+export SYNTH_CANONICALIZE_TCL = $(DFY_ROOT)/syn/synth_map.tcl
 export ABC_CLOCK_PERIOD_IN_PS = 14880
 export CORNERS = slow fast
 
-export CORE_UTILIZATION = 45
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 40
+# The sequencer (1,283 port bits) and the register bank (1,892) would get about one pin per
+# micrometre of die edge at 40 %, too dense for the router to reach. We lower their utilization
+# so that each port bit gets about 2 um of edge.
+ifeq ($(DFY_UNIT),sequencer)
+export CORE_UTILIZATION = 20
+endif
+ifeq ($(DFY_UNIT),apb_regs)
+export CORE_UTILIZATION = 15
+endif
+export PLACE_DENSITY = 0.50
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
 
