@@ -53,7 +53,7 @@ run_unit() {
   run_gls "$unit" "$results/6_final.v" "DFY_GLS_${unit^^}"
 }
 
-# Reduced top, synthesized only: reset from X and register reset values over APB
+# Reduced top, synthesized only: reset from X, register reset values over APB and the datapath test
 run_top() {
   local work=$out/top
   mkdir -p "$work"
@@ -65,7 +65,12 @@ run_top() {
   fi
   local top_netlist=$work/results/ihp-sg13g2/top/base/1_2_yosys.v
   run_gls top "$top_netlist" DFY_GLS_TOP
-  # Further tests of the synthesized reduced top take $top_netlist here
+  if bash "$root/dv/gls/datapath.sh" "$top_netlist" "$work/gls_datapath"; then
+    echo "pnr: top gate-level datapath test PASS"
+  else
+    echo "pnr: top gate-level datapath test FAIL, see $work/gls_datapath"
+    failed+=(top_datapath)
+  fi
 }
 
 for unit in "${units[@]}"; do
