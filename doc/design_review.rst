@@ -218,7 +218,7 @@ test or run that covers the case, and says so plainly where that test is not wri
        every coefficient within its bound; ``ec_leak``), with ``a_leak_drift_bound`` and
        ``a_leak_drift_bound_gain`` in the checker. The top-level ``leak-*`` runs (len01_con2 at 4 kHz and
        the 400 kHz profile, both roles, 1e5 symbols: ERLE at the echo subtraction >= 40 dB, slicer SNR
-       >= 21 dB, drift bound, g against the model) keep g within 0.9 to 2.9 LSB of the model in all four
+       >= 21 dB, drift bound, g against the model) keep g within 0.6 to 7.3 LSB of the model in all four
        cases. Three of them miss the ERLE target with leakage off as well (known issues).
    * - DR-21
      - In the master, the far end starts about 30 symbols before the sequencer ends echo training, and the

@@ -14,14 +14,14 @@ Failing tests
   same samples gives the same figure. The slave has no dead band and its code moved 11,740 times in 1e5
   symbols, and the best fixed fit of 80 taps and the tail to the recorded echo reaches only 41.7 dB (76.3 dB
   for the master). The ERLE runs of ``test-top-erle`` measure in echo training, where the code stands still,
-  so the slave's echo in full-duplex tracking had not been measured before. SNR 26.8 dB, no symbol error,
-  g within 2.7 LSB of the model.
-- ``test:leak-slave-len01_con2`` ERLE at the echo subtraction 36.0 dB against 40 dB, 35.9 dB with leakage off.
+  so the slave's echo in full-duplex tracking had not been measured before. SNR 26.5 dB, no symbol error,
+  g within 7.3 LSB of the model (88.1 allowed).
+- ``test:leak-slave-len01_con2`` ERLE at the echo subtraction 36.4 dB against 40 dB, 35.9 dB with leakage off.
   The estimate alone gives 38.0 dB (model 38.2 dB), and the offset and wander corrections follow 0.25 LSB rms
-  of the line's low frequencies. SNR 34.3 dB, g within 1.2 LSB of the model.
-- ``test:leak-master-len01_con2`` ERLE at the echo subtraction 38.8 dB against 40 dB, the same with leakage
-  off. The estimate alone gives 40.8 dB (model 41.0 dB), with 0.21 LSB rms of corrections. SNR 34.3 dB, g
-  within 1.0 LSB of the model.
+  of the line's low frequencies. SNR 34.3 dB, g within 0.7 LSB of the model.
+- ``test:leak-master-len01_con2`` ERLE at the echo subtraction 39.2 dB against 40 dB, 38.9 dB with leakage
+  off. The estimate alone gives 40.8 dB (model 41.0 dB), with 0.21 LSB rms of corrections. SNR 34.4 dB, g
+  within 0.6 LSB of the model.
 
 - ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 40.6 dB
   after the forward slip and 38.4 dB after the backward one, 20,000 symbols after each, no link loss, no

@@ -1273,8 +1273,9 @@ After g's leak amount moved to G's LSBs, the 27 runs of ``make test-top-echo``, 
 ``test-top-corner`` passed with the checkers bound, the drift bound assertions included (ERLE 46.1 to
 57.6 dB at the echo subtraction in ``test-top-erle``). They run with leakage off, as after reset, where no
 leak step happens and the change cannot show. With leakage on at the full-duplex setting, the four runs
-of ``make test-top-leak`` keep g within 0.9 to 2.9 LSB of the model's g over 1e5 symbols. Three of them miss
-the ERLE target (38.8, 36.0 and 27.3 dB) with leakage off as well, which the known issues explain.
+of ``make test-top-leak`` keep g within 0.6 to 7.3 LSB of the model's g over 1e5 symbols, inside each case's
+limit. Three of them miss the ERLE target (39.2, 36.4 and 27.3 dB) with leakage off as well, which the known
+issues explain.
 
 Implementation
 --------------
