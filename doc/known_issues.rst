@@ -43,8 +43,9 @@ Missed targets
   allow is near 40k cells. No unit had a finished sign-off when this was written. The runs below were made on
   a shared 8-core machine with three cores each and at most two at a time.
 
-  - DFE and slicer (tree 601bb39). Detailed routing ended iteration 0 with 15,011 violations and iteration 1
-    with 8,869, and it is still running. 92 % of the iteration-0 violations are Metal2 spacing and shorts. The
+  - DFE and slicer (tree 601bb39). Detailed routing ended iterations 0, 1 and 2 with 15,011, 8,869 and 8,312
+    violations, and it is still running. 92 % of the iteration-0 violations and 97 % of the iteration-2 ones
+    are Metal2 spacing and shorts. The
     global route used 34 % of Metal2 and Metal3 and under 2 % of Metal4 and Metal5, with no overflow, on a
     647 um square die at 40 % utilization with 199 port bits. The violations therefore come from the crowded
     pin-access neighbourhood on Metal2 above the Metal1 cell pins, not from the ports or the die size. The
@@ -59,7 +60,10 @@ Missed targets
     stopped and the leakage settings were registered in ``dfy_ffe_adapt``. In the second run the same path,
     now from ``leak_count_q``, left +0.05 ns after clock-tree synthesis, with 1.8 ns of hold delay cells on
     it, and that run was stopped too. The interval is now compared with the next count a clock ahead, so the
-    update path starts at ``leak_due_q``. The third run (tree 56e9629) is the one in the README.
+    update path starts at ``leak_due_q``. The third run (tree 56e9629) is the one in the README. After
+    clock-tree synthesis it has +0.23 ns of setup slack, now on the path from the ``loop_mode`` port through
+    the update enable (``active``) into the accumulators, with 1.2 ns of hold delay cells at the flop inputs.
+    These hold cells come from the ports' 0.5 ns minimum input delay against about 1 ns of clock-tree latency.
   - Echo canceller, front end, timing recovery, sequencer and register bank are queued behind these two.
 
   The global routing step of the DFE and slicer took 27 minutes, nearly all of it pin access on one thread,
