@@ -64,10 +64,15 @@ Missed targets
     clock-tree synthesis it has +0.23 ns of setup slack, now on the path from the ``loop_mode`` port through
     the update enable (``active``) into the accumulators, with 1.2 ns of hold delay cells at the flop inputs.
     These hold cells come from the ports' 0.5 ns minimum input delay against about 1 ns of clock-tree latency.
+    The DFE adaptation (``dfy_dfe_adapt``) has the same leakage and update-enable structure and has not been
+    changed.
   - Echo canceller, front end, timing recovery and sequencer (tree 8762611) are queued behind the DFE and
     slicer, the register bank (tree 56e9629) behind the FFE. From tree 8762611 on, the global route holds
     back half of Metal2 and a third of Metal3 for pin access. Whether that clears the Metal2 violations has
     not been measured yet.
+
+  The gate-level testbench connects the routed netlists by port name and does not use the flat-port
+  adapters, because Icarus Verilog 13 does not take interface ports.
 
   The global routing step of the DFE and slicer took 27 minutes, nearly all of it pin access on one thread,
   and detailed routing spent about 20 minutes on pin access again before its first iteration.
