@@ -61,7 +61,8 @@ Missed targets
     now from ``leak_count_q``, left +0.05 ns after clock-tree synthesis, with 1.8 ns of hold delay cells on
     it, and that run was stopped too. The interval is now compared with the next count a clock ahead, so the
     update path starts at ``leak_due_q``. The third run (tree 56e9629) is the one in the README. After
-    clock-tree synthesis it has +0.23 ns of setup slack, now on the path from the ``loop_mode`` port through
+    global routing it has +0.06 ns of setup and +0.20 ns of hold slack (estimated parasitics), and detailed
+    routing is running. After clock-tree synthesis it had +0.23 ns of setup slack, now on the path from the ``loop_mode`` port through
     the update enable (``active``) into the accumulators, with 1.2 ns of hold delay cells at the flop inputs.
     These hold cells come from the ports' 0.5 ns minimum input delay against about 1 ns of clock-tree latency.
     The DFE adaptation (``dfy_dfe_adapt``) has the same leakage and update-enable structure and has not been

@@ -120,7 +120,7 @@ loop changes. On this tree only its master drift runs were run, and their figure
 | Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 133,680 cells, 12,649 flops (missed) | `make synth` |
 | Echo canceller cells per tap, tail section included | <= 740 | 831 (missed) | `make synth` |
 | Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +0.85 ns | `make synth` |
-| Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns, +0.21 ns in the DFE and slicer layout so far (below) | `make synth`, `make pnr` |
+| Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns, +0.21 ns after global routing in the DFE and slicer layout (below) | `make synth`, `make pnr` |
 
 Cells per unit from `make synth`: echo canceller 66,458, FFE 31,837, DFE and slicer 11,666, register bank
 8,037, sequencer 7,480, front end 4,371, timing recovery 3,902.
@@ -187,8 +187,8 @@ netlist path is set.
 
 | Unit | Commit | Cells | Area, utilization | Setup slow, fast | Hold slow, fast | DRC, unrouted | Reset check | Make target |
 |---|---|---|---|---|---|---|---|---|
-| DFE and slicer (12 taps) | 601bb39 | routing | | | | | | `make pnr` |
-| FFE (16 taps) | 56e9629 | routing | | | | | | `make pnr` |
+| DFE and slicer (12 taps) | 601bb39 | 15,670 after global routing | 40 % target | +0.08 ns, estimated after global routing | +0.21 ns, estimated after global routing | 8,312 violations after iteration 2, routing | not run | `make pnr` |
+| FFE (16 taps) | 56e9629 | 36,805 after global routing | 40 % target | +0.06 ns, estimated after global routing | +0.20 ns, estimated after global routing | routing | not run | `make pnr` |
 | Echo canceller (4 taps) | 8762611 | not run | | | | | | `make pnr` |
 | Front end | 8762611 | not run | | | | | | `make pnr` |
 | Timing recovery | 8762611 | not run | | | | | | `make pnr` |
