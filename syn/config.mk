@@ -45,7 +45,6 @@ ifeq ($(DFY_UNIT),apb_regs)
 export CORE_UTILIZATION = 15
 endif
 export PLACE_DENSITY = 0.50
-export FASTROUTE_TCL = $(DFY_ROOT)/syn/fastroute.tcl
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
 
