@@ -43,17 +43,16 @@ Missed targets
   allow is near 40k cells. No unit had a finished sign-off when this was written. The runs below were made on
   a shared 8-core machine with three cores each and at most two at a time.
 
-  - DFE and slicer (tree 601bb39). Detailed routing ended iterations 0, 1 and 2 with 15,011, 8,869 and 8,312
-    violations, and it is still running. 92 % of the iteration-0 violations and 97 % of the iteration-2 ones
-    are Metal2 spacing and shorts. The
-    global route used 34 % of Metal2 and Metal3 and under 2 % of Metal4 and Metal5, with no overflow, on a
-    647 um square die at 40 % utilization with 199 port bits. The violations therefore come from the crowded
-    pin-access neighbourhood on Metal2 above the Metal1 cell pins, not from the ports or the die size. The
+  - DFE and slicer (tree 601bb39). Detailed routing converges and is still running. Iterations 0 to 6 ended
+    with 15,011, 8,869, 8,312, 1,136, 56, 9 and 8 violations, 92 % of those of iteration 0 Metal2 spacing
+    and shorts. The global route used 34 % of Metal2 and Metal3 and under 2 % of Metal4 and Metal5, with no
+    overflow, on a 647 um square die at 40 % utilization with 199 port bits, so the first iterations were
+    crowded by pin access on Metal2 above the Metal1 cell pins and not by the ports or the die size. The
     earlier run, stopped in iteration 1 after 26,152 violations in iteration 0, had 17,607 cells from the
-    flow's own ABC scripts at 45 % utilization, against 11,806 cells now. After global routing the worst setup
-    slack is +0.08 ns, on the leakage path from ``cfg_dfe`` (leak shift) through a chain of fanout buffers and
-    the tap sums into the coefficient accumulators, and the worst hold slack +0.21 ns (parasitics estimated
-    from the global route).
+    flow's own ABC scripts at 45 % utilization, against 11,806 cells now. After global routing the worst
+    setup slack is +0.08 ns, on the leakage path from ``cfg_dfe`` (leak shift) through a chain of fanout
+    buffers and the tap sums into the coefficient accumulators, and the worst hold slack +0.21 ns
+    (parasitics estimated from the global route).
   - FFE. The first run gave -0.32 ns of setup slack after global routing (estimated parasitics) on the path
     from the leakage interval in ``cfg_ffe`` through the interval compare, the leakage subtraction and the
     clamp into the coefficient accumulators, with 2.8 ns of buffers chained by timing repair on it. It was
@@ -62,15 +61,14 @@ Missed targets
     it, and that run was stopped too. The interval is now compared with the next count a clock ahead, so the
     update path starts at ``leak_due_q``. The third run (tree 56e9629) is the one in the README. After
     global routing it has +0.06 ns of setup and +0.20 ns of hold slack (estimated parasitics), and detailed
-    routing is running. After clock-tree synthesis it had +0.23 ns of setup slack, now on the path from the ``loop_mode`` port through
-    the update enable (``active``) into the accumulators, with 1.2 ns of hold delay cells at the flop inputs.
+    routing is running. Its worst path after clock-tree synthesis (+0.23 ns) ran from the ``loop_mode`` port
+    through the update enable (``active``) into the accumulators, with 1.2 ns of hold delay cells at the
+    flop inputs.
     These hold cells come from the ports' 0.5 ns minimum input delay against about 1 ns of clock-tree latency.
     The DFE adaptation (``dfy_dfe_adapt``) has the same leakage and update-enable structure and has not been
     changed.
-  - Echo canceller, front end, timing recovery and sequencer (tree 8762611) are queued behind the DFE and
-    slicer, the register bank (tree 56e9629) behind the FFE. From tree 8762611 on, the global route holds
-    back half of Metal2 and a third of Metal3 for pin access. Whether that clears the Metal2 violations has
-    not been measured yet.
+  - Echo canceller, front end, timing recovery and sequencer (tree aa4f16b) are queued behind the DFE and
+    slicer, the register bank (tree 56e9629) behind the FFE.
 
   The gate-level testbench connects the routed netlists by port name and does not use the flat-port
   adapters, because Icarus Verilog 13 does not take interface ports.

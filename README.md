@@ -166,10 +166,6 @@ difference is the ABC script alone. The figures below are for the DFE and slicer
 
 The liberty corner (typical or slow) and the output load given to ABC changed the count by less than 0.1 %.
 
-The global route holds back half of Metal2 and a third of Metal3 for pin access (`syn/fastroute.tcl`), because
-the DFE and slicer's detailed routing left nearly all its violations on Metal2 while its global route used under
-2 % of Metal4 and Metal5. The DFE and slicer, FFE and register bank runs in the table predate this setting.
-
 The sequencer and the register bank have 1,283 and 1,892 port bits. At the 40 % utilization of the other units
 that is about one pin per micrometre of die edge, so they are laid out at 20 % and 15 %, which gives each
 port bit about 2 um of edge.
@@ -189,9 +185,9 @@ netlist path is set.
 |---|---|---|---|---|---|---|---|---|
 | DFE and slicer (12 taps) | 601bb39 | 15,670 after global routing | 40 % target | +0.08 ns, estimated after global routing | +0.21 ns, estimated after global routing | 8,312 violations after iteration 2, routing | not run | `make pnr` |
 | FFE (16 taps) | 56e9629 | 36,805 after global routing | 40 % target | +0.06 ns, estimated after global routing | +0.20 ns, estimated after global routing | routing | not run | `make pnr` |
-| Echo canceller (4 taps) | 8762611 | not run | | | | | | `make pnr` |
-| Front end | 8762611 | not run | | | | | | `make pnr` |
-| Timing recovery | 8762611 | not run | | | | | | `make pnr` |
-| Start-up sequencer | 8762611 | not run | | | | | | `make pnr` |
+| Echo canceller (4 taps) | aa4f16b | not run | | | | | | `make pnr` |
+| Front end | aa4f16b | not run | | | | | | `make pnr` |
+| Timing recovery | aa4f16b | not run | | | | | | `make pnr` |
+| Start-up sequencer | aa4f16b | not run | | | | | | `make pnr` |
 | APB register bank | 56e9629 | not run | | | | | | `make pnr` |
 | Reduced top, synthesized only | 2038d8e | 71,872 | | | | | passed, register reads as specified | `make pnr PNR_UNITS=top` |
