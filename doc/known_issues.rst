@@ -45,7 +45,8 @@ Missed targets
 
   - DFE and slicer (tree 601bb39). Detailed routing converges and is still running. Iterations 0 to 6 ended
     with 15,011, 8,869, 8,312, 1,136, 56, 9 and 8 violations, 92 % of those of iteration 0 Metal2 spacing
-    and shorts. The global route used 34 % of Metal2 and Metal3 and under 2 % of Metal4 and Metal5, with no
+    and shorts. Eight Metal3 spacing violations stayed until iteration 24, and iteration 25 was down to two
+    at 80 %. The global route used 34 % of Metal2 and Metal3 and under 2 % of Metal4 and Metal5, with no
     overflow, on a 647 um square die at 40 % utilization with 199 port bits, so the first iterations were
     crowded by pin access on Metal2 above the Metal1 cell pins and not by the ports or the die size. The
     earlier run, stopped in iteration 1 after 26,152 violations in iteration 0, had 17,607 cells from the

@@ -183,7 +183,7 @@ netlist path is set.
 
 | Unit | Commit | Cells | Area, utilization | Setup slow, fast | Hold slow, fast | DRC, unrouted | Reset check | Make target |
 |---|---|---|---|---|---|---|---|---|
-| DFE and slicer (12 taps) | 601bb39 | 15,670 after global routing | 40 % target | +0.08 ns, estimated after global routing | +0.21 ns, estimated after global routing | 8 violations after iteration 6, routing | not run | `make pnr` |
+| DFE and slicer (12 taps) | 601bb39 | 15,670 after global routing | 40 % target | +0.08 ns, estimated after global routing | +0.21 ns, estimated after global routing | 8 violations after iteration 24, routing | not run | `make pnr` |
 | FFE (16 taps) | 56e9629 | 36,805 after global routing | 40 % target | +0.06 ns, estimated after global routing | +0.20 ns, estimated after global routing | routing | not run | `make pnr` |
 | Echo canceller (4 taps) | aa4f16b | not run | | | | | | `make pnr` |
 | Front end | aa4f16b | not run | | | | | | `make pnr` |
