@@ -47,8 +47,10 @@ the echo subtraction and now pass (46.3 dB for ``corner_m20`` and 45.9 dB for ``
 Missed targets
 --------------
 
-- Area. ``make synth`` gives 133,680 cells and 12,649 flops against the plan's 60k to 90k. The echo canceller
-  is 66,458 cells and 7,339 flops with its tail section, 831 per tap against at most 740. Two tries were made:
+- Area. ``make synth`` gives 135,365 cells and 12,649 flops against the plan's 60k to 90k. The echo canceller
+  is 68,065 cells and 7,339 flops with its tail section, 851 per tap against at most 740. It grew by 1,607 cells
+  with the tail gain's leak moving to the low bits of its accumulator, the only change to the unit since the
+  earlier figure of 66,458. Two tries were made:
   the chain now adds coefficients rounded to 4 fraction bits with no third operand (about 266 cells per
   stage instead of 515), and the coefficient bank builds its operand, slip shift, clamp, restart and force as
   one AND-OR per bit (428 cells per tap instead of 486). The rest of the bank is the update adder, the 24 flops
@@ -90,13 +92,13 @@ Missed targets
 
   The global routing step of the DFE and slicer took 27 minutes, nearly all of it pin access on one thread,
   and detailed routing spent about 20 minutes on pin access again before its first iteration.
-- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -718 ns) at the fast
+- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -719 ns) at the fast
   corner on flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. In the DFE and slicer layout,
   clock-tree synthesis added 1,564 hold buffers and left +0.20 ns, the flow's hold margin. Setup slack at
-  the slow corner is +0.85 ns in ``make synth``.
+  the slow corner is +1.06 ns in ``make synth``.
 - Equalizer optimum. Use case 1 reports the RTL against the least-squares fit of the same FFE and DFE
-  structure on the same samples, without a target. On this tree ``make test-top-steady`` gives 0.5 to 4.8 dB
-  below it, most on ``slave-len15_con4`` (24.0 dB against 28.8 dB). The fit has no slicer wander correction
+  structure on the same samples, without a target. On this tree ``make test-top-steady`` gives 0.5 to 4.6 dB
+  below it, most on ``slave-len15_con4`` (24.0 dB against 28.6 dB). The fit has no slicer wander correction
   and no step noise, and the remaining gap is the slow direction along which FFE postcursor taps and DFE taps
   share the postcursor ISI (see the FFE document). On ``slave-len15_con4`` most of the gap is the tail gain g
   rather than the equalizer. The slave has a single echo-training window (window 2, 40,000 symbols in the

@@ -21,13 +21,16 @@ tx_symbol -->| echo canceller  |           +-> timing recovery (MM) -+--> pi_cod
 - Echo canceller with 80 taps behind a programmable bulk delay, transposed ternary add/subtract on
   coefficients rounded from 24-bit saturating delayed-LMS accumulators, gear-shifted steps, leakage, freeze and
   transmit-activity gating. A one-pole tail section with a register-set pole and an adapted gain continues the
-  filter past its last tap for the coupling high-pass. At a master slip the taps shift by one and a correction
+  filter past its last tap for the coupling high-pass. The gain leaks in the low bits of its accumulator, 4096
+  times slower than a tap, so leakage can stay on in full-duplex tracking. At a master slip the taps shift by one and a correction
   unit at the output keeps every estimate exact; tracking updates follow the bubbles of forward slips.
 - Front end with ADC clip detection, offset loop, echo subtraction, baseline-wander loop in two modes (echo
   residual during training, slicer error while tracking) and a digital AGC with blind and decision-directed
   modes.
 - FFE with 16 taps, 10-bit data by 16-bit coefficients, registered multipliers and an anchored main tap.
 - DFE with 12 taps, tap 1 by look-ahead over three precomputed candidates, taps 2 to 12 pipelined.
+- Power-of-two loop steps rounded to nearest with ties away from zero in the shared step scaler, so a
+  zero-mean error gives a zero-mean step at every shift.
 - Timing recovery with a Mueller-Muller detector on the FFE input, a second-order loop, a modular phase
   register, a one-step-per-clock slew limiter, master coarse phase search, dead band, wrap hysteresis and slips.
 - Start-up sequencer for both roles through the four training windows, gear schedules, MSE, quality and loss
@@ -67,63 +70,69 @@ make lint elab formal test coverage mutants
 | `make mutants` | Planted one-line faults (deliberate test bugs) applied to copies, each against its test |
 | `make accept` | The acceptance runs of 1e6 symbols and the ERLE runs at mismatched corners, with the list of missed figures |
 | `make synth` | Full-size synthesis and static timing at the slow and fast corners |
-| `make pnr` | OpenROAD flow unit by unit, sign-off of each routed unit at both corners, gate-level reset checks |
+| `make pnr` | OpenROAD flow unit by unit, sign-off of each routed unit at both corners, gate-level reset checks, and the datapath test on the flow's synthesized reduced top |
+| `make gls` | The gate-level datapath test alone, on the reduced top synthesized with the `make synth` recipe |
 
 `make accept` is not part of CI. It runs use case 1 on all eight profiles in both roles with 1e6 symbols each,
 the slave at +200 and -200 ppm with 1e6 symbols, the 1e6-symbol steady state after a cold start
 (`test-top-disturb-long`), the master's slow drift over 1e6 symbols and its two net code revolutions each
-way (`test-top-drift-long`) and the ERLE runs with the coupling corner 20 % off the programmed one. Each use
-case 1 record is also checked against the model run from the restart defaults (`restart_steady-*`). Without
+way (`test-top-drift-long`), the ERLE runs with the coupling corner 20 % off the programmed one and the
+disturbance sweep of 36 cases (`test-top-disturb-sweep-full`). Each use case 1 record is also checked against the model run from the restart defaults (`restart_steady-*`). Without
 those checks the whole set took 69 minutes with `JOBS=3` on a shared 8-core machine, and a use case 1 run
 about 6 minutes. The restart checks of the 1e6-symbol records have not been timed. Give it all the cores you
 have (`make accept JOBS=8`). `make test` keeps a shortened run of each of them: the same cases with 1e5
-symbols (`steady_short-*`, `ppm_short-*`, `loss_none`) and the ERLE runs at the programmed corner on every
-profile. Both targets end with a list of the missed figures of every failing test. Measured with `time` on a
+symbols (`steady_short-*`, `ppm_short-*`, `loss_none`), the ERLE runs at the programmed corner on every
+profile and six cases of the sweep (`test-top-disturb-sweep`). Both targets end with a list of the missed figures of every failing test. Measured with `time` on a
 shared 8-core machine, a `steady_short` case takes about 40 s, an ERLE case 26 s and a `ppm_short` case 15 s,
 so these sets add about 17 core-minutes to `make test`, and their one-case-per-role versions about 4 to `make
 coverage`.
 
 ## Measured results
 
-Figures below were measured by the named make target on this repository. Open items, with the figures of every
-failing test, are in `doc/known_issues.rst`. `make accept` was run in full only on the tree before the latest
-loop changes. On this tree only its master drift runs were run, and their figures are in the known issues.
+Figures below were measured on this tree by the named make target. Open items, with the figures of every
+failing test, are in `doc/known_issues.rst`. `make accept` has not been run on this tree, so no figure below
+comes from a run of 1e6 symbols.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Fixed ideal coefficients, 1e5 symbols on two profiles per role: symbol errors | 0 | 0 | `test-top-fixed` |
-| Same runs: slicer SNR, RTL minus NumPy model | within 0.5 dB | -0.08 to +0.00 dB (SNR 29.0 to 34.9 dB) | `test-top-fixed` |
+| Same runs: slicer SNR, RTL minus NumPy model | within 0.5 dB | -0.01 to +0.00 dB (SNR 29.0 to 34.9 dB) | `test-top-fixed` |
 | Use case 1 shortened to 1e5 symbols after the automatic start-up, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors, 24.0 to 34.4 dB | `test-top-steady` |
-| Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot and fed the same ADC samples | within 0.5 dB | -0.05 to +0.02 dB | `test-top-steady` |
-| Same records: RTL minus model slicer SNR, model started from the restart defaults on the same ADC samples (`restart_steady_short-*`) | within 0.5 dB | -0.40 to +0.22 dB | `test-top-steady` |
-| Same records: RTL against the least-squares FFE and DFE optimum on the same samples | (reported) | 0.5 to 4.8 dB below | `test-top-steady` |
+| Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot and fed the same ADC samples | within 0.5 dB | -0.07 to -0.01 dB | `test-top-steady` |
+| Same records: RTL minus model slicer SNR, model started from the restart defaults on the same ADC samples (`restart_steady_short-*`) | within 0.5 dB | -0.41 to +0.24 dB | `test-top-steady` |
+| Same records: RTL against the least-squares FFE and DFE optimum on the same samples | (reported) | 0.5 to 4.6 dB below | `test-top-steady` |
 | Slave at +200 and -200 ppm, shortened to 1e5 symbols each, timing loop tracking: symbol errors | 0 | 0 | `test-top-ppm` |
 | Same runs: slicer SNR, lock point against the model's Mueller-Muller prediction | >= 21 dB, 1 code | 33.1 dB, within 0.1 code | `test-top-ppm` |
-| ERLE at the echo subtraction (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 48.8 and 55.1 dB (42.3 and 50.3 dB on the slicer input) | `test-top-echo` |
-| ERLE at the 150 and 300 kHz corners, echo taps against the applied response | >= 40 dB, <= -35 dB | 50.1 and 56.7 dB, -49.7 and -57.9 dB | `test-top-corner` |
-| ERLE at the echo subtraction, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 46.1 to 57.6 dB (39.2 to 52.6 dB on the slicer input) | `test-top-erle` |
-| Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -49.7 to -59.9 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
-| Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -44.7 to -58.6 dB | `test-top-erle` |
-| Real corner 20 % above and below the programmed one: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | four cases in `test-top-erle`: 49.6 to 55.9 dB, -43.7 to -52.6 dB; the other 28 of `make accept` were run only on an earlier build (see the known issues) | `test-top-erle`, `make accept` |
+| ERLE at the echo subtraction (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 49.0 and 54.9 dB (42.3 and 50.3 dB on the slicer input) | `test-top-echo` |
+| ERLE at the 150 and 300 kHz corners, echo taps against the applied response | >= 40 dB, <= -35 dB | 49.7 and 56.7 dB, -49.7 and -58.0 dB | `test-top-corner` |
+| ERLE at the echo subtraction in echo training, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 46.1 to 57.8 dB (39.2 to 52.6 dB on the slicer input) | `test-top-erle` |
+| Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -49.3 to -61.3 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
+| Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -43.8 to -57.0 dB | `test-top-erle` |
+| Real corner 20 % above and below the programmed one, four cases: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | 49.3 to 56.3 dB, -43.7 to -52.6 dB | `test-top-erle` |
+| ERLE at the echo subtraction in full-duplex tracking with leakage on, 4 and 400 kHz corners, both roles | >= 40 dB | 27.3 to 47.8 dB (three of four missed, the same with leakage off) | `test-top-leak` |
+| Same runs: slicer SNR, RTL minus model, tail gain against the model and the drift bound | >= 21 dB, 0.5 dB, as specified | 26.5 to 34.4 dB, -0.08 to -0.01 dB, met | `test-top-leak` |
 | Slave cold start from random state at -200, 0 and +200 ppm: symbols to `link_ok` | <= 150,000 | 101,904 to 101,922 | `test-top-cold` |
 | Link loss after a 20 dB burst, a 1 ms open cable and an echo-path step, both roles | <= 2,000 symbols | 546 to 681, retrain without reset | `test-top-disturb` |
 | Same runs: `link_ok` after the schedule restarts | <= 150,000 symbols | 101,886 to 101,904 | `test-top-disturb` |
-| Role change after a loss at +/-200 ppm (DR-9): cold start, relink, slicer SNR | as specified, <= 150,000, >= 21 dB | met, 101,901, 31.4 and 31.5 dB | `test-top-role` |
+| Six cases of the disturbance sweep (burst in window 1 and in tracking, 0.1 ms open cable, both roles): loss, relink | <= 2,000, <= 150,000 symbols | 534 to 665, 101,885 to 101,902 from the schedule start | `test-top-disturb-sweep` |
+| Role change after a loss at +/-200 ppm (DR-9): cold start, relink, slicer SNR | as specified, <= 150,000, >= 21 dB | met, 101,903, 31.4 and 31.5 dB | `test-top-role` |
 | Forces out of range into every loop: stored value, saturation count, interrupt | as specified | met | `test-top-force` |
+| Each reset alone in mid-traffic, every soft-reset error response, an access in the first cycle after each reset | as specified | met | `test-top-reset`, `test-top-regs` |
 | Master slips: symbols lost on a forward slip, placeholders on a backward slip | 0, 1 | 0, 1 | `test-top-slip` |
-| Master with the partner's holdover error at its limit (DR-7): ERLE, slicer SNR and code changes in window 4 | >= 40 dB, >= 21 dB, reported | 42.8 dB, 31.5 dB, 0 per 1e5 symbols | `test-top-holdover` |
-| Master under a 4-code wander of the round trip: sampling phase, ERLE | within the dead-band rule (3.03 codes), >= 40 dB | 2.58 codes, 42.9 dB | `test-top-drift` |
-| Master drifting at 2 ppm across the wrap and back: ERLE 20,000 symbols after each slip | >= 40 dB | 40.6 and 38.4 dB (missed after the backward slip) | `test-top-drift` |
-| Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.1 %, 96.3 %, all 9 | `make coverage` |
-| Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | 30 of 30 (25 killed, M02, M06, M20 and M32 proved equivalent, M10 waived) | `make mutants` |
-| `.ci/run` wall time on eight cores, clean clone | < 30 min | 26.5 min (165 core-minutes) | `.ci/run` |
-| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 133,680 cells, 12,649 flops (missed) | `make synth` |
-| Echo canceller cells per tap, tail section included | <= 740 | 831 (missed) | `make synth` |
-| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +0.85 ns | `make synth` |
-| Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns, +0.21 ns after global routing in the DFE and slicer layout (below) | `make synth`, `make pnr` |
+| Master with the partner's holdover error at its limit (DR-7): ERLE, slicer SNR and code changes in window 4 | >= 40 dB, >= 21 dB, reported | 41.8 to 42.0 dB, 31.5 dB, 0 per 1e5 symbols | `test-top-holdover` |
+| Master under a 4-code wander of the round trip: sampling phase, ERLE | within the dead-band rule (3.03 codes), >= 40 dB | 2.50 codes, 42.4 dB | `test-top-drift` |
+| Master drifting at 2 ppm across the wrap and back: ERLE 20,000 symbols after each slip | >= 40 dB | 40.3 and 38.1 dB (missed after the backward slip) | `test-top-drift` |
+| Gate-level datapath test: netlist of the reduced top (16 echo and 8 FFE taps) against RTL, cycle for cycle | every output equal and known | passed, 3,296 cycles | `make gls` |
+| Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | COV_FIG | `make coverage` |
+| Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | MUT_FIG | `make mutants` |
+| `.ci/run` wall time on eight cores, clean clone | < 30 min | CI_FIG | `.ci/run` |
+| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 135,365 cells, 12,649 flops (missed) | `make synth` |
+| Echo canceller cells per tap, tail section included | <= 740 | 851 (missed) | `make synth` |
+| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.06 ns | `make synth` |
+| Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns before layout, after layout see below | `make synth`, `make pnr` |
 
-Cells per unit from `make synth`: echo canceller 66,458, FFE 31,837, DFE and slicer 11,666, register bank
-8,037, sequencer 7,480, front end 4,371, timing recovery 3,902.
+Cells per unit from `make synth`: echo canceller 68,065, FFE 31,801, DFE and slicer 11,666, register bank
+8,071, sequencer 7,480, front end 4,451, timing recovery 3,902.
 
 ### Layout
 
@@ -132,7 +141,7 @@ because the tail section, register bank, sequencer, front end and timing recover
 counts. One-off Yosys runs with the `make synth` recipe gave 72,208 cells at 16 echo and 8 FFE taps, 59,290 at 8
 echo, 4 FFE and 12 DFE taps, and 49,751 at 4, 4 and 4. `make pnr` therefore lays out one unit at a time, all
 from `syn/config.mk` and `syn/constraint.sdc`. Every unit is laid out at full size except the echo canceller,
-which is 66,458 cells whole. It is laid out at 4 taps, which keep the full logic of a tap (chain stage and
+which is 68,065 cells whole. It is laid out at 4 taps, which keep the full logic of a tap (chain stage and
 coefficient bank), the whole tail section and the slip correction at its output. The FFE is laid out whole
 (31,611 cells in the flow's synthesis), the sequencer with its output buffer and the register bank with its
 coefficient window and counters. `make pnr PNR_UNITS=timing_recovery` runs one unit and `PNR_UNITS=top` only the
@@ -178,8 +187,8 @@ known after 500 cycles of random inputs. `syn/signoff_table.py` prints one row p
 unit, report or figure and on a sign-off line it cannot parse. The reduced top at 16 and 8 taps is only
 synthesized by the same flow, 71,872 cells against 72,208 from the `make synth` recipe. Its netlist runs the
 same check, followed by APB reads of five reset values from the register map and a write and readback of
-`IRQ_ENABLE`. Further tests of the synthesized reduced top belong in `run_top` of `syn/pnr.sh`, where the
-netlist path is set.
+`IRQ_ENABLE`, and then by the gate-level datapath test, which must match the RTL cycle for cycle (test plan,
+gate-level datapath test).
 
 | Unit | Commit | Cells | Area, utilization | Setup slow, fast | Hold slow, fast | DRC, unrouted | Reset check | Make target |
 |---|---|---|---|---|---|---|---|---|
