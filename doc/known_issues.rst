@@ -47,29 +47,26 @@ the echo subtraction and now pass (46.3 dB for ``corner_m20`` and 45.9 dB for ``
 Missed targets
 --------------
 
-- Area. ``make synth`` gives 135,365 cells and 12,649 flops against the plan's 60k to 90k. The echo canceller
-  is 68,065 cells and 7,339 flops with its tail section, 851 per tap against at most 740. It grew by 1,607 cells
+- Area. ``make synth`` gives 134,533 cells and 12,655 flops against the plan's 60k to 90k. The echo canceller
+  is 67,892 cells and 7,339 flops with its tail section, 849 per tap against at most 740. It grew by 1,434 cells
   with the tail gain's leak moving to the low bits of its accumulator, the only change to the unit since the
   earlier figure of 66,458. Two tries were made:
   the chain now adds coefficients rounded to 4 fraction bits with no third operand (about 266 cells per
   stage instead of 515), and the coefficient bank builds its operand, slip shift, clamp, restart and force as
   one AND-OR per bit (428 cells per tap instead of 486). The rest of the bank is the update adder, the 24 flops
-  of each tap and the snapshot shadow with its enable multiplexers. The FFE is 31.8k cells against about 13k.
+  of each tap and the snapshot shadow with its enable multiplexers. The FFE is 31.1k cells against about 13k.
 - Layout. ``make pnr`` lays out the seven units one at a time (see the README), because no top the parameters
-  allow is near 40k cells. No unit had a finished sign-off when this was written. The runs below were made on
+  allow is near 40k cells. Only the DFE and slicer has a finished sign-off. The runs below were made on
   a shared 8-core machine with three cores each and at most two at a time.
 
-  - DFE and slicer (tree 601bb39). Detailed routing converges and is still running. Iterations 0 to 6 ended
-    with 15,011, 8,869, 8,312, 1,136, 56, 9 and 8 violations, 92 % of those of iteration 0 Metal2 spacing
-    and shorts. Eight Metal3 spacing violations stayed until iteration 24, and iteration 25 was down to two
-    at 80 %. The global route used 34 % of Metal2 and Metal3 and under 2 % of Metal4 and Metal5, with no
+  - DFE and slicer (tree 601bb39) is signed off (README). Detailed routing took 27 iterations to reach no
+    violation. Iterations 0 to 6 ended with 15,011, 8,869, 8,312, 1,136, 56, 9 and 8 violations, 92 % of
+    those of iteration 0 Metal2 spacing and shorts, and eight Metal3 spacing violations stayed until
+    iteration 26. The global route used 34 % of Metal2 and Metal3 and under 2 % of Metal4 and Metal5, with no
     overflow, on a 647 um square die at 40 % utilization with 199 port bits, so the first iterations were
     crowded by pin access on Metal2 above the Metal1 cell pins and not by the ports or the die size. The
     earlier run, stopped in iteration 1 after 26,152 violations in iteration 0, had 17,607 cells from the
-    flow's own ABC scripts at 45 % utilization, against 11,806 cells now. After global routing the worst
-    setup slack is +0.08 ns, on the leakage path from ``cfg_dfe`` (leak shift) through a chain of fanout
-    buffers and the tap sums into the coefficient accumulators, and the worst hold slack +0.21 ns
-    (parasitics estimated from the global route).
+    flow's own ABC scripts at 45 % utilization, against 11,806 cells now.
   - FFE. The first run gave -0.32 ns of setup slack after global routing (estimated parasitics) on the path
     from the leakage interval in ``cfg_ffe`` through the interval compare, the leakage subtraction and the
     clamp into the coefficient accumulators, with 2.8 ns of buffers chained by timing repair on it. It was
@@ -92,10 +89,10 @@ Missed targets
 
   The global routing step of the DFE and slicer took 27 minutes, nearly all of it pin access on one thread,
   and detailed routing spent about 20 minutes on pin access again before its first iteration.
-- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -719 ns) at the fast
+- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -717 ns) at the fast
   corner on flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. In the DFE and slicer layout,
   clock-tree synthesis added 1,564 hold buffers and left +0.20 ns, the flow's hold margin. Setup slack at
-  the slow corner is +1.06 ns in ``make synth``.
+  the slow corner is +1.41 ns in ``make synth``.
 - Equalizer optimum. Use case 1 reports the RTL against the least-squares fit of the same FFE and DFE
   structure on the same samples, without a target. On this tree ``make test-top-steady`` gives 0.5 to 4.6 dB
   below it, most on ``slave-len15_con4`` (24.0 dB against 28.6 dB). The fit has no slicer wander correction

@@ -126,13 +126,13 @@ comes from a run of 1e6 symbols.
 | Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | COV_FIG | `make coverage` |
 | Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | MUT_FIG | `make mutants` |
 | `.ci/run` wall time on eight cores, clean clone | < 30 min | CI_FIG | `.ci/run` |
-| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 135,365 cells, 12,649 flops (missed) | `make synth` |
-| Echo canceller cells per tap, tail section included | <= 740 | 851 (missed) | `make synth` |
-| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.06 ns | `make synth` |
+| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 134,533 cells, 12,655 flops (missed) | `make synth` |
+| Echo canceller cells per tap, tail section included | <= 740 | 849 (missed) | `make synth` |
+| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.41 ns | `make synth` |
 | Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns before layout, after layout see below | `make synth`, `make pnr` |
 
-Cells per unit from `make synth`: echo canceller 68,065, FFE 31,801, DFE and slicer 11,666, register bank
-8,071, sequencer 7,480, front end 4,451, timing recovery 3,902.
+Cells per unit from `make synth`: echo canceller 67,892, FFE 31,138, DFE and slicer 11,666, register bank
+8,071, sequencer 7,480, front end 4,455, timing recovery 3,902.
 
 ### Layout
 
@@ -141,7 +141,7 @@ because the tail section, register bank, sequencer, front end and timing recover
 counts. One-off Yosys runs with the `make synth` recipe gave 72,208 cells at 16 echo and 8 FFE taps, 59,290 at 8
 echo, 4 FFE and 12 DFE taps, and 49,751 at 4, 4 and 4. `make pnr` therefore lays out one unit at a time, all
 from `syn/config.mk` and `syn/constraint.sdc`. Every unit is laid out at full size except the echo canceller,
-which is 68,065 cells whole. It is laid out at 4 taps, which keep the full logic of a tap (chain stage and
+which is 67,892 cells whole. It is laid out at 4 taps, which keep the full logic of a tap (chain stage and
 coefficient bank), the whole tail section and the slip correction at its output. The FFE is laid out whole
 (31,611 cells in the flow's synthesis), the sequencer with its output buffer and the register bank with its
 coefficient window and counters. `make pnr PNR_UNITS=timing_recovery` runs one unit and `PNR_UNITS=top` only the
@@ -192,7 +192,7 @@ gate-level datapath test).
 
 | Unit | Commit | Cells | Area, utilization | Setup slow, fast | Hold slow, fast | DRC, unrouted | Reset check | Make target |
 |---|---|---|---|---|---|---|---|---|
-| DFE and slicer (12 taps) | 601bb39 | 15,670 after global routing | 40 % target | +0.08 ns, estimated after global routing | +0.21 ns, estimated after global routing | 8 violations after iteration 24, routing | not run | `make pnr` |
+| DFE and slicer (12 taps) | 601bb39 | 15,673 | 195,024 um2, 52.4 % | +0.18, +6.22 ns | +0.60, +0.12 ns | 0, 0 | passed | `make pnr` |
 | FFE (16 taps) | 56e9629 | 36,805 after global routing | 40 % target | +0.06 ns, estimated after global routing | +0.20 ns, estimated after global routing | routing | not run | `make pnr` |
 | Echo canceller (4 taps) | aa4f16b | not run | | | | | | `make pnr` |
 | Front end | aa4f16b | not run | | | | | | `make pnr` |
