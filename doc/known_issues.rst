@@ -59,8 +59,8 @@ Missed targets
   allow is near 40k cells. Only the DFE and slicer has a finished sign-off. The runs below were made on
   a shared 8-core machine with three cores each and at most two at a time.
 
-  - DFE and slicer (tree 601bb39) is signed off (README). Detailed routing took 27 iterations to reach no
-    violation. Iterations 0 to 6 ended with 15,011, 8,869, 8,312, 1,136, 56, 9 and 8 violations, 92 % of
+  - DFE and slicer (tree 601bb39) is signed off (README). Detailed routing reached no violation in
+    iteration 27, and the antenna repair after it routed clean. Iterations 0 to 6 ended with 15,011, 8,869, 8,312, 1,136, 56, 9 and 8 violations, 92 % of
     those of iteration 0 Metal2 spacing and shorts, and eight Metal3 spacing violations stayed until
     iteration 26. The global route used 34 % of Metal2 and Metal3 and under 2 % of Metal4 and Metal5, with no
     overflow, on a 647 um square die at 40 % utilization with 199 port bits, so the first iterations were
