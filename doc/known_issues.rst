@@ -75,14 +75,21 @@ Missed targets
     it, and that run was stopped too. The interval is now compared with the next count a clock ahead, so the
     update path starts at ``leak_due_q``. The third run (tree 56e9629) is the one in the README. After
     global routing it has +0.06 ns of setup and +0.20 ns of hold slack (estimated parasitics), and detailed
-    routing is running. Its worst path after clock-tree synthesis (+0.23 ns) ran from the ``loop_mode`` port
-    through the update enable (``active``) into the accumulators, with 1.2 ns of hold delay cells at the
-    flop inputs.
+    routing was in its first iteration (27,758 violations after iteration 0) when this was written. Its worst
+    path after clock-tree synthesis (+0.23 ns) ran from the ``loop_mode`` port through the update enable
+    (``active``) into the accumulators, with 1.2 ns of hold delay cells at the flop inputs.
     These hold cells come from the ports' 0.5 ns minimum input delay against about 1 ns of clock-tree latency.
     The DFE adaptation (``dfy_dfe_adapt``) has the same leakage and update-enable structure and has not been
     changed.
-  - Echo canceller, front end, timing recovery and sequencer (tree aa4f16b) are queued behind the DFE and
-    slicer, the register bank (tree 56e9629) behind the FFE.
+  - Timing recovery (tree 63dbfb6) stopped in clock-tree synthesis: hold repair inserted 973 buffers into
+    about 4,000 cells and the flow ended with RSZ-0060, maximum buffer count reached. Nearly every path from
+    a port to a flop needs hold repair, because the ports' 0.5 ns minimum input delay is below the roughly
+    1 ns of clock-tree latency. Giving the
+    ports' minimum delay the clock latency of the launching unit, or letting the flow's repair insert more
+    buffers, has not been tried.
+  - Echo canceller at 4 taps (tree aa4f16b) was in global routing and the register bank (tree 56e9629) was
+    queued behind the FFE when this was written. The front end (tree 63dbfb6) is reported in the README if
+    its run finished, and the sequencer has not been started.
 
   The gate-level testbench connects the routed netlists by port name and does not use the flat-port
   adapters, because Icarus Verilog 13 does not take interface ports.

@@ -123,7 +123,7 @@ comes from a run of 1e6 symbols.
 | Master under a 4-code wander of the round trip: sampling phase, ERLE | within the dead-band rule (3.03 codes), >= 40 dB | 2.50 codes, 42.4 dB | `test-top-drift` |
 | Master drifting at 2 ppm across the wrap and back: ERLE 20,000 symbols after each slip | >= 40 dB | 40.3 and 38.1 dB (missed after the backward slip) | `test-top-drift` |
 | Gate-level datapath test: netlist of the reduced top (16 echo and 8 FFE taps) against RTL, cycle for cycle | every output equal and known | passed, 3,296 cycles | `make gls` |
-| Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | COV_FIG | `make coverage` |
+| Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.5 %, 96.7 %, all 153 | `make coverage` |
 | Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | MUT_FIG | `make mutants` |
 | `.ci/run` wall time on eight cores, clean clone | < 30 min | CI_FIG | `.ci/run` |
 | Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 134,533 cells, 12,655 flops (missed) | `make synth` |
