@@ -193,10 +193,14 @@ gate-level datapath test).
 | Unit | Commit | Cells | Area, utilization | Setup slow, fast | Hold slow, fast | DRC, unrouted | Reset check | Make target |
 |---|---|---|---|---|---|---|---|---|
 | DFE and slicer (12 taps) | 601bb39 | 15,673 | 195,024 um2, 52.4 % | +0.18, +6.22 ns | +0.60, +0.12 ns | 0, 0 | passed | `make pnr` |
-| FFE (16 taps) | 56e9629 | 36,805 after global routing | 40 % target | +0.06 ns, estimated after global routing | +0.20 ns, estimated after global routing | routing | not run | `make pnr` |
-| Echo canceller (4 taps) | aa4f16b | not run | | | | | | `make pnr` |
-| Front end | aa4f16b | not run | | | | | | `make pnr` |
-| Timing recovery | aa4f16b | not run | | | | | | `make pnr` |
-| Start-up sequencer | aa4f16b | not run | | | | | | `make pnr` |
-| APB register bank | 56e9629 | not run | | | | | | `make pnr` |
+| FFE (16 taps) | 56e9629 | 36,805 after global routing | 40 % target | +0.06 ns, estimated after global routing | +0.20 ns, estimated after global routing | detailed routing not finished | not run | `make pnr` |
+| Echo canceller (4 taps) | aa4f16b | routing not finished | | | | | | `make pnr` |
+| Front end | 63dbfb6 | routing not finished | | | | | | `make pnr` |
+| Timing recovery | 63dbfb6 | stopped in clock-tree synthesis, hold repair at the flow's buffer limit (known issues) | | | | | | `make pnr` |
+| Start-up sequencer | | not run | | | | | | `make pnr` |
+| APB register bank | | not run | | | | | | `make pnr` |
 | Reduced top, synthesized only | 2038d8e | 71,872 | | | | | passed, register reads as specified | `make pnr PNR_UNITS=top` |
+
+Only the DFE and slicer is signed off. The other rows give the state each run had reached when this was
+written, and the known issues give their figures so far. Each row names the commit whose RTL and wrapper it
+ran on. The DFE and slicer RTL has not changed since its commit.
