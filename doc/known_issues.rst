@@ -23,13 +23,15 @@ Failing tests
   off. The estimate alone gives 40.8 dB (model 41.0 dB), with 0.21 LSB rms of corrections. SNR 34.4 dB, g
   within 0.6 LSB of the model.
 
-- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 40.6 dB
-  after the forward slip and 38.4 dB after the backward one, 20,000 symbols after each, no link loss, no
-  symbol error, SNR 31.5 dB. The tail gain is -0.164 after both slips, near its best value (about -0.143). In
-  full duplex a crossing is now a single code step. With the earlier hysteresis in full duplex the code
+- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 40.3 dB
+  after the forward slip and 38.1 dB after the backward one, 20,000 symbols after each, no link loss, one
+  symbol error (8 allowed). On the tree before the symmetric rounding and the tail gain's new leak it gave
+  40.6 and 38.4 dB with no symbol error, and the tail gain was -0.164 after both slips, near its best value
+  (about -0.143). In full duplex a crossing is now a single code step. With the earlier hysteresis in full duplex the code
   walked 8 codes at once at each crossing, and before the tail gain's error was bounded the ERLE was 38.2
   and 23.9 dB. What limits the figure after the backward slip has not been split further.
-- ``test:drift-revolutions`` (``make accept``) Two net code revolutions each way (eight slips) at one code per
+- ``test:drift-revolutions`` (``make accept``, last run on the tree before the symmetric rounding and the tail
+  gain's new leak) Two net code revolutions each way (eight slips) at one code per
   1,000 symbols, with 20,000 symbols of standstill after each slip: ERLE 36.1 to 39.1 dB after the slips
   against 40 dB, tail gain -0.174 to -0.167. No link loss, 4 symbol errors (at most 32 allowed), SNR 29.3 dB
   over the run, slips as planned. At this rate the taps lag the drift by about 5 codes while it runs, about
