@@ -124,8 +124,8 @@ comes from a run of 1e6 symbols.
 | Master drifting at 2 ppm across the wrap and back: ERLE 20,000 symbols after each slip | >= 40 dB | 40.3 and 38.1 dB (missed after the backward slip) | `test-top-drift` |
 | Gate-level datapath test: netlist of the reduced top (16 echo and 8 FFE taps) against RTL, cycle for cycle | every output equal and known | passed, 3,296 cycles | `make gls` |
 | Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.5 %, 96.7 %, all 153 | `make coverage` |
-| Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | MUT_FIG | `make mutants` |
-| `.ci/run` wall time on eight cores, clean clone | < 30 min | CI_FIG | `.ci/run` |
+| Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | 30 of 30 (25 killed, M02, M06, M20 and M32 proved equivalent, M10 waived) | `make mutants` |
+| `.ci/run` wall time on eight cores, clean clone | < 30 min | not measured alone: 93.5 min on an 8-core machine shared with two layouts under a load of 15 to 20, 229 core-minutes of CPU | `.ci/run` |
 | Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 134,533 cells, 12,655 flops (missed) | `make synth` |
 | Echo canceller cells per tap, tail section included | <= 740 | 849 (missed) | `make synth` |
 | Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.41 ns | `make synth` |
