@@ -142,9 +142,9 @@ Features and tests not run
 
 - ``.ci/run`` passed on a clean clone of this tree with an empty HOME, but on an 8-core machine shared with
   two layouts, where it took 93.5 minutes and 229 core-minutes of CPU (165 core-minutes on the earlier
-  tree). Its wall time on an idle 8-core machine, which should stay under 30 minutes, has not been measured.
-  The leakage runs, the sweep subset and the cover tests added about 60 core-minutes across ``make test``
-  and ``make coverage``.
+  tree). Its wall time on an idle 8-core machine, which should stay under 30 minutes, has not been measured,
+  and the growth in CPU time has not been split between the new tests (leakage runs, sweep subset, cover
+  tests, all of them again in ``make coverage``) and the load.
 
 - ``make accept`` was run in full once, on the tree before the loop changes of DR-17 to DR-24 and the new
   ERLE measurement. It gave 51 passed, 4 failed and 15 known: ``steady-master-len03_con3`` and
