@@ -90,6 +90,7 @@ coverage:
 		BUILD=$(COV_BUILD) $(COV_SHORT) \
 		VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS) --coverage-line --coverage-user" \
 		$(UNIT_TESTS) $(TOP_TESTS) > $(COV_BUILD)/tests.log 2>&1
+	@awk '/^CPU /{s+=$$3} END{printf "coverage: test runs took %.1f core-minutes\n", s/60}' $(COV_BUILD)/tests.log
 	verilator_coverage --write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/run/*/coverage.dat
 	$(PYTHON) dv/scripts/coverage.py $(COV_BUILD)/coverage.info $(COV_BUILD)/tb
 

@@ -3,6 +3,7 @@
 import os
 import pathlib
 import re
+import resource
 import subprocess
 import sys
 
@@ -42,6 +43,8 @@ def main():
                 link.symlink_to(entry)
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             cwd=run_dir)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu_seconds = usage.ru_utime + usage.ru_stime
     (log_dir / f"{name}.log").write_text(result.stdout)
     sys.stdout.write(result.stdout)
     verdicts = re.findall(r"^TEST (\S+) (PASS|FAIL)", result.stdout, re.M)
@@ -55,6 +58,7 @@ def main():
     final = {}
     for test, verdict in verdicts:
         final[test] = "FAIL" if "FAIL" in (verdict, final.get(test)) else "PASS"
+    print(f"CPU {name} {cpu_seconds:.1f} s")
     status = 0
     for test, verdict in final.items():
         if verdict == "PASS":

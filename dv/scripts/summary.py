@@ -17,6 +17,11 @@ for name, verdict in results:
 if make_status and not failed:
     print(f"a test recipe failed outside its checks (make exit {make_status}), see the log above")
     failed = 1
+cpu = [(float(seconds), name) for name, seconds in re.findall(r"^CPU (\S+) ([\d.]+) s$", text, re.M)]
+if cpu:
+    print(f"CPU time of the test runs: {sum(s for s, _ in cpu) / 60:.1f} core-minutes, the longest:")
+    for seconds, name in sorted(cpu, reverse=True)[:12]:
+        print(f"  {seconds:7.1f} s {name}")
 if known:
     print(f"{known} known failures are listed in doc/known_issues.rst and counted as skipped")
 print(f"{passed} passed, {failed} failed, {known} skipped")
