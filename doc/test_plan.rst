@@ -99,6 +99,326 @@ its schedule with windows of 30,000, 40,000 and 30,000 symbols and a window-4 ti
 the link time 2,000 symbols after ``link_ok`` rose. A test whose link never came up reports that and measures
 nothing more.
 
+Requirements and their tests
+----------------------------
+
+The tables below map each requirement of the block to the tests, checker assertions and cover points that
+check it, and say so where nothing does. ``make test`` runs the unit targets (``UNIT_TESTS``, from
+``dv/*/unit.mk``) and every top-level target in ``TOP_TESTS``, shortened acceptance runs included. Only
+``make accept`` runs the records of 1e6 symbols (``steady-*``, ``restart_steady-*``, ``ppm-p200`` and
+``ppm-m200``), the 28 ERLE runs at mismatched coupling corners that ``make test`` leaves out,
+``test-top-disturb-long``, ``test-top-drift-long`` and ``test-top-disturb-sweep-full``. ``make coverage``
+runs the ``make test`` set again on coverage builds, with shorter records and one acceptance case per role,
+and counts the cover points there. The bound checkers are compiled into the top-level testbench and into the
+echo canceller, DFE and timing recovery testbenches, so their assertions are checked in each of those runs.
+
+The state column says what is known of this tree. Met means the test passes in the suite, with the figure
+from the README's measured results where it gives one. A listed miss names its entry in the known issues,
+where a ``test:`` line keeps the failing test in the suite. Not run means the test exists but has not been
+run on this tree. Being added marks a test or cover point that is planned and has no name yet, and the row
+gets its name when it lands.
+
+Use cases
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 32 18 12 18
+
+   * - Requirement
+     - Tests and checks (make target)
+     - Cover points
+     - Runs in
+     - State
+   * - Use case 1. After the automatic start-up on each of the eight profiles in both roles, slicer SNR at
+       least 21 dB and a symbol error rate below 1e-5 over 1e6 symbols
+     - ``steady-<role>-<profile>`` (1e6 symbols), ``steady_short-*`` (``test-top-steady``, 1e5 symbols),
+       ``fixed`` on ideal coefficients (``test-top-fixed``), ``cold_start_*`` and ``loss_none``
+       (``test-top-cold``, ``test-top-disturb``), ``loss_none-long-*`` (``test-top-disturb-long``)
+     - ``qualify_to_link_up``, ``state_link_up``, ``loop_ffe_track_gear*``, ``loop_dfe_track_gear*``,
+       ``decision_pair``
+     - ``make test``, ``make accept``
+     - Met at 1e5 symbols (0 errors, 24.0 to 34.4 dB). The 1e6-symbol runs have not been run on this tree
+       (known issues, Features and tests not run).
+   * - Use case 1. Slicer SNR within 0.5 dB of the NumPy model fed the same ADC samples
+     - ``dfy_model.py check-steady`` on every ``steady`` record from the RTL's snapshot, and as
+       ``restart_steady-*`` from the restart defaults. ``check-fixed`` in ``fixed``, ``check-steady --leak``
+       in ``leak``.
+     -
+     - ``make test``, ``make accept``
+     - Met at 1e5 symbols (-0.07 to -0.01 dB from the snapshot, -0.41 to +0.24 dB from the restart
+       defaults). Not run at 1e6. The gap to the least-squares optimum is reported without a target (known
+       issues, Equalizer optimum).
+   * - Use case 1. Every miss on a printed list
+     - ``dv/scripts/misses.py`` at the end of ``make test`` and ``make accept``
+     -
+     - ``make test``, ``make accept``
+     - Met
+   * - Use case 2. ERLE at least 40 dB after echo training with the far end silent
+     - ``echo_train`` (``test-top-echo``), ``echo_taps`` (``test-top-corner``), ``erle-<role>-<profile>``
+       (``test-top-erle``, 16 nominal cases and four at mismatched corners, all 48 in ``make accept``),
+       ``erle_wander_floor`` (``test-top-wander-floor``), ``test-model-wander``, ``test-ec`` (``ec_train``,
+       ``ec_tail``)
+     - ``far_silent_echo``, ``loop_ec_train_gear*``, ``loop_bw_train_gear*``
+     - ``make test``, ``make accept``
+     - Met (46.1 to 57.8 dB at the echo subtraction on the nominal cases, 49.3 to 56.3 dB at the four
+       mismatched corners). Of the 28 mismatched-corner runs only in ``make accept``, only the two slave runs
+       on ``len01_con2`` have been run with the present measurement (known issues, Failing tests).
+   * - Use case 2. ERLE at least 40 dB in full-duplex tracking
+     - ``leak-<role>-<profile>`` (``test-top-leak``), ``holdover_master`` (``test-top-holdover``),
+       ``drift-wander`` and ``drift-crossing`` (``test-top-drift``), ``drift-revolutions``
+       (``test-top-drift-long``). ``cold_start_master`` reports the figure.
+     - ``loop_ec_track_gear*``, ``slip_fwd``, ``slip_bwd``
+     - ``make test``, ``make accept``
+     - Listed misses ``test:leak-slave-len15_con3`` (27.3 dB), ``test:leak-slave-len01_con2``,
+       ``test:leak-master-len01_con2``, ``test:drift-crossing`` (38.1 dB after the backward slip) and
+       ``test:drift-revolutions``. Met in ``holdover_master`` (41.8 to 42.0 dB) and ``drift-wander``
+       (42.4 dB).
+   * - Use case 2. ERLE in full-duplex tracking on a slave at +200 and -200 ppm
+     - ``leak`` cases of the slave at +200 and -200 ppm (``test-top-leak``)
+     - ``wrap_p200``, ``wrap_m200``
+     - ``make test``
+     - Being added
+   * - Use case 2. Echo taps within -35 dB normalized error of the applied echo, checked against the SciPy
+       Wiener solution
+     - ``dfy_model.py echo-taps`` in ``echo_taps``, ``erle-*`` and ``erle_wander_floor``, taps and tail
+       together in the model
+     -
+     - ``make test``, ``make accept``
+     - Met (taps -49.3 to -61.3 dB, Wiener -62.9 to -76.9 dB, taps and tail -43.8 to -57.0 dB)
+   * - Use case 3. Slave from random register state, far end up to 200 ppm off, ``link_ok`` within 150,000
+       symbols
+     - ``cold_start_slave`` at -200, 0 and +200 ppm (``test-top-cold``), ``role_change-*``
+       (``test-top-role``), the relinks of ``loss_*`` and the sweep, ``test-tr`` (slave acquisition)
+     - ``wait_to_acq_blind``, ``acq_blind_to_acq_dd``, ``acq_dd_to_holdover``, ``wrap_p200``, ``wrap_m200``
+     - ``make test``
+     - Met (101,904 to 101,922 symbols). Only ``len07_con4`` is run.
+   * - Use case 3. Master coarse phase search
+     - ``cold_start_master`` (``test-top-cold``), ``holdover_master``, ``role_change-*``, ``test-tr``
+       (master search), ``formal-tr_slew`` (progress of the search walk)
+     - ``wait_to_echo_train``, ``echo_train_to_search``, ``search_to_acq_blind``, ``fail_search``
+     - ``make test``, ``make formal``
+     - Met
+   * - Use case 3. Master tracks slow drift, slips without losing or duplicating a symbol
+     - ``drift-wander`` (``test-top-drift``), ``drift-slow`` (``test-top-drift-long``), ``slip_fwd``,
+       ``slip_bwd``, ``slip_revolutions`` (``test-top-slip``), ``code_sweep`` (``test-top-sweep``),
+       ``formal-seq_output``, ``formal-tr_slew``
+     - ``slip_fwd``, ``slip_bwd``, ``slip_fwd_then_bwd``, ``slip_bwd_then_fwd``, ``rx_gap``, ``irq_slip``
+     - ``make test``, ``make accept``, ``make formal``
+     - Met (``drift-wander`` 2.50 codes against 3.03, ``drift-slow`` 1.91 codes against 2.03). ERLE after
+       the slips is a listed miss (row above).
+   * - Use case 3. Master frequency held on a still round trip (DR-25)
+     - Round trip held 0.3 code off the master's code, then ``drift-wander``, with ``FREQ`` and
+       ``CNT_SAT_TR`` checked
+     -
+     - ``make accept`` (2e7 symbols)
+     - Being added
+   * - Use case 3. Window-3 crossing with the lock point 10 codes beyond the wrap (DR-26)
+     - A ``drift-crossing`` case with that lock point (``test-top-drift``)
+     - ``wrap_up``, ``wrap_down``
+     - ``make test``
+     - Being added
+   * - Use case 3. Master with the partner's holdover error on the noisiest profile (DR-27)
+     - ``holdover_master`` on the profile with the largest filtered detector noise (``test-top-holdover``)
+     -
+     - ``make test``
+     - Being added
+   * - Use case 4. Link loss flagged within 2,000 symbols of an echo-path step, a 20 dB burst or a 1 ms
+       open cable, and a retrain without a reset
+     - ``loss_burst``, ``loss_open``, ``loss_echo_step`` and ``loss_none`` in both roles
+       (``test-top-disturb``), ``disturb_sweep`` (six cases in ``test-top-disturb-sweep``, 36 in
+       ``test-top-disturb-sweep-full``), ``role_change-*``, ``far_in_echo``
+     - ``link_up_to_loss``, ``loss_mse``, ``loss_level``, ``loss_to_wait``, ``irq_link_down``, ``fail_*``
+     - ``make test``, ``make accept``
+     - Met (loss after 546 to 681 symbols, ``link_ok`` back 101,886 to 101,904 symbols from the schedule
+       start). All 36 sweep cases passed in their last run. The loss tests and the sweep run only at 0 ppm on
+       ``len07_con4``.
+   * - Use case 4 at +200 and -200 ppm (DR-28)
+     - ``loss_burst`` at +200 and -200 ppm (``test-top-disturb``), and a slave at -200 ppm with a
+       20,000-symbol burst in window 1 in the disturbance sweep
+     - ``wrap_p200``, ``wrap_m200``
+     - ``make test``, ``make accept``
+     - Being added
+
+Invariants
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 32 18 12 18
+
+   * - Requirement
+     - Tests and checks (make target)
+     - Cover points
+     - Runs in
+     - State
+   * - No accumulator wraps, saturation asserted
+     - Echo canceller ``a_coef_saturates``, ``a_tail_gain_saturates``, ``a_tail_state_bounded`` and
+       ``a_partial_sum_bounded``. FFE ``a_update`` and ``a_update_sat``, DFE ``assert_saturation``. Offset,
+       AGC and wander accumulators ``a_update`` and ``a_update_sat_event`` (``dfy_fe_accum_chk``). Timing
+       ``a_freq_no_wrap`` and ``a_energy_no_wrap``, sequencer ``a_mse_no_wrap``, counters
+       ``a_holds_at_max`` and ``formal-regs``. Out-of-range forces into every loop in ``force``
+       (``test-top-force``), ``ec_force`` (``test-ec``) and ``test-dfe``.
+     - ``sat_*``, ``force_*``, ``irq_cnt_sat``
+     - ``make test``, ``make formal``
+     - Met. The phase register is modular on purpose, and its wrap is checked as a slip (``a_slew``,
+       ``formal-tr_slew``).
+   * - Echo tap and tail gain drift bounded under leakage
+     - ``a_leak_drift_bound``, ``a_leak_drift_bound_gain`` and ``a_leak_only_when_enabled``. ``ec_leak`` and
+       ``ec_leak_track`` (``test-ec``). Every snapshot of the ``leak-*`` runs against the bound and g against
+       the model (``test-top-leak``).
+     - None
+     - ``make test``
+     - Met. At the full-duplex setting (``EC_LEAK`` = 0x01000008) the bound lies beyond the 24-bit range and
+       cannot fire, so only the clamp and the g comparison hold the drift there (known issues, DR-32). The
+       ``leak-*`` failures are on ERLE alone.
+   * - FFE and DFE tap drift under leakage
+     - The leak step of every update is checked exactly (FFE ``a_update``, DFE ``assert_saturation``).
+       ``test-dfe`` runs leakage at shift 4 every third update.
+     - None
+     - ``make test``
+     - Not tested. No drift bound is given for these taps, and no test switches FFE leakage on.
+   * - Look-ahead DFE equal to direct-form feedback
+     - ``formal-dfe`` (``dfy_dfe_core`` at 6-bit data, 5-bit level and 3 taps, unbounded by k-induction at
+       depth 4). ``assert_direct_form`` in every simulation at full size, ``test-dfe`` against a
+       direct-form model.
+     - ``decision_pair``
+     - ``make formal``, ``make test``
+     - Met
+
+Corner cases
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 32 18 12 18
+
+   * - Requirement
+     - Tests and checks (make target)
+     - Cover points
+     - Runs in
+     - State
+   * - Far end silent during echo training
+     - ``echo_train``, ``echo_taps`` and ``erle-*`` train with the far end silent. ``far_silent``
+       (``test-top-far``) keeps it silent through the schedule. ``far_in_echo``, ``far_retrain_gap`` and
+       ``far_silent_window2`` cover a far end that is present.
+     - ``far_silent_echo``, ``fail_echo_timeout``, ``far_overlap_*``
+     - ``make test``
+     - Met
+   * - Long same-symbol runs provoking baseline wander
+     - ``wander_runs`` on the 4 and 400 kHz corners (``test-top-corner``)
+     - ``long_run``, ``decision_run``
+     - ``make test``
+     - Met on the fixed chain with the slicer wander in TRACK. No long runs are sent during echo training or
+       the automatic start-up.
+   * - Phase wrap at +200 and -200 ppm
+     - ``ppm_short-p200`` and ``ppm_short-m200`` (``test-top-ppm``, about 20 wraps), ``ppm-p200`` and
+       ``ppm-m200`` (1e6 symbols), ``cold_start_slave``, ``role_change-*``, ``test-tr`` (wrap modes)
+     - ``wrap_p200``, ``wrap_m200``, ``wrap_up``, ``wrap_down``
+     - ``make test``, ``make accept``
+     - Met at 1e5 symbols (0 errors, 33.1 dB, lock point within 0.1 code). Not run at 1e6. The ``ppm`` runs
+       hold the FFE and DFE (Tests not written yet).
+   * - ADC clipping while the AGC settles
+     - ``agc_clip`` (``test-top-corner``), the clipping burst of ``cover_sequencer``, ``loss_burst``,
+       ``a_clip``
+     - ``adc_clip``, ``clip_agc_blind``
+     - ``make test``
+     - Met
+   * - Coefficient readback during adaptation
+     - ``snapshot`` (``test-top-regs``), ``ec_snapshot`` (``test-ec``), the snapshots of ``test-dfe``, FFE
+       ``a_snapshot`` and ``a_snapshot_hold``, echo ``a_readback``
+     - ``snapshot_ec_adapting``, ``snapshot_ffe_adapting``, ``snapshot_dfe_adapting``, ``irq_snap_done``
+     - ``make test``
+     - Met
+   * - ``rst_n`` alone in mid-traffic
+     - ``soft_reset`` (its ``rst_n`` part and ``rst_n`` across a transfer, ``test-top-reset``), ``ec_reset``,
+       the reset of ``test-dfe``, the resets of ``test-tr``, ``formal-seq_output``, ``formal-tr_slew``.
+       ``a_reset_outputs_low`` and the testbench's bus rules.
+     - ``apb_first_cycle``
+     - ``make test``, ``make formal``
+     - Met
+   * - Soft reset alone in mid-traffic
+     - ``soft_reset`` on the fixed chain and with the link up, ``pi_force`` (``test-top-reset``), ``regs``
+       (soft reset errors, ``test-top-regs``), ``formal-regs``, ``a_nothing_into_soft_reset``,
+       ``a_soft_reset_hold``
+     - ``apb_error``
+     - ``make test``, ``make formal``
+     - Met
+   * - An access in the first cycle after each reset ends
+     - ``rand_reset`` (``test-top-smoke``), ``regs`` (first cycle), ``soft_reset``, ``ec_reset`` (force and
+       snapshot in the first cycle), ``test-dfe`` (a sample in the first cycle)
+     - ``apb_first_cycle``
+     - ``make test``
+     - Met
+   * - Random initial state
+     - ``rand_reset`` with two seeds, ``cold_start_*``, ``disturb_sweep``, and the unit testbenches with
+       ``+verilator+rand+reset+2``
+     -
+     - ``make test``
+     - Met
+
+Sign-off
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 32 18 12 18
+
+   * - Requirement
+     - Tests and checks (make target)
+     - Cover points
+     - Runs in
+     - State
+   * - Lint and elaboration clean
+     - Verilator ``-Wall`` and slang on the full and reduced builds, Yosys elaboration
+     -
+     - ``make lint``, ``make elab``
+     - Met in ``.ci/run``. The reduced build is linted without the checkers (known issues).
+   * - 90 % of lines and branches, every cover point reached
+     - ``dv/scripts/coverage.py`` with the exclusions in ``dv/coverage_exclusions.txt``
+     - All
+     - ``make coverage``
+     - Met (98.5 % lines, 96.7 % branches, all 153 cover points)
+   * - Disable and manual entry from each training state, and a link loss on a full output buffer
+     - Cover points for ``training_to_idle`` and ``training_to_manual`` per source state and for a loss on a
+       full buffer
+     - To be named
+     - ``make coverage``
+     - Being added (known issues, Features and tests not run)
+   * - 30 mutants killed, proved equivalent or waived
+     - ``dv/mutants/run.py`` on the mutant table
+     -
+     - ``make mutants``
+     - Met (25 killed, M02, M06, M20 and M32 equivalent, M10 waived)
+   * - Proofs at small sizes, each property also as concurrent SVA
+     - ``formal-seq_output`` (nothing lost, duplicated or reordered), ``formal-tr_slew`` (progress within a
+       bound), ``formal-regs`` and ``formal-dfe``, with ``dfy_seq_output_formal_chk``,
+       ``dfy_tr_slew_formal_chk`` and ``dfy_regs_formal_chk`` bound in simulation
+     -
+     - ``make formal``, ``make test``
+     - Met in ``.ci/run``
+   * - CI within 30 minutes
+     - Wall time of the CI command on a clean clone
+     -
+     - ``.ci/run``
+     - Not measured on an idle machine (known issues, Features and tests not run)
+   * - Full-size synthesis, setup and hold at both corners
+     - ``syn/synth.sh``
+     -
+     - ``make synth``
+     - Setup met (+1.41 ns). Area is a listed miss (134,533 cells, 849 per echo tap). Hold before clock-tree
+       synthesis is -0.158 ns (known issues, Missed targets).
+   * - Every unit routed without DRC or negative slack, netlist known out of reset from X
+     - OpenROAD flow unit by unit, ``syn/signoff_table.py``, reset check on each routed netlist
+     -
+     - ``make pnr``
+     - Listed miss (Layout). Only the DFE and slicer is signed off, and the reduced top passes its reset check.
+   * - Netlist equal to the RTL
+     - Gate-level datapath test on the reduced top
+     -
+     - ``make gls``, ``make pnr``
+     - Met (3,296 cycles). Automatic training, the slave clock and slips are not run on a netlist.
+
 Tests
 -----
 
