@@ -44,7 +44,7 @@ Results
      - ``dfy_dfe_core`` at small widths
      - k-induction
      - unbounded
-     - see below
+     - 31 s
 
 The run times were measured on the shared build host while other jobs were running. The DFE proof shows that
 the look-ahead DFE equals direct-form feedback, and it is described under Verification in the DFE and slicer

@@ -3,5 +3,5 @@ FORMAL_TARGETS += formal-dfe
 
 .PHONY: formal-dfe
 formal-dfe:
-	mkdir -p build/dfe
-	cd dv/formal/dfe && TMPDIR=/tmp sby -f -d $(CURDIR)/build/dfe/formal dfe.sby
+	@mkdir -p $(BUILD)/formal/dfe
+	cd dv/formal/dfe && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/dfe/prove dfe.sby
