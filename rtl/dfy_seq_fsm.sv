@@ -104,7 +104,6 @@ module dfy_seq_fsm
   logic                           training_start;
   logic                           retrain;
   logic                           cold;
-  logic                           role_next;
   logic                           manual_enter;
   logic       [       FAIL_W-1:0] fail_next;
   loop_mode_e [    NUM_LOOPS-1:0] modes_next;
@@ -335,7 +334,6 @@ module dfy_seq_fsm
 
   assign state_change = state_next != state;
   assign cold = !role_valid || (role_master != role_q);
-  assign role_next = (training_start || manual_enter) ? role_master : role_q;
 
   // Loop modes by state
   always_comb begin
@@ -368,7 +366,7 @@ module dfy_seq_fsm
         modes_next[LOOP_DFE] = MODE_TRACK;
         modes_next[LOOP_AGC] = MODE_TRACK;
         modes_next[LOOP_BW]  = MODE_TRACK;
-        modes_next[LOOP_TR]  = role_next ? MODE_TRACK_FD : MODE_TRACK;
+        modes_next[LOOP_TR]  = MODE_TRACK_FD;
       end
       SEQ_MANUAL: modes_next = manual_modes;
       default: ;

@@ -224,7 +224,7 @@ T = TRAIN, K = TRACK, F = TRACK_FD, H = HOLD. R marks a gear restart on entry in
      - K
      - K R
      - T
-     - slave K, master F
+     - F
    * - LINK_UP
      - F
      - K
@@ -232,7 +232,7 @@ T = TRAIN, K = TRACK, F = TRACK_FD, H = HOLD. R marks a gear restart on entry in
      - K
      - K
      - T
-     - slave K, master F
+     - F
    * - MANUAL
      - ``manual.mode``
      -
@@ -244,8 +244,9 @@ T = TRAIN, K = TRACK, F = TRACK_FD, H = HOLD. R marks a gear restart on entry in
 
 The echo canceller enters QUALIFY on gear 0 of ``SCHED_EC_TRACK``, its re-convergence gear. The slave's
 timing loop keeps the gear it reached in acquisition through HOLDOVER (mode HOLD, the integrator keeps the
-frequency) and RESUME. The master's timing loop is held in ECHO_TRAIN and enters QUALIFY on the gear it
-had at the end of window 2, with the dead band of TRACK_FD.
+frequency) and RESUME, and enters QUALIFY on that gear. The master's timing loop is held in ECHO_TRAIN and
+enters QUALIFY on the gear it had at the end of window 2. In QUALIFY and LINK_UP both roles track in
+TRACK_FD, with the held frequency and the dead band of the timing document.
 
 Windows and transitions
 ~~~~~~~~~~~~~~~~~~~~~~~
