@@ -4,11 +4,12 @@ module dfy_loop_step
 #(
     parameter int unsigned IN_W = 14,
     parameter int unsigned PRE_SHIFT = 10,
-    parameter int unsigned OUT_W = IN_W + PRE_SHIFT + 1
+    parameter int unsigned OUT_W = IN_W + PRE_SHIFT + 1,
+    parameter int unsigned SHIFT_IN_W = SHIFT_W
 ) (
-    input  logic signed [   IN_W-1:0] value,
-    input  logic        [SHIFT_W-1:0] shift,
-    output logic signed [  OUT_W-1:0] step
+    input  logic signed [      IN_W-1:0] value,
+    input  logic        [SHIFT_IN_W-1:0] shift,
+    output logic signed [     OUT_W-1:0] step
 );
 
   localparam int unsigned SCALED_W = IN_W + PRE_SHIFT;
