@@ -329,21 +329,19 @@ module dfy_ec_tail
     end
   end
 
-  // Step: gradient * 2^(18 - shift) in the accumulator's LSBs, rounded half up, clamped
-  logic signed [WIDE_W-1:0] gradient_wide;
+  // Step: gradient * 2^(18 - shift) in the accumulator's LSBs, clamped
   logic signed [WIDE_W-1:0] step_wide;
-  logic [GAIN_SHIFT_W-1:0] right_shift;
 
-  assign gradient_wide = WIDE_W'(gradient_q);
-  assign right_shift   = shift2_q - GAIN_SHIFT_W'(STEP_SHIFT);
-
-  always_comb begin
-    if (32'(shift2_q) <= STEP_SHIFT) begin
-      step_wide = gradient_wide <<< (GAIN_SHIFT_W'(STEP_SHIFT) - shift2_q);
-    end else begin
-      step_wide = (gradient_wide + (WIDE_W'(1) <<< (right_shift - 1'b1))) >>> right_shift;
-    end
-  end
+  dfy_loop_step #(
+      .IN_W      (GRADIENT_W),
+      .PRE_SHIFT (STEP_SHIFT),
+      .OUT_W     (WIDE_W),
+      .SHIFT_IN_W(GAIN_SHIFT_W)
+  ) u_step (
+      .value(gradient_q),
+      .shift(shift2_q),
+      .step (step_wide)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

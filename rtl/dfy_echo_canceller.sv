@@ -37,8 +37,8 @@ module dfy_echo_canceller
   // A slip acts on the estimate of the first sample taken at the new code
   localparam int unsigned SLIP_DELAY = LAT_AFE_NOMINAL + LAT_FE_ECHO - 2;
 
-  localparam int unsigned STEP_W = 32;
   localparam int unsigned ERROR_W = (ERR_W > SAMPLE_W) ? ERR_W : SAMPLE_W;
+  localparam int unsigned STEP_W = ERROR_W + EC_COEF_FRAC + 1;
 
   if (SLIP_DELAY < 1) begin : g_slip_check
     $error("dfy_echo_canceller expects the slip to reach it at least one cycle early");
@@ -123,12 +123,13 @@ module dfy_echo_canceller
 
   assign bubble = (cfg.ffe.main_pos != '0) && (!valid_prev_q || (|bubble_span));
 
-  // Error selection and step scaling: round(e * 2^(EC_COEF_FRAC - shift)), half up
+  // Error selection and step scaling
   logic train_mode;
   logic track_mode;
   logic signed [ERROR_W-1:0] error_in;
-  logic signed [STEP_W-1:0] error_wide;
-  logic signed [STEP_W-1:0] error_rounded;
+  logic signed [STEP_W-1:0] step;
+  logic unused_step_sign;
+  logic signed [EC_COEF_W-1:0] step_kept;
   logic signed [EC_COEF_W-1:0] step_q;
   logic step_valid;
   logic step_valid_q;
@@ -136,11 +137,20 @@ module dfy_echo_canceller
 
   assign train_mode = loop.mode == MODE_TRAIN;
   assign track_mode = (loop.mode == MODE_TRACK) || (loop.mode == MODE_TRACK_FD);
-  assign error_in = train_mode ? ERROR_W'(echo.residual) : ERROR_W'(err.error);
-  assign error_wide = STEP_W'(error_in) <<< EC_COEF_FRAC;
-  assign error_rounded = (loop.shift == '0) ? error_wide :
-      error_wide + (STEP_W'(1) <<< (loop.shift - 1'b1));
+  assign error_in   = train_mode ? ERROR_W'(echo.residual) : ERROR_W'(err.error);
   assign step_valid = train_mode || (track_mode && err.valid);
+
+  dfy_loop_step #(
+      .IN_W     (ERROR_W),
+      .PRE_SHIFT(EC_COEF_FRAC)
+  ) u_step (
+      .value(error_in),
+      .shift(loop.shift),
+      .step (step)
+  );
+
+  // A step fits EC_COEF_W bits at every shift, and the scaler's top bit only repeats the sign
+  assign {unused_step_sign, step_kept} = step;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -149,7 +159,7 @@ module dfy_echo_canceller
       step_train_q  <= 1'b0;
       step_bubble_q <= 1'b0;
     end else begin
-      step_q        <= EC_COEF_W'(error_rounded >>> loop.shift);
+      step_q        <= step_kept;
       step_valid_q  <= step_valid;
       step_train_q  <= train_mode;
       step_bubble_q <= bubble;

@@ -33,7 +33,9 @@ correction and the output rounding. ``dfy_ec_coef_bank`` holds the coefficient a
 leakage, restart, slip shift and force, and the snapshot shadow with its readback. ``dfy_ec_tail`` holds the
 tail recursion, its product pipeline and the tail gain with its own update pipeline. ``dfy_echo_canceller``
 keeps the transmit symbol history, both regressor windows, the bubble record, the error scaling, the
-adaptation gate, the leak timer and the slip delay, and connects everything to the interfaces.
+adaptation gate, the leak timer and the slip delay, and connects everything to the interfaces. The taps'
+step and g's step are scaled by the block's shared loop step scaler ``dfy_loop_step``, one instance in
+``dfy_echo_canceller`` for all 80 taps and one in ``dfy_ec_tail``.
 
 Ports
 -----
@@ -271,12 +273,16 @@ With s = ``loop.shift`` in cycle c, the step register takes
 
 .. math::
 
-   \Delta(c+1) = \Big\lfloor \frac{e(c)\cdot 2^{10} + 2^{s-1}}{2^{s}} \Big\rfloor \quad (s \ge 1),
-   \qquad \Delta(c+1) = e(c)\cdot 2^{10} \quad (s = 0)
+   \Delta(c+1) = \mathrm{sgn}(e(c)) \Big\lfloor \frac{|e(c)| \cdot 2^{10} + 2^{s-1}}{2^{s}} \Big\rfloor
+   \quad (s \ge 1), \qquad \Delta(c+1) = e(c)\cdot 2^{10} \quad (s = 0)
 
-so Δ is e 2^-s in SAMPLE units, rounded half up, in coefficient LSBs. It fits in 24 bits for every shift,
-and for s of 24 or more it is always 0. A flag T(c+1) records whether the step came from TRAIN, which picks
-the regressor window below. Reset clears Δ, V and T.
+so Δ is e 2^-s in SAMPLE units in coefficient LSBs, rounded to the nearest LSB with a tie rounded away from
+zero. This is the rule of the shared loop step scaler ``dfy_loop_step`` that every loop of the block uses.
+An error and its negative give opposite steps, so a zero-mean error gives a zero-mean step at every shift.
+For example, at s = 13 the errors 12 and -12 give the steps 2 and -2, and 3 gives 0. Δ fits in 24 bits for
+every shift. It is 0 for every s of 25 or more, and at s = 24 only e = -8192 gives a step (-1). A flag
+T(c+1) records whether the step came from TRAIN, which picks the regressor window below. Reset clears Δ, V
+and T.
 
 Both errors are treated as SAMPLE units. The residual is one. The slicer error is in Z units, and Z = SAMPLE
 times G_z, with G_z = AGC gain / 1024 x FFE main tap / 16384, so in tracking the loop gain is G_z (see
@@ -403,11 +409,13 @@ error:
      - P_g = E_1 M_1 (36 bits, the multiply alone in its cycle), H_g2 = max(H_g1 + max(2E, F_g1) + O, C_g1)
        with E from M_1 and O = -3 if T_g1, +4 otherwise, V_g2 = V_g1
    * - c+3
-     - Δg = clamp_37(floor((P_g + 2^(h-19)) / 2^(h-18))) for h = H_g2 >= 19, clamp_37(P_g 2^(18-h)) for
-       h <= 18, V_g3 = V_g2
+     - Δg = clamp_37(sgn(P_g) floor((\|P_g\| + 2^(h-19)) / 2^(h-18))) for h = H_g2 >= 19,
+       clamp_37(P_g 2^(18-h)) for h <= 18, V_g3 = V_g2
 
-Δg is in LSBs of the accumulator G, 2^-12 of an LSB of g. clamp_37 limits to [-2^36, 2^36 - 1], which
-changes no saturated result below. u_r[m] is R(m-1), taken in cycle c from a delay line whose entry j (1 to
+Δg is in LSBs of the accumulator G, 2^-12 of an LSB of g. It is P_g 2^(18-h) rounded like the taps' step,
+to the nearest LSB with a tie rounded away from zero, by a second instance of ``dfy_loop_step`` with a
+pre-scale of 18 and a 6-bit shift. clamp_37 limits to [-2^36, 2^36 - 1], which changes no saturated result
+below. u_r[m] is R(m-1), taken in cycle c from a delay line whose entry j (1 to
 28) holds R(c-j): entry 4 in training, entry 12 + p + G in tracking. Reset clears all of these registers.
 Every h of 54 or more gives Δg = 0, so the implementation may limit H_g2 to 54.
 
@@ -431,7 +439,9 @@ Then G(c+1) = the result. For example, in training at ``loop.shift`` = 7 and K1 
 Δg = floor((128000 + 2^1) / 2^2) = 32000, that is 7.8 LSB of g. In tracking the same numbers give
 shift_g = 27 and Δg = floor((128000 + 2^8) / 2^9) = 250. The same error with u_r = 24 (E = 1) takes 2E
 as K1 - 1 = 5, so shift_g = max(9, 9) = 9 in training, P_g = 960 and Δg = 960 x 2^9 = 491520, that is 120
-LSB of g. In tracking at ``loop.shift`` = 11 it gives shift_g = 20 instead of 17 without the floor.
+LSB of g. In tracking at ``loop.shift`` = 11 it gives shift_g = 20 instead of 17 without the floor. A
+negative tie rounds away from zero as well: P_g = -256 at shift_g = 27 gives Δg = -1, where rounding half
+up gave 0.
 
 Error bound of g
 ~~~~~~~~~~~~~~~~
@@ -1085,6 +1095,8 @@ Checker
        earlier, whenever at most one bubble lies in between
    * - ``a_tail_regressor_aligned``
      - every u_r used in an update of g equals the checker's rounded tail state of the same error sample
+   * - ``a_tap_step``
+     - Δ equals e 2^(10-s) of the cycle before, rounded with a tie away from zero
    * - ``a_tail_step``
      - Δg equals the rounded, clamped E_1 M_1 2^-shift_g, with shift_g from ``loop.shift``, K1 and the mode of
        the error's cycle and E from M_1, floored at K1 - 1

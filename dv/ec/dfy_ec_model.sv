@@ -169,6 +169,14 @@ module dfy_ec_model
     return u - d1 + (add ? d2 : -d2) + longint'(symbol) * (64'sd1 <<< EC_TAIL_U_FRAC);
   endfunction
 
+  // v / 2^s rounded to nearest, a tie away from zero, taken on the magnitude
+  function automatic longint round_away(input longint v, input int s);
+    longint magnitude;
+    magnitude = (v < 0) ? -v : v;
+    magnitude = (magnitude + (64'sd1 <<< (s - 1))) >>> s;
+    return (v < 0) ? -magnitude : magnitude;
+  endfunction
+
   function automatic int max_int(input int a, input int b);
     return (a > b) ? a : b;
   endfunction
@@ -439,11 +447,7 @@ module dfy_ec_model
       // Gain step pipeline: scale, multiply, then the regressor and error of this cycle
       gain_valid3 = gain_valid2;
       if (gain_shift2 > StepPoint) begin
-        gain_step = clamp(
-          (gain_product + (64'sd1 <<< (gain_shift2 - StepPoint - 1))) >>> (gain_shift2 - StepPoint),
-          -StepMax - 1,
-          StepMax
-        );
+        gain_step = clamp(round_away(gain_product, gain_shift2 - StepPoint), -StepMax - 1, StepMax);
       end else begin
         gain_step =
             clamp(gain_product * (64'sd1 <<< (StepPoint - gain_shift2)), -StepMax - 1, StepMax);
@@ -492,7 +496,7 @@ module dfy_ec_model
 
       // Step for the next cycle's tap update
       if (shift == 0) step = error_value * 1024;
-      else step = (error_value * 1024 + (64'sd1 <<< (shift - 1))) >>> shift;
+      else step = round_away(error_value * 1024, int'(shift));
       step_valid = train || (track && err_valid);
       step_train = train;
       step_sample = error_sample;

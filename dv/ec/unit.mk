@@ -3,7 +3,7 @@
 EC_BUILD := $(BUILD)/ec
 EC_BIN := $(EC_BUILD)/obj/Vdfy_ec_tb
 # Every echo canceller module in the file list, so a new submodule needs no edit here
-EC_RTL := $(RTL_PKG) rtl/dfy_force_clamp.sv \
+EC_RTL := $(RTL_PKG) rtl/dfy_loop_step.sv rtl/dfy_force_clamp.sv \
 	$(filter rtl/dfy_ec_%.sv rtl/dfy_echo_canceller.sv,$(RTL_SRC))
 EC_CHK := rtl/chk/dfy_echo_canceller_chk.sv rtl/chk/dfy_echo_canceller_bind.sv
 EC_TB := dv/tb/dfy_tb_pkg.sv dv/ec/dfy_ec_model.sv dv/ec/dfy_ec_tb.sv

@@ -104,6 +104,15 @@ module dfy_echo_canceller_chk
     return value >>> shift;
   endfunction
 
+  // value / 2^shift rounded to nearest on the magnitude, so a tie goes away from zero
+  function automatic longint round_away(input longint value, input int unsigned shift);
+    longint magnitude;
+    if (shift == 0) return value;
+    magnitude = (value < 0) ? -value : value;
+    magnitude = (magnitude + (64'sd1 <<< (shift - 1))) >>> shift;
+    return (value < 0) ? -magnitude : magnitude;
+  endfunction
+
   function automatic longint chain_round(input longint value);
     return clamp(floor_div(value + 32, EC_COEF_FRAC - EC_CHAIN_FRAC), -ChainMax - 1, ChainMax);
   endfunction
@@ -623,6 +632,26 @@ module dfy_echo_canceller_chk
   assert property (@(posedge clk) disable iff (!rst_n) clip_ready_q |->
       longint'(tail_error) == clip_expected_q);
 
+  // Step of the taps from the error and shift of the cycle before
+  longint tap_step_expected_q;
+  logic   tap_step_ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tap_step_expected_q <= 0;
+      tap_step_ready_q <= 1'b0;
+    end else begin
+      tap_step_expected_q <= round_away(
+          longint'(tail_error_in) * (64'sd1 <<< EC_COEF_FRAC), int'(loop_shift)
+      );
+      tap_step_ready_q <= 1'b1;
+    end
+  end
+
+  a_tap_step :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_step_ready_q |->
+      longint'(step) == tap_step_expected_q);
+
   // Step of g: shift from the loop shift, K1 and mode of the error's cycle, bit length of the
   // regressor in the next, at least K1 - 1
   logic [SHIFT_W-1:0] gain_shift_q;
@@ -655,10 +684,7 @@ module dfy_echo_canceller_chk
     if (step_shift <= 6 + int'(EC_TAIL_GAIN_EXTRA)) begin
       gain_step_expected = product <<< (6 + int'(EC_TAIL_GAIN_EXTRA) - step_shift);
     end else begin
-      gain_step_expected = floor_div(
-        product + (64'sd1 <<< (step_shift - 7 - int'(EC_TAIL_GAIN_EXTRA))),
-        step_shift - 6 - EC_TAIL_GAIN_EXTRA
-      );
+      gain_step_expected = round_away(product, step_shift - 6 - EC_TAIL_GAIN_EXTRA);
     end
     gain_step_expected = clamp(gain_step_expected, -(64'sd1 <<< GAIN_W), (64'sd1 <<< GAIN_W) - 1);
   end
