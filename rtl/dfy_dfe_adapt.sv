@@ -30,11 +30,10 @@ module dfy_dfe_adapt
 
   localparam int unsigned ACC_W = DFE_ACC_W;
   localparam int unsigned FRAC = DFE_COEF_FRAC;
-  localparam int unsigned SCALED_W = ERR_W + FRAC + 2;
   localparam int unsigned INC_W = ERR_W + FRAC;
+  localparam int unsigned STEP_W = INC_W + 1;
   localparam int unsigned SUM_W = ACC_W + 2;
   localparam int unsigned TAP_IDX_W = $clog2(TAPS);
-  localparam int unsigned SHIFT_LIMIT = ERR_W + FRAC + 1;
   localparam logic signed [SUM_W-1:0] AccMax = SUM_W'((1 <<< (ACC_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] AccMin = -AccMax - 1;
 
@@ -46,13 +45,22 @@ module dfy_dfe_adapt
   logic inc_valid_q;
   logic [15:0] leak_count_q;
 
-  // Error scaling: 2^-shift in Z units, rounded half up
-  logic [SHIFT_W-1:0] shift_eff;
-  logic signed [SCALED_W-1:0] scaled;
-  logic signed [SCALED_W-1:0] rounded;
-  assign shift_eff = (shift > SHIFT_W'(SHIFT_LIMIT)) ? SHIFT_W'(SHIFT_LIMIT) : shift;
-  assign scaled = SCALED_W'(err_error) <<< FRAC;
-  assign rounded = (shift_eff == '0) ? scaled : scaled + (SCALED_W'(1) <<< (shift_eff - 1'b1));
+  // Error scaling: 2^-shift in Z units
+  logic signed [STEP_W-1:0] step;
+  logic unused_step_sign;
+  logic signed [INC_W-1:0] step_kept;
+
+  dfy_loop_step #(
+      .IN_W     (ERR_W),
+      .PRE_SHIFT(FRAC)
+  ) u_step (
+      .value(err_error),
+      .shift(shift),
+      .step (step)
+  );
+
+  // A step fits INC_W bits at every shift, and the scaler's top bit only repeats the sign
+  assign {unused_step_sign, step_kept} = step;
 
   // Decision history and the registered increment
   always_ff @(posedge clk) begin
@@ -66,7 +74,7 @@ module dfy_dfe_adapt
     end else begin
       inc_valid_q <= err_valid && !restart;
       if (err_valid) begin
-        inc_q <= INC_W'(rounded >>> shift_eff);
+        inc_q <= step_kept;
         for (int k = 1; k <= TAPS; k++) begin
           regressor_q[k] <= history_q[k];
         end

@@ -15,8 +15,8 @@ newest decision only ever meets one add.
 The unit has three modules. ``dfy_dfe_core`` is the datapath, with flat ports and width parameters so that
 the proof can use it at small widths. ``dfy_dfe_adapt`` holds the tap accumulators, the delayed-LMS update,
 force, restart, leakage and the snapshot shadow. The force word goes through ``dfy_force_clamp``, the clamp
-that every loop with a force shares. ``dfy_dfe_slicer`` connects the two to the interfaces and makes the
-large-error flag.
+that every loop with a force shares, and the error through ``dfy_loop_step``, the shared step scaler.
+``dfy_dfe_slicer`` connects the two to the interfaces and makes the large-error flag.
 
 Ports
 -----
@@ -147,11 +147,15 @@ registers the increment
 
 .. math::
 
-   i[n] = \left\lfloor \frac{e \cdot 2^{6} + 2^{s-1}}{2^{s}} \right\rfloor \quad (s \ge 1),
+   i[n] = \mathrm{sgn}(e) \left\lfloor \frac{|e| \cdot 2^{6} + 2^{s-1}}{2^{s}} \right\rfloor \quad (s \ge 1),
    \qquad i[n] = 64\, e \quad (s = 0)
 
-which is e 2^-s in Z units, rounded half up, in accumulator LSBs (1/64 of a Z unit). A shift above 21 acts
-as 21, where the increment is always 0. In cycle u+3 every tap accumulator a_k (20 bits, signed) takes
+which is e 2^-s in Z units in accumulator LSBs (1/64 of a Z unit), rounded to the nearest LSB with a tie
+rounded away from zero. The unit scales the error in the block's shared loop step scaler ``dfy_loop_step``,
+so the DFE rounds like every other loop, and a zero-mean error gives a zero-mean increment at every shift.
+For example, at s = 8 the errors 2 and -2 give 1 and -1, and 1 gives 0. The increment is 0 for every s of
+21 or more, and at s = 20 only e = -8192 gives an increment (-1). In cycle u+3 every tap accumulator a_k
+(20 bits, signed) takes
 
 .. math::
 
@@ -262,8 +266,8 @@ Verification
      - What it covers
    * - ``make test-dfe``
      - Testbench ``dv/dfe/tb_dfe.sv`` against a cycle-level model written from this page: direct-form slicer
-       with the tap timing above, scaled and rounded increment, leakage, saturation, force, restart,
-       snapshot and readback. Random data with 10% bubbles and fixed random taps (3,000 cycles), then
+       with the tap timing above, scaled and rounded increment (the run must apply at least one increment
+       from a negative tie), leakage, saturation, force, restart, snapshot and readback. Random data with 10% bubbles and fixed random taps (3,000 cycles), then
        adaptation with random forces (including out-of-range data, which must raise ``sat_event``),
        snapshots, restarts, freeze, mode and shift changes (12,000 cycles), a reset in mid-traffic with a
        sample in the first cycle after it, a force against an update of the same tap, and convergence of

@@ -92,6 +92,8 @@ module tb_dfe;
 
   logic inc_valid = 1'b0;
   longint inc_value = 0;
+  logic inc_tie = 1'b0;
+  int unsigned negative_ties_seen = 0;
   longint inc_regressor[1:TAPS];
   int unsigned leak_count = 0;
   logic large_expected = 1'b0;
@@ -108,6 +110,7 @@ module tb_dfe;
     pipe[0].valid = 1'b0;
     pipe[1].valid = 1'b0;
     inc_valid = 1'b0;
+    inc_tie = 1'b0;
     leak_count = 0;
     large_expected = 1'b0;
     sat_expected = 1'b0;
@@ -132,6 +135,7 @@ module tb_dfe;
     logic leak;
     int unsigned shift;
     longint scaled;
+    longint magnitude;
     int n;
 
     // Check this cycle
@@ -191,6 +195,7 @@ module tb_dfe;
     // Tap update from the increment of the previous cycle
     update = inc_valid && loop_bus.mode != MODE_HOLD && !loop_bus.freeze && !loop_bus.restart;
     leak   = 1'b0;
+    if (update && inc_tie) negative_ties_seen++;
     if (update) begin
       if (leak_count + 1 >= int'(cfg_bus.dfe.leak_interval)) begin
         leak = cfg_bus.dfe.leak_shift != 0;
@@ -224,13 +229,19 @@ module tb_dfe;
     end
     sat_expected = clipped;
 
-    // Increment from this cycle's error, 2^-shift in Z units, rounded half up
+    // Increment from this cycle's error, 2^-shift in Z units, rounded to nearest with a tie away
+    // from zero
     inc_valid = pipe[1].valid && !loop_bus.restart;
     if (pipe[1].valid) begin
-      shift  = int'(loop_bus.shift);
+      shift = int'(loop_bus.shift);
       scaled = pipe[1].error * (64'sd1 <<< DFE_COEF_FRAC);
-      if (shift > 0) scaled = (scaled + (64'sd1 <<< (shift - 1))) >>> shift;
-      inc_value = scaled;
+      magnitude = (scaled < 0) ? -scaled : scaled;
+      inc_tie = 1'b0;
+      if (shift > 0) begin
+        inc_tie   = scaled < 0 && magnitude % (64'sd1 <<< shift) == (64'sd1 <<< (shift - 1));
+        magnitude = (magnitude + (64'sd1 <<< (shift - 1))) >>> shift;
+      end
+      inc_value = (scaled < 0) ? -magnitude : magnitude;
       for (int k = 1; k <= TAPS; k++) begin
         inc_regressor[k] = (pipe[1].symbol - k >= 0) ? decision_of[pipe[1].symbol-k] : 0;
       end
@@ -480,11 +491,13 @@ module tb_dfe;
     end
 
     repeat (4) @(posedge clk);
-    if (sat_seen == 0 || large_seen == 0 || bubble_seen == 0 || force_clamp_seen == 0) begin
+    if (sat_seen == 0 || large_seen == 0 || bubble_seen == 0 || force_clamp_seen == 0 ||
+        negative_ties_seen == 0) begin
       fail("stimulus missed a case");
     end
-    $display("symbols %0d, bubbles %0d, saturations %0d, clamped forces %0d, large errors %0d",
-             symbol_count, bubble_seen, sat_seen, force_clamp_seen, large_seen);
+    $display(
+        "symbols %0d, bubbles %0d, saturations %0d, clamped forces %0d, large errors %0d, negative ties %0d",
+        symbol_count, bubble_seen, sat_seen, force_clamp_seen, large_seen, negative_ties_seen);
     if (errors == 0) begin
       $display("TEST dfe PASS");
       $finish;

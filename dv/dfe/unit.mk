@@ -1,8 +1,9 @@
 # DFE and slicer unit test
 
 DFE_BUILD := $(BUILD)/dfe
-DFE_SOURCES := $(RTL_PKG) rtl/dfy_force_clamp.sv rtl/dfy_dfe_core.sv rtl/dfy_dfe_adapt.sv \
-	rtl/dfy_dfe_slicer.sv rtl/chk/dfy_dfe_slicer_chk.sv rtl/chk/dfy_dfe_slicer_bind.sv dv/dfe/tb_dfe.sv
+DFE_SOURCES := $(RTL_PKG) rtl/dfy_loop_step.sv rtl/dfy_force_clamp.sv rtl/dfy_dfe_core.sv \
+	rtl/dfy_dfe_adapt.sv rtl/dfy_dfe_slicer.sv rtl/chk/dfy_dfe_slicer_chk.sv rtl/chk/dfy_dfe_slicer_bind.sv \
+	dv/dfe/tb_dfe.sv
 DFE_SEED ?= 7
 
 UNIT_TESTS += test-dfe
