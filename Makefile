@@ -44,9 +44,12 @@ lint:
 	$(VERILATOR) --lint-only -Wall --top-module dfy_top $(LINT_WAIVERS) $(RTL_SRC)
 	$(VERILATOR) --lint-only -Wall --top-module dfy_top $(REDUCED_PARAMS) $(LINT_WAIVERS) $(RTL_SRC)
 	$(VERILATOR) --lint-only -Wall --assert --top-module dfy_top $(LINT_WAIVERS) $(RTL_SRC) $(CHK_SRC)
+	$(VERILATOR) --lint-only -Wall --assert --top-module dfy_top $(REDUCED_PARAMS) $(LINT_WAIVERS) $(RTL_SRC) \
+		$(CHK_SRC)
 	$(SLANG) --top dfy_top -q $(RTL_SRC)
-	$(SLANG) --top dfy_top -q -G EC_TAP_COUNT=16 -G FFE_TAP_COUNT=8 $(RTL_SRC)
+	$(SLANG) --top dfy_top -q $(subst -G,-G ,$(REDUCED_PARAMS)) $(RTL_SRC)
 	$(SLANG) --top dfy_top -q $(RTL_SRC) $(CHK_SRC)
+	$(SLANG) --top dfy_top -q $(subst -G,-G ,$(REDUCED_PARAMS)) $(RTL_SRC) $(CHK_SRC)
 	@echo "lint: clean"
 
 elab:

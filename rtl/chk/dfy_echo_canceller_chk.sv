@@ -113,6 +113,13 @@ module dfy_echo_canceller_chk
     return (value < 0) ? -magnitude : magnitude;
   endfunction
 
+  // Tap by its full index; an index past the last tap selects none
+  function automatic longint tap_at(input logic signed [EC_COEF_W-1:0] taps[TAPS],
+                                    input logic [COEF_IDX_W-1:0] index);
+    for (int k = 0; k < TAPS; k++) if (32'(index) == k) return longint'(taps[k]);
+    return 0;
+  endfunction
+
   function automatic longint chain_round(input longint value);
     return clamp(floor_div(value + 32, EC_COEF_FRAC - EC_CHAIN_FRAC), -ChainMax - 1, ChainMax);
   endfunction
@@ -731,9 +738,12 @@ module dfy_echo_canceller_chk
     end
   end
 
+  longint forced_tap;
+
+  assign forced_tap = tap_at(coef, force_index_q);
+
   a_force_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) force_q |->
-      longint'(coef[force_index_q]) == force_value_q);
+  assert property (@(posedge clk) disable iff (!rst_n) force_q |-> forced_tap == force_value_q);
 
   a_force_gain_wins :
   assert property (@(posedge clk) disable iff (!rst_n) force_gain_q |-> longint'(gain) ==
@@ -947,7 +957,7 @@ module dfy_echo_canceller_chk
         read_expected_q <= WORD_W'(gain_shadow_q);
       end else if (32'(read_index) < TAPS) begin
         read_check_q <= shadow_valid_q;
-        read_expected_q <= WORD_W'(shadow_q[read_index]);
+        read_expected_q <= WORD_W'(tap_at(shadow_q, read_index));
       end else begin
         read_check_q <= 1'b1;
         read_expected_q <= '0;
