@@ -164,12 +164,6 @@ Features and tests not run
   at the noisy end of the specified detector noise (DR-27). ``FREQ_LIMIT`` clips the absolute frequency
   while the trap it guards against is relative to the far end (DR-28). Their figures come from a
   stand-alone model of the specified equations. None has a fix or a test yet.
-- The echo taps, the DFE and the tail gain scale their steps in scalers of their own (in
-  ``dfy_echo_canceller``, ``dfy_dfe_adapt`` and ``dfy_ec_tail``), which still round halves up, while the
-  shared loop step scaler rounds a tie away from zero. Above the pre-scale (echo shifts 11 and 13, the DFE
-  at shift 8, the tail gain above shift 18) their steps carry a mean of half an error LSB. For the taps it
-  multiplies a zero-mean symbol and averages out, and for g it is the c_g of the reference model. These
-  scalers have not been changed, and the effect on g has not been measured.
 - The sequencer document does not say whether the cycle that decides the 64-cycle far-end rule of window 1
   (DR-18) is one of the 64. The design ends window 1 at the edge after the 65th cycle in ``far_in_echo``,
   ``far_retrain_gap`` and ``far_silent_window2`` (cover point ``far_overlap_fails_late``), and
@@ -180,9 +174,6 @@ Features and tests not run
 - The gate-level datapath test (``dv/gls/datapath.sh``, run by ``make gls`` and ``make pnr``) runs one master
   scenario with fixed coefficients and then tracking, 3,000 symbols in all. The sequencer's automatic
   training, the slave's rotating clock and the slips are not run on a netlist.
-- ``make lint`` lints the reduced build without the checkers only. With the checkers at ``EC_TAP_COUNT`` = 16,
-  Verilator warns in ``dfy_echo_canceller_chk`` that a 7-bit tap index is cut to the 4 bits of a 16-entry
-  array, so at a reduced size the checker could alias a force beyond the tap count to a lower tap.
 - In the full-duplex leakage runs the drift bound of the echo document is beyond the 24-bit range, so it
   cannot fail there. Only the comparison of g with the model sees a faulty leak of g (design review, DR-32).
 - A slave at -200 ppm with a 20,000-symbol burst in window 1, run by hand outside the suite, linked with
