@@ -255,6 +255,10 @@ area, with one 20-bit add, a subtract and a leak barrel shifter per tap.
      - 7,710
      - 564
 
+The increment moved onto ``dfy_loop_step`` after these figures. A synthesis of ``dfy_dfe_adapt`` alone with
+the ``make synth`` recipe gave 8,197 mapped cells against 8,174 before, and after the same buffer repair the
+slack at the slow corner into the increment register went from 5.21 to 5.90 ns.
+
 Verification
 ------------
 

@@ -415,9 +415,9 @@ error:
 Δg is in LSBs of the accumulator G, 2^-12 of an LSB of g. It is P_g 2^(18-h) rounded like the taps' step,
 to the nearest LSB with a tie rounded away from zero, by a second instance of ``dfy_loop_step`` with a
 pre-scale of 18 and a 6-bit shift. clamp_37 limits to [-2^36, 2^36 - 1], which changes no saturated result
-below. u_r[m] is R(m-1), taken in cycle c from a delay line whose entry j (1 to
-28) holds R(c-j): entry 4 in training, entry 12 + p + G in tracking. Reset clears all of these registers.
-Every h of 54 or more gives Δg = 0, so the implementation may limit H_g2 to 54.
+below. u_r[m] is R(m-1), taken in cycle c from a delay line whose entry j (1 to 28) holds R(c-j): entry 4
+in training, entry 12 + p + G in tracking. Reset clears all of these registers. Every h of 54 or more gives
+Δg = 0, so the implementation may limit H_g2 to 54.
 
 The accumulator G keeps ``EC_TAIL_GAIN_EXTRA`` = 12 fraction bits below g, and g = floor(G / 4096) is what
 the tail term, the leak amount, the snapshot, the readback and a backward slip use. The normalized step is
@@ -1330,6 +1330,13 @@ placement:
      - 66,595
      - 7,312
      - 832 cells per tap with the tail section, against the budget of 740
+
+The steps of the taps and of g moved onto ``dfy_loop_step`` after these figures. We synthesized the unit
+alone at 16 taps with the ``make synth`` recipe before and after the move. It came out 235 cells smaller
+(21,175 against 21,410), 256 of them in ``dfy_ec_tail``, and the scalers do not depend on the tap count.
+After the same buffer repair as ``make synth``, the slack at the slow corner into the taps' step register
+went from 5.92 to 5.68 ns and into g's step register from 3.92 to 4.21 ns. These unit runs use the block's
+port delays of 4 ns, so only the differences carry over to the full top.
 
 The error bound of g (the 22-bit level, the bound's compare and the clamp of the error) came after these
 figures and has not been synthesized. It adds 26 flops (the level and the registered floor of 2E) to
