@@ -11,17 +11,30 @@ Failing tests
 
 - ``test:leak-slave-len15_con3`` ERLE at the echo subtraction 27.3 dB in full-duplex tracking against 40 dB,
   with leakage on at the specified setting and with leakage off alike, and the model's own estimate on the
-  same samples gives the same figure. The slave has no dead band and its code moved 11,740 times in 1e5
-  symbols, and the best fixed fit of 80 taps and the tail to the recorded echo reaches only 41.7 dB (76.3 dB
-  for the master). The ERLE runs of ``test-top-erle`` measure in echo training, where the code stands still,
-  so the slave's echo in full-duplex tracking had not been measured before. SNR 26.5 dB, no symbol error,
-  g within 7.3 LSB of the model (88.1 allowed).
+  same samples gives the same figure. The slave has no dead band and its code moved 13,448 times in 1e5
+  symbols with a net of 0, and the best fixed fit of 80 taps and the tail to the recorded echo reaches only
+  41.7 dB (76.3 dB for the master). The ERLE runs of ``test-top-erle`` measure in echo training, where the
+  code stands still, so the slave's echo in full-duplex tracking had not been measured before. SNR 26.5 dB,
+  no symbol error, g within 7.3 LSB of the model (88.1 allowed).
 - ``test:leak-slave-len01_con2`` ERLE at the echo subtraction 36.4 dB against 40 dB, 35.9 dB with leakage off.
-  The estimate alone gives 38.0 dB (model 38.2 dB), and the offset and wander corrections follow 0.25 LSB rms
-  of the line's low frequencies. SNR 34.3 dB, g within 0.7 LSB of the model.
+  The estimate alone gives 38.4 dB, and the code moved 386 times with a net of 0. The offset correction is
+  the only correction that moves in tracking, and the model's offset loop run on the recorded samples from
+  the RTL's word reproduces the RTL's offset in every line. With the same loop giving fractional SAMPLE
+  values the figure is 36.4 dB as well, so the whole SAMPLE units are not the cause. The loop follows the
+  whole corrected sample, far end included, at shift 15 and moves by 0.24 LSB rms. At shift 17 the same
+  record gives 38.2 dB, still short because of the estimate. SNR 34.3 dB, g within 0.7 LSB of the model.
 - ``test:leak-master-len01_con2`` ERLE at the echo subtraction 39.2 dB against 40 dB, 38.9 dB with leakage
-  off. The estimate alone gives 40.8 dB (model 41.0 dB), with 0.21 LSB rms of corrections. SNR 34.4 dB, g
-  within 0.6 LSB of the model.
+  off. The estimate alone gives 41.0 dB. As for the slave, fractional offset values give 39.2 dB, and a
+  slower offset loop gives 40.8 dB at shift 17 and 41.0 dB at shift 19. SNR 34.4 dB, g within 0.6 LSB of the
+  model.
+- ``test:leak-slave-len05_con2-p200`` ERLE at the echo subtraction 38.1 dB against 40 dB with the far end at
+  +200 ppm. The estimate alone gives 38.4 dB. The code moved 2,566 times, every step downward, against the
+  2,560 that the frequency offset needs. The same case at 0 ppm, run outside the suite, gave 37.6 dB with
+  5,565 code moves and a net of -1, so the steps that the offset needs cost less than the slave's dither.
+  SNR and g comparison met.
+- ``test:leak-slave-len05_con2-m200`` ERLE at the echo subtraction 38.0 dB against 40 dB with the far end at
+  -200 ppm. The estimate alone gives 38.2 dB, and the code moved 2,567 times, every step upward (2,560
+  needed). SNR and g comparison met.
 
 - ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 40.3 dB
   after the forward slip and 38.1 dB after the backward one, 20,000 symbols after each, no link loss, one

@@ -9,6 +9,15 @@ localparam real LeakSnrTarget = 21.0;
 string leak_target = "test-top-leak";
 string leak_misses[$];
 int leak_snapshots = 0;
+longint leak_net_steps = 0;
+logic [PI_W-1:0] leak_code_before = '0;
+
+// Signed code steps over the record, one step per clock at most
+always @(posedge clk) begin
+  if (steady_recording && pi_code != leak_code_before)
+    leak_net_steps += (PI_W'(pi_code - leak_code_before) == PI_W'(1)) ? 1 : -1;
+  leak_code_before = pi_code;
+end
 
 task automatic leak_figure(input string name, input string value, input string target,
                            input bit passed);
@@ -49,6 +58,7 @@ endtask
 task automatic test_leak();
   string role = "slave";
   real fe_offset = 0.37;
+  real ppm = 0.0;
   logic [31:0] leak_word = 32'h0100_0008;
   longint snap_interval = 10000;
   longint start;
@@ -66,6 +76,7 @@ task automatic test_leak();
   void'($value$plusargs("role=%s", role));
   void'($value$plusargs("target=%s", leak_target));
   void'($value$plusargs("fe_offset=%f", fe_offset));
+  void'($value$plusargs("ppm=%f", ppm));
   void'($value$plusargs("leak=%h", leak_word));
   void'($value$plusargs("snap_interval=%d", snap_interval));
   if (profile_path.len() == 0) fail("leak needs +profile=");
@@ -75,6 +86,7 @@ task automatic test_leak();
   u_line.load_profile(profile_path);
   u_line.fe_offset_ui = fe_offset;
   role_master = (role == "master");
+  u_line.ppm = role_master ? 0.0 : ppm;
   u_phy.set_windows(30000, 40000, 30000, 30000);
 
   // Automatic start-up with the leakage off, as after reset
@@ -132,9 +144,10 @@ task automatic test_leak();
   u_recorder.note("test", test_name);
   u_recorder.note("profile", u_line.profile_name);
   u_recorder.note("role", role);
+  u_recorder.note("ppm", $sformatf("%.1f", u_line.ppm));
   u_recorder.note("snr_db", $sformatf("%.2f", u_recorder.snr_db()));
-  $display("%s: %s %s, EC_LEAK 0x%08h, link_ok %0d symbols after window 1, %0d snapshots",
-           test_name, u_line.profile_name, role, leak_word, link_time, leak_snapshots);
+  $display("%s: %s %s at %.0f ppm, EC_LEAK 0x%08h, link_ok %0d symbols after window 1, %0d snapshots",
+           test_name, u_line.profile_name, role, u_line.ppm, leak_word, link_time, leak_snapshots);
   leak_figure("link_ok_falls", $sformatf("%0d", steady_falls), "0", steady_falls == 0);
   leak_figure("erle_db", $sformatf("%.2f", erle_db), ">= 40 dB", erle_db >= LeakErleTarget);
   leak_figure("slicer_snr_db", $sformatf("%.2f", u_recorder.snr_db()), ">= 21 dB",
@@ -142,6 +155,10 @@ task automatic test_leak();
   leak_figure("symbol_error_rate", $sformatf("%.2e", ser), "(reported)", 1'b1);
   leak_figure("residual_echo_rms_lsb", $sformatf("%.4f", $sqrt(path_power)), "(reported)", 1'b1);
   leak_figure("pi_code_moves", $sformatf("%0d", steady_code_moves), "(reported)", 1'b1);
+  leak_figure("pi_code_net_steps", $sformatf("%0d", leak_net_steps), "(reported)", 1'b1);
+  leak_figure("pi_code_steps_needed", $sformatf("%.0f", (u_line.ppm < 0.0 ? -u_line.ppm : u_line.ppm) *
+                                                        1.0e-6 * real'(PI_STEPS) * real'(symbols)),
+              "(reported)", 1'b1);
   if (!u_monitor.aligned) leak_misses.push_back("receive stream never aligned");
 
   if (leak_misses.size() != 0) begin
