@@ -39,17 +39,6 @@ def gear_rows(schedule, package=PACKAGE):
     raise ValueError(f"no {schedule} row in {package}")
 
 
-def step_offset(shift, prescale, symmetric):
-    """Mean that the rounding of a loop's step adds to the error, in error LSBs.
-
-    For s <= K the step is exact. For s > K the scaler rounds e 2^(K-s) on a grid finer than one error
-    LSB. The shared scaler rounds to nearest with a tie away from zero, which is odd in e, so it adds no
-    mean. The echo taps and the DFE round half up, which adds half an error LSB averaged over the
-    residues.
-    """
-    return 0.5 if shift > prescale and not symmetric else 0.0
-
-
 class OffsetLoop:
     """Offset accumulator in its own integer format: 10 fraction bits in SAMPLE units, 24 bits.
 

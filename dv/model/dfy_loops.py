@@ -5,14 +5,9 @@ import math
 import numpy as np
 from scipy import signal
 
-from dfy_chain import SAMPLE_LIMIT, gear_rows, step_offset
+from dfy_chain import SAMPLE_LIMIT, gear_rows
 from dfy_channel import SYMBOL_PERIOD
 from dfy_design import EC_COEF_FRAC, EC_TAPS
-
-# Pre-scale K of each loop's step scaler, from the unit documents
-STEP_PRESCALE = {"ec": 10, "ffe": 13, "dfe": 6, "agc": 11, "bw": 10}
-# Loops on the shared scaler, whose tie goes away from zero; the echo taps and the DFE round half up
-SYMMETRIC_STEP = {"ec": False, "ffe": True, "dfe": False, "agc": True, "bw": True}
 
 EC_TAIL_K1_BITS = 4
 EC_TAIL_K2_BITS = 5
@@ -121,15 +116,12 @@ class TailPole:
         return np.maximum(loop_shift + power - offset, self.k1 + EC_TAIL_SHIFT_MARGIN)
 
     def step(self, loop_shift, u, training):
-        """Step factor of g and the mean its rounding adds per update, in SAMPLE per symbol.
+        """Step factor 2^-shift_g of g.
 
-        Below shift_g = 19 the product e u_r lands on the accumulator's 12 extra fraction bits exactly.
-        Above it is rounded half up, half an LSB of e u_r (1/32) on average, and unlike the taps' rounding
-        that does not average out against a zero-mean regressor.
+        Below shift_g = 19 the product e u_r lands on the accumulator's 12 extra fraction bits exactly, and
+        above it the shared scaler rounds it with a tie away from zero, which adds no mean.
         """
-        shift = self.shift(loop_shift, u, training)
-        factor = 2.0 ** -shift.astype(float)
-        return factor, np.where(shift > EC_TAIL_EXACT_SHIFT, factor / 32, 0.0)
+        return 2.0 ** -self.shift(loop_shift, u, training).astype(float)
 
     def regressor(self, symbols, bulk):
         """u[m] = a u[m-1] + s[m - B - TAPS], zero while the section is off."""
@@ -192,7 +184,7 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
     # Tail step of the residual of sample j, with the shift of the cycle it is taken in and its own u
     taken = np.minimum(np.arange(count) + TRAIN_DELAY, count - 1)
     error_shift = np.array([ec_rows[gear][0] for gear in range(4)])[gear_of[taken]]
-    tail_factor, tail_drift = tail.step(error_shift, u[pad : pad + count], training=True)
+    tail_factor = tail.step(error_shift, u[pad : pad + count], training=True)
 
     taps = np.zeros(EC_TAPS)
     partial = np.zeros(count + EC_TAPS + 1)
@@ -205,15 +197,13 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
         # Taps of cycle m + 1 carry the updates of the residuals up to sample m - 4
         source = m - TRAIN_DELAY - 1
         if source >= 0:
-            shift = ec_rows[gear_of[m]][0]
-            rounding = step_offset(shift, STEP_PRESCALE["ec"], SYMMETRIC_STEP["ec"])
-            step = 2.0**-shift * (residual[source] + rounding)
+            step = 2.0 ** -ec_rows[gear_of[m]][0] * residual[source]
             first = pad + source - bulk
             taps += step * symbols[first - EC_TAPS + 1 : first + 1][::-1]
             np.clip(taps, -EC_COEF_LIMIT, EC_COEF_LIMIT, out=taps)
         source = m - TRAIN_DELAY - 1 - TAIL_PIPELINE - TAIL_PRODUCT_LAG
         if tail.enabled and source >= 0:
-            step = tail_factor[source] * clipped[source] * u[pad + source] + tail_drift[source]
+            step = tail_factor[source] * clipped[source] * u[pad + source]
             gain = min(max(gain + step, -EC_COEF_LIMIT), EC_COEF_LIMIT)
 
         # Transposed chain: every tap adds its term for the newest symbol
@@ -224,9 +214,7 @@ def train_echo(tx_symbols, echo, gear_cycles, bulk=2, wander=True, tail_word=0):
 
         # Training wander correction has seen the residuals up to m - 2
         if wander and m >= 2:
-            shift = wander_train_shift(bw_rows[gear_of[m]][0], tail.k1)
-            rounding = step_offset(shift, STEP_PRESCALE["bw"], SYMMETRIC_STEP["bw"])
-            correction += 2.0**-shift * (residual[m - 2] + rounding)
+            correction += 2.0 ** -wander_train_shift(bw_rows[gear_of[m]][0], tail.k1) * residual[m - 2]
             correction = min(max(correction, -SAMPLE_LIMIT), SAMPLE_LIMIT)
         residual[m] = min(max(target[m] - estimate - correction, -SAMPLE_LIMIT), SAMPLE_LIMIT - 1)
 

@@ -10,7 +10,7 @@ from scipy import linalg, signal
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from dfy_chain import gear_rows, run_fixed, slicer_snr_db  # noqa: E402
+from dfy_chain import SAMPLE_LIMIT, OffsetLoop, gear_rows, run_fixed, slicer_snr_db  # noqa: E402
 from dfy_channel import TICKS_PER_UI, Profile, simulate_line  # noqa: E402
 from dfy_loops import TailPole, ec_tail_word, synthetic_echo, train_echo, wander_train_shift  # noqa: E402
 from dfy_timing import circular_mean, run_slave_timing, sampling_phase  # noqa: E402
@@ -694,6 +694,100 @@ def leak_figures(report, config, snapshots, model):
         report.info("tail gain kept, RTL", f"{last_gain / first_gain:.4f} of the first snapshot")
 
 
+def offset_track(samples, shift, accumulator, fractional):
+    """Offset loop of the front end on 4 adc, whole SAMPLE units or, with fractional, the accumulator itself.
+
+    The whole form is OffsetLoop. The fractional one subtracts acc_o / 1024 and adds the exact step
+    o 2^(10 - s), so it differs only by the rounding of its output and of its step.
+    """
+    count = len(samples)
+    offsets = np.zeros(count)
+    if not fractional:
+        loop = OffsetLoop(shift)
+        loop.accumulator = int(accumulator)
+        for index, sample in enumerate(samples.tolist()):
+            offsets[index] = sample - loop.correct(sample)
+        return offsets
+    value = accumulator / 1024
+    history = [0.0, 0.0]
+    for index, sample in enumerate(samples.tolist()):
+        value = min(max(value + history[0] * 2.0**-shift, -SAMPLE_LIMIT), SAMPLE_LIMIT)
+        offsets[index] = value
+        history = [history[1], sample - value]
+    return offsets
+
+
+def command_corrections(args):
+    """ERLE at the echo subtraction of a full-duplex record with the offset correction made finer or slower.
+
+    The RTL's corrections of every line are 4 adc - est - r. In tracking the training wander is held, so
+    only the offset moves. The model's offset loop is started from the RTL's word in start.txt at the line
+    where it reproduces the RTL's offsets, then run again with a fractional output and at slower shifts.
+    """
+    report = Report("corrections")
+    rec = pathlib.Path(args.rec)
+    for name in ("echo_path.txt", "start.txt"):
+        if not (rec / name).exists():
+            report.fail(f"no {name} in {rec}")
+    if report.misses:
+        return report.finish()
+    record = read_columns(rec / "echo_path.txt", 4)
+    code, echo, estimate, residual = (record[:, column] for column in range(4))
+    words = {}
+    for line in (rec / "start.txt").read_text().splitlines():
+        key, *values = line.split()
+        words[key] = [int(value) for value in values]
+    usable = len(record) - ERLE_TAIL_LINES
+    last = usable
+    first = last - args.window
+    if first < args.search:
+        report.fail(f"echo_path.txt holds {len(record)} lines, too few for --window and --search")
+        return report.finish()
+    lines = np.arange(usable)
+    samples = 4.0 * code[lines]
+    rtl_offset = samples - estimate[lines + LAT_FE_ECHO] - residual[lines + LAT_FE_RESIDUAL]
+    clamped = np.abs(residual[lines + LAT_FE_RESIDUAL]) >= SAMPLE_MAX
+    if np.any(clamped[first:last]):
+        report.fail("residual at the SAMPLE limit in the window")
+        return report.finish()
+    training_wander = float(np.floor(words["bw_train"][0] / 1024))
+    rtl_offset -= training_wander
+    shift = gear_rows("SCHED_OFS")[3][0]
+
+    # Line at which start.txt's offset word reproduces the RTL's whole offsets
+    best = (-1.0, 0)
+    for origin in range(args.search):
+        model = offset_track(samples[origin : origin + 4000], shift, words["offset"][0], False)
+        agreement = float(np.mean(model == rtl_offset[origin : origin + 4000]))
+        if agreement > best[0]:
+            best = (agreement, origin)
+        if agreement == 1.0:
+            break
+    origin = best[1]
+    whole = offset_track(samples[origin:], shift, words["offset"][0], False)
+    agreement = float(np.mean(whole == rtl_offset[origin:]))
+    print(f"corrections {rec}: offset shift {shift}, start.txt word {words['offset'][0]} taken at line {origin}, "
+          f"window lines {first}..{last}")
+    report.figure("model whole offset equal to the RTL's", 100 * agreement, "100 %", agreement == 1.0, "%")
+
+    window = slice(first - origin, last - origin)
+    echo_power = np.var(echo[first:last])
+    alone = echo[first:last] - estimate[first + LAT_FE_ECHO : last + LAT_FE_ECHO] / 4
+
+    def erle_with(offsets):
+        return 10 * np.log10(echo_power / np.var(alone - offsets[window] / 4))
+
+    report.info("RTL ERLE at the echo subtraction", f"{erle_with(rtl_offset[origin:]):.2f} dB")
+    report.info("model, whole offset", f"{erle_with(whole):.2f} dB")
+    fine = offset_track(samples[origin:], shift, words["offset"][0], True)
+    report.info("model, fractional offset", f"{erle_with(fine):.2f} dB, offset {np.std(fine[window]) / 4:.3f} LSB rms")
+    for extra in (2, 4):
+        slow = offset_track(samples[origin:], shift + extra, words["offset"][0], True)
+        report.info(f"model, fractional offset at shift {shift + extra}", f"{erle_with(slow):.2f} dB")
+    report.info("estimate alone, offset held", f"{10 * np.log10(echo_power / np.var(alone)):.2f} dB")
+    return report.finish()
+
+
 def command_timing(args):
     report = Report("timing")
     profile = Profile(args.profile)
@@ -803,6 +897,13 @@ def main():
     timing.add_argument("--gear", type=int, default=1, help="gear after the pull-in")
     timing.add_argument("--seed", type=int, default=1)
     timing.set_defaults(run=command_timing)
+
+    corrections = commands.add_parser("corrections",
+                                      help="ERLE of a full-duplex record with a finer or slower offset correction")
+    corrections.add_argument("--rec", required=True, help="recording folder (echo_path.txt, start.txt)")
+    corrections.add_argument("--window", type=int, default=LEAK_ERLE_WINDOW)
+    corrections.add_argument("--search", type=int, default=2000, help="lines searched for the start word")
+    corrections.set_defaults(run=command_corrections)
 
     synth = commands.add_parser("synth", help="write a recording from the model's line model")
     synth.add_argument("--profile", required=True)

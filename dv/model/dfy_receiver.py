@@ -7,10 +7,9 @@ from dataclasses import dataclass
 import numpy as np
 from scipy import linalg
 
-from dfy_chain import OffsetLoop, gear_rows, step_offset
+from dfy_chain import OffsetLoop, gear_rows
 from dfy_design import DFE_TAPS, EC_TAPS, FFE_TAPS
-from dfy_loops import (STEP_PRESCALE, SYMMETRIC_STEP, TAIL_PIPELINE, TAIL_PRODUCT_LAG, TailErrorClip,
-                       TailPole, gear_shift_per_cycle)
+from dfy_loops import TAIL_PIPELINE, TAIL_PRODUCT_LAG, TailErrorClip, TailPole, gear_shift_per_cycle
 
 LAT_FE = 5
 LAT_FFE_PIPE = 4
@@ -243,26 +242,21 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
         "agc": phase_shifts("SCHED_AGC", count, blind_lines, False, hold_lines, start_gear),
         "bw": phase_shifts("SCHED_BW", count, blind_lines, True, hold_lines, start_gear),
     }
-    steps = {}
-    for name, values in shifts.items():
-        rounding = [step_offset(value, STEP_PRESCALE[name], SYMMETRIC_STEP[name]) for value in values]
-        offsets = np.array(rounding)
-        factors = np.where(values > 0, 2.0 ** -values.astype(float), 0.0)
-        steps[name] = (factors.tolist(), offsets.tolist())
-    ec_step, ec_offset = steps["ec"]
+    steps = {name: np.where(values > 0, 2.0 ** -values.astype(float), 0.0).tolist()
+             for name, values in shifts.items()}
+    ec_step = steps["ec"]
     error_shift = shifts["ec"][np.minimum(np.arange(count) + EC_DELAY - 1, count - 1)]
-    ffe_step, ffe_offset = steps["ffe"]
-    dfe_step, dfe_offset = steps["dfe"]
-    agc_step, agc_offset = steps["agc"]
-    bw_step, bw_offset = steps["bw"]
+    ffe_step = steps["ffe"]
+    dfe_step = steps["dfe"]
+    agc_step = steps["agc"]
+    bw_step = steps["bw"]
     pad = bulk + EC_TAPS + 32
     symbols = np.concatenate([np.zeros(pad), np.asarray(tx_symbols, float)])
     u = np.concatenate([np.zeros(pad), tail.regressor(np.asarray(tx_symbols, float), bulk)])
 
     # Tail step of the error of index j, on the u of its cursor sample j - p
-    tail_factor, tail_drift = tail.step(error_shift, u[pad - p : pad - p + count], training=False)
+    tail_factor = tail.step(error_shift, u[pad - p : pad - p + count], training=False)
     tail_factor = np.where(error_shift > 0, tail_factor, 0.0).tolist()
-    tail_drift = np.where(error_shift > 0, tail_drift, 0.0).tolist()
     x_line = np.zeros(count + pad)
     x_sign = np.zeros(count + pad)
     decisions = np.zeros(count + pad)
@@ -322,7 +316,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
             error = errors[j]
             cursor = pad + j - p - bulk
             kept = taps[leaked] if 0 <= leaked < EC_TAPS else 0.0
-            step = ec_step[m] * (error + ec_offset[m])
+            step = ec_step[m] * error
             largest_step = max(largest_step, abs(step))
             taps += step * symbols[cursor - EC_TAPS + 1 : cursor + 1][::-1]
             if 0 <= leaked < EC_TAPS:
@@ -333,7 +327,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
         if tail.enabled and leaked == EC_TAPS:
             tail_gain -= math.floor(tail_gain * EC_COEF_ONE / 2**leak_shift) / (EC_COEF_ONE * EC_TAIL_GAIN_ONE)
         elif tail.enabled and j >= max(p, blind_lines):
-            step = tail_factor[j] * bounded[j] * u_list[j - p] + tail_drift[j]
+            step = tail_factor[j] * bounded[j] * u_list[j - p]
             largest_tail_step = max(largest_tail_step, abs(step))
             tail_gain += step
         tail_gain = min(max(tail_gain, -EC_COEF_LIMIT), EC_COEF_LIMIT)
@@ -357,11 +351,11 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
             j = m - AGC_BLIND_DELAY
             if j >= 0:
                 level_error = 4.0 * (abs(x_list[j]) - target)
-                gain -= agc_step[m] * (level_error + agc_offset[m]) / 512.0
+                gain -= agc_step[m] * level_error / 512.0
         else:
             j = m - AGC_DELAY
             if j >= blind_lines:
-                gain -= agc_step[m] * (errors[j] * decision_list[max(j - p, 0)] + agc_offset[m]) / 512.0
+                gain -= agc_step[m] * errors[j] * decision_list[max(j - p, 0)] / 512.0
         gain = min(max(gain, 0.0), AGC_GAIN_LIMIT)
         gain_out[m] = gain
         x = min(max(math.floor(residual * gain / 4.0 + 0.5), -X_LIMIT), X_LIMIT - 1)
@@ -373,7 +367,7 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
         j = m - FFE_DELAY
         if j >= 0 and (j >= blind_lines or decision_list[max(j - p, 0)]):
             regressor = x_sign[pad + j - FFE_TAPS + 1 : pad + j + 1][::-1]
-            ffe -= ffe_step[m] * (errors[j] + ffe_offset[m]) / 512.0 * regressor
+            ffe -= ffe_step[m] * errors[j] / 512.0 * regressor
             np.minimum(ffe, FFE_COEF_LIMIT, out=ffe)
             np.maximum(ffe, -FFE_COEF_LIMIT, out=ffe)
             ffe[p] = 1.0
@@ -383,11 +377,11 @@ def run_receiver(samples, tx_symbols, start, config, blind_lines=0, hold_lines=0
         # Slicer wander and DFE taps
         j = m - BW_DELAY
         if j >= blind_lines:
-            wander += bw_step[m] * (errors[j] + bw_offset[m])
+            wander += bw_step[m] * errors[j]
             wander = min(max(wander, -WANDER_LIMIT), WANDER_LIMIT)
         j = m - DFE_DELAY
         if j >= 0:
-            increment = dfe_step[m] * (errors[j] + dfe_offset[m])
+            increment = dfe_step[m] * errors[j]
             first = pad + j - p - 1
             dfe += increment * decisions[first - DFE_TAPS + 1 : first + 1][::-1]
             np.minimum(dfe, DFE_TAP_LIMIT, out=dfe)

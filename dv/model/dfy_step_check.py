@@ -1,81 +1,112 @@
 #!/usr/bin/env python3
-"""Self-check of the model's step rounding against the scalers of the loop documents."""
+"""Self-check of the model's exact loop steps against the shared step scaler of every loop."""
 
 import pathlib
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from dfy_chain import loop_step, step_offset  # noqa: E402
-from dfy_loops import STEP_PRESCALE, SYMMETRIC_STEP  # noqa: E402
+from dfy_chain import loop_step  # noqa: E402
+from dfy_loops import EC_TAIL_EXACT_SHIFT  # noqa: E402
 
 SHIFTS = range(32)
 ERROR_SPAN = 1 << 12
 RESIDUE_BITS = 12
-# The offset loop runs the shared scaler in its integer format
-OFFSET_PRESCALE = 10
+ERROR_MIN = -8192
+
+# Pre-scale K of each loop's scaler, from the unit documents
+STEP_PRESCALE = {
+    "echo taps": 10,
+    "tail gain": EC_TAIL_EXACT_SHIFT,
+    "dfe": 6,
+    "ffe": 13,
+    "agc": 11,
+    "wander": 10,
+    "offset": 10,
+}
+
+# (loop, error, shift, step) examples that the unit documents give
+DOCUMENT_STEPS = [
+    ("echo taps", 12, 13, 2),
+    ("echo taps", -12, 13, -2),
+    ("echo taps", 3, 13, 0),
+    ("echo taps", -8192, 24, -1),
+    ("dfe", 2, 8, 1),
+    ("dfe", -2, 8, -1),
+    ("dfe", 1, 8, 0),
+    ("dfe", -8192, 20, -1),
+    ("tail gain", 128000, 20, 32000),
+    ("tail gain", 128000, 27, 250),
+    ("tail gain", -256, 27, -1),
+    ("tail gain", 960, 9, 491520),
+    ("wander", 3, 13, 0),
+    ("wander", 4, 13, 1),
+    ("wander", -4, 13, -1),
+]
+
+# Shift from which every 14-bit error gives a zero step, and the shift below it where only ERROR_MIN moves
+ZERO_FROM = {"echo taps": 25, "dfe": 21}
 
 
-def half_up_step(value, shift, prescale):
-    """Scaler of the echo taps and the DFE: value 2^(K-s) rounded half up."""
-    if shift == 0:
-        return value << prescale
-    return ((value << prescale) + (1 << (shift - 1))) >> shift
-
-
-def check_loop(name, prescale, symmetric, misses):
+def check_loop(name, prescale, misses):
     positive = list(range(1, ERROR_SPAN + 1))
     errors = [-value for value in positive] + [0] + positive
-    scaler = loop_step if symmetric else half_up_step
     for shift in SHIFTS:
         where = f"{name} (K = {prescale}) at shift {shift}"
-        offset = step_offset(shift, prescale, symmetric)
 
-        # Shared scaler: odd in its input, so a zero-mean symmetric error gives a zero-mean step
-        if symmetric:
-            total = sum(loop_step(error, shift, prescale) for error in errors)
-            if total != 0:
-                misses.append(f"{where}: steps of a symmetric error sum to {total}")
-            odd = [value for value in positive
-                   if loop_step(-value, shift, prescale) != -loop_step(value, shift, prescale)]
-            if odd:
-                misses.append(f"{where}: the step of -e is not minus the step of e for e = {odd[0]}")
-            model = sum(error + offset for error in errors)
-            if model != 0:
-                misses.append(f"{where}: model steps of a symmetric error sum to {model}")
+        # Odd in its input, so a zero-mean symmetric error gives a zero-mean step
+        total = sum(loop_step(error, shift, prescale) for error in errors)
+        if total != 0:
+            misses.append(f"{where}: steps of a symmetric error sum to {total}")
+        odd = [value for value in positive if loop_step(-value, shift, prescale) != -loop_step(value, shift, prescale)]
+        if odd:
+            misses.append(f"{where}: the step of -e is not minus the step of e for e = {odd[0]}")
 
-        # Over whole sets of residues the model's mean c is the scaler's mean exactly
-        if prescale < shift <= prescale + RESIDUE_BITS:
+        # Exact up to the pre-scale, and above it no mean over whole sets of residues, as the model assumes
+        if shift <= prescale:
+            wrong = [error for error in errors if loop_step(error, shift, prescale) != error << (prescale - shift)]
+            if wrong:
+                misses.append(f"{where}: the step of e = {wrong[0]} is not exact")
+        elif shift <= prescale + RESIDUE_BITS:
             grid = 1 << (shift - prescale)
             span = range(-2 * grid, 2 * grid)
-            scaled = sum(scaler(error, shift, prescale) for error in span) * grid
-            expected = sum(error + offset for error in span)
-            if scaled != expected:
-                misses.append(f"{where}: scaler mean {scaled / len(span)} against the model's "
-                              f"{expected / len(span)} error LSB")
+            scaled = sum(loop_step(error, shift, prescale) for error in span) * grid
+            if scaled != sum(span):
+                misses.append(f"{where}: mean step {scaled / len(span)} against the model's exact "
+                              f"{sum(span) / len(span)} error LSB")
 
-    # A half LSB of the shared scaler rounds away from zero
-    if symmetric:
-        shift = prescale + 1
-        if loop_step(1, shift, prescale) != 1 or loop_step(-1, shift, prescale) != -1:
-            misses.append(f"{name}: a half LSB gives {loop_step(1, shift, prescale)} and "
-                          f"{loop_step(-1, shift, prescale)}, not +1 and -1")
+    # A half LSB rounds away from zero
+    shift = prescale + 1
+    if loop_step(1, shift, prescale) != 1 or loop_step(-1, shift, prescale) != -1:
+        misses.append(f"{name}: a half LSB gives {loop_step(1, shift, prescale)} and "
+                      f"{loop_step(-1, shift, prescale)}, not +1 and -1")
+
+    if name in ZERO_FROM:
+        last = ZERO_FROM[name]
+        moving = [error for error in range(ERROR_MIN, -ERROR_MIN) if loop_step(error, last, prescale)]
+        if moving:
+            misses.append(f"{name}: e = {moving[0]} moves at shift {last}")
+        moving = [error for error in range(ERROR_MIN, -ERROR_MIN) if loop_step(error, last - 1, prescale)]
+        if moving != [ERROR_MIN]:
+            misses.append(f"{name}: at shift {last - 1} the errors {moving[:3]} move, not {ERROR_MIN} alone")
 
 
 def main():
     misses = []
-    loops = [(name, STEP_PRESCALE[name], SYMMETRIC_STEP[name]) for name in sorted(STEP_PRESCALE)]
-    loops.append(("offset", OFFSET_PRESCALE, True))
-    for name, prescale, symmetric in loops:
-        check_loop(name, prescale, symmetric, misses)
+    for name, prescale in STEP_PRESCALE.items():
+        check_loop(name, prescale, misses)
+    for name, error, shift, expected in DOCUMENT_STEPS:
+        step = loop_step(error, shift, STEP_PRESCALE[name])
+        if step != expected:
+            misses.append(f"{name}: e = {error} at shift {shift} gives {step}, the document gives {expected}")
     for miss in misses:
         print(f"  MISS {miss}")
-    shared = ", ".join(name for name, _, symmetric in loops if symmetric)
     if misses:
         print(f"TEST model_step_rounding FAIL: {len(misses)} miss(es)")
         return 1
-    print(f"TEST model_step_rounding PASS: zero-mean step for a symmetric error at shifts {SHIFTS.start} to "
-          f"{SHIFTS.stop - 1} ({shared}), and the model's rounding mean equals each scaler's")
+    print(f"TEST model_step_rounding PASS: {', '.join(STEP_PRESCALE)} round to nearest with a tie away from zero "
+          f"at shifts {SHIFTS.start} to {SHIFTS.stop - 1}, with no mean for the model's exact steps, and the "
+          f"{len(DOCUMENT_STEPS)} steps of the documents' examples")
     return 0
 
 
