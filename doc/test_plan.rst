@@ -777,8 +777,10 @@ Only the hardest units have a testbench of their own. The others are tested at t
      - The shared loop step scaler: every input at every shift 0 to 31 against the rounding rule (nearest,
        ties away from zero) computed in the test, and a zero step sum for a symmetric zero-mean error at
        every shift
-   * - ``test-model-rounding``, ``test-model-wander``
-     - The reference model's own step rounding, and its echo training at coupling corners below 1.79 kHz
+   * - ``test-model-rounding``, ``test-model-wander``, ``test-model-timing``
+     - The reference model's own step rounding against the shared scaler for every loop, its echo training at
+       coupling corners below 1.79 kHz, and its timing loop in full-duplex tracking against the rules of the
+       timing recovery document (slave at +200 and -200 ppm, master one code off the lock point)
    * - ``test-regs-header``
      - The C register header against the register map of the package
 

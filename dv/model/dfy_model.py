@@ -13,7 +13,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from dfy_chain import SAMPLE_LIMIT, OffsetLoop, gear_rows, run_fixed, slicer_snr_db  # noqa: E402
 from dfy_channel import TICKS_PER_UI, Profile, simulate_line  # noqa: E402
 from dfy_loops import TailPole, ec_tail_word, synthetic_echo, train_echo, wander_train_shift  # noqa: E402
-from dfy_timing import circular_mean, run_slave_timing, sampling_phase  # noqa: E402
+from dfy_timing import DEAD_BAND, TR_BAND_DWELL, TR_ONE_WAY_FREQ, circular_mean, run_timing, sampling_phase  # noqa: E402
 from dfy_receiver import (  # noqa: E402
     ReceiverConfig,
     equalizer_optimum,
@@ -59,6 +59,11 @@ TAIL_MATCH_SHARE = 0.01
 TAIL_MATCH_LSB = 2.0
 LEAK_ERLE_WINDOW = 20000
 RESTART_BLIND = 4000
+# Phase error bound of full-duplex tracking: slope it is taken at, and the block it is a mean over
+BOUND_SLOPE = 0.75
+PHASE_BLOCK = 5000
+# A slave whose freq is this close to the far end makes no code change at 0 ppm
+STILL_PPM = 0.01
 
 
 class Report:
@@ -789,25 +794,60 @@ def command_corrections(args):
 
 
 def command_timing(args):
+    """Timing loop on the model's own line, gears 0 to 3 in TRACK and then TRACK_FD, against the rules of
+    the timing recovery document for full-duplex tracking."""
     report = Report("timing")
     profile = Profile(args.profile)
-    design = solve_ideal(profile, "slave", args.ppm, phase_rule="mm")
+    master = args.role == "master"
+    ppm = 0.0 if master else args.ppm
+    design = solve_ideal(profile, "slave", ppm, phase_rule="mm")
     scenario = design.scenario
-    run = run_slave_timing(profile, scenario, args.symbols, args.ppm, args.pull_in, args.gear, args.seed)
-    settled = slice(args.symbols // 2, args.symbols)
-    phase = circular_mean(sampling_phase(run, args.ppm, scenario)[settled])
-    offset = (phase - scenario.lock_phase + 64) % 128 - 64
-    snr = slicer_snr_db(run.decisions[settled], run.errors[settled], scenario.slicer_level)
-    moves = int(round(run.ticks[-1] - TICKS_PER_UI * (args.symbols - 1)))
+    first_launch = scenario.fe_offset_ui * TICKS_PER_UI
+    start_code = int(round(scenario.lock_phase + first_launch + args.code_offset)) % TICKS_PER_UI if master else 0
+    count = args.full_duplex_start + args.symbols
+    run = run_timing(profile, scenario, count, ppm, args.full_duplex_start, master, start_code, args.seed)
 
-    print(f"timing {profile.name} slave at {args.ppm:.0f} ppm: {args.symbols} symbols, gear 0 for {args.pull_in}, "
-          f"then gear {args.gear}; measured over the second half")
+    full_duplex = slice(args.full_duplex_start, count)
+    phase = sampling_phase(run, ppm, scenario)
+    codes = run.codes[args.full_duplex_start - 1 :]
+    steps = (np.diff(codes) + TICKS_PER_UI // 2) % TICKS_PER_UI - TICKS_PER_UI // 2
+    ups = int(np.sum(steps > 0))
+    downs = int(np.sum(steps < 0))
+    held_ppm = run.frequency[args.full_duplex_start] * 2.0**-24 / TICKS_PER_UI * 1e6
+    offset_ppm = ppm + held_ppm if not master else 0.0
+    rate = abs(offset_ppm) * 1e-6 * TICKS_PER_UI
+    kp = 12
+    bound = (DEAD_BAND + 0.5) / BOUND_SLOPE + rate * 2**kp + min(rate * TR_BAND_DWELL, 1 / BOUND_SLOPE)
+    bound += 0 if master else 1
+    worst = 0.0
+    for block in range(args.full_duplex_start, count - PHASE_BLOCK + 1, PHASE_BLOCK):
+        mean = circular_mean(phase[block : block + PHASE_BLOCK])
+        worst = max(worst, abs((mean - scenario.lock_phase + 64) % 128 - 64))
+    snr = slicer_snr_db(run.decisions[full_duplex], run.errors[full_duplex], scenario.slicer_level)
+    needed = -ppm * 1e-6 * TICKS_PER_UI * args.symbols
+
+    print(f"timing {profile.name} {args.role}" + ("" if master else f" at {ppm:.0f} ppm") +
+          f": TRACK after the gears for {args.full_duplex_start} cycles, then {args.symbols} symbols of TRACK_FD")
     report.info("predicted lock point (tick)", f"{scenario.lock_phase:.2f}")
-    report.info("mean sampling phase (tick)", f"{phase:.2f}")
-    report.figure("phase against the lock point", offset, "within +/-1 code", abs(offset) <= 1.0, "code")
+    if master:
+        report.info("master code at TRACK_FD", f"{start_code}, {args.code_offset:+.0f} code from the lock point")
+    else:
+        report.info("far end not covered by freq", f"{offset_ppm:+.4f} ppm ({held_ppm:+.3f} ppm held)")
+    report.figure("worst 5,000-symbol phase error", worst, f"<= {bound:.2f} code", worst <= bound, "code")
     report.figure("model slicer SNR", snr, f">= {SNR_TARGET_DB:.1f} dB", snr >= SNR_TARGET_DB)
-    report.info("frequency integrator", f"{np.mean(run.frequency[settled]) / 128 * 1e6:.1f} ppm of a UI per clock")
-    report.info("net code steps", f"{moves} (the far end needs {-args.ppm * 1e-6 * 128 * args.symbols:.0f})")
+    frequency_moves = int(np.sum(np.diff(run.frequency[full_duplex]) != 0))
+    report.figure("freq changes in TRACK_FD", frequency_moves, "0", frequency_moves == 0, "")
+    report.info("code steps in TRACK_FD", f"{ups} up, {downs} down, {run.steps_due} from the dead band")
+    if master or (ppm == 0 and abs(offset_ppm) <= STILL_PPM):
+        report.figure("code changes for a far end that stands", ups + downs, "0", ups + downs == 0, "")
+    elif abs(held_ppm) * 1e-6 * TICKS_PER_UI * 2**24 >= TR_ONE_WAY_FREQ:
+        against = downs if held_ppm > 0 else ups
+        report.figure("steps against freq", against, "0", against == 0, "")
+        net = ups - downs
+        report.figure("net steps - offset's need", net - needed, f"within +/-{2 * bound:.1f}",
+                      abs(net - needed) <= 2 * bound, "")
+    else:
+        report.info("net steps", f"{ups - downs} (the far end needs {needed:.0f})")
     return report.finish()
 
 
@@ -889,12 +929,14 @@ def main():
                         help="EC_LEAK word of the record: model with leakage, drift bound and tail gain checks")
     steady.set_defaults(run=command_check_steady)
 
-    timing = commands.add_parser("timing", help="slave timing loop on the model's own line")
+    timing = commands.add_parser("timing", help="timing loop on the model's own line, TRACK and then TRACK_FD")
     timing.add_argument("--profile", required=True)
-    timing.add_argument("--ppm", type=float, default=0.0, help="far-end frequency offset")
-    timing.add_argument("--symbols", type=int, default=100000)
-    timing.add_argument("--pull-in", type=int, default=2048, help="cycles on gear 0")
-    timing.add_argument("--gear", type=int, default=1, help="gear after the pull-in")
+    timing.add_argument("--role", choices=["master", "slave"], default="slave")
+    timing.add_argument("--ppm", type=float, default=0.0, help="far-end frequency offset of the slave")
+    timing.add_argument("--symbols", type=int, default=100000, help="symbols of TRACK_FD")
+    timing.add_argument("--full-duplex-start", type=int, default=40000,
+                        help="cycle at which TRACK_FD starts, after gears 0 to 3 in TRACK (master: 0)")
+    timing.add_argument("--code-offset", type=float, default=1.0, help="master's code from the lock point")
     timing.add_argument("--seed", type=int, default=1)
     timing.set_defaults(run=command_timing)
 

@@ -1,4 +1,4 @@
-"""Slave timing loop on the model's own line: Mueller-Muller detector, PI loop filter and slew limiter."""
+"""Timing loop on the model's own line: Mueller-Muller detector, loop filter and slew limiter."""
 
 import re
 from dataclasses import dataclass
@@ -11,12 +11,26 @@ from dfy_channel import ADC_SCALE, TICKS_PER_UI
 
 CODES = 128
 DFE_PAD = 32
-STEP_LIMIT = 64.0
-FREQUENCY_LSB = 2.0**-24
 FREQUENCY_LIMIT_SHIFT = 17
+
+# Phase register: 7-bit code over 24 fraction bits, frequency of 24 bits in phase LSBs per clock
+PHASE_FRAC = 24
+PHASE_BITS = 31
+FREQUENCY_BITS = 24
+CODE_ONE = 1 << PHASE_FRAC
+PHASE_MASK = (1 << PHASE_BITS) - 1
+
+# Full-duplex rules of the timing recovery document
+DEAD_BAND = 1
+TR_BAND_DWELL = 4096
+TR_ONE_WAY_FREQ = 1 << 16
+HYSTERESIS = 4
 
 # Sample of cycle t: decision on the error bus in t + 13 + p, phase in t + 15 + p, code in t + 16 + p
 PHASE_LATENCY = 15
+
+TRACK = "track"
+TRACK_FD = "track_fd"
 
 
 def timing_gears(package=PACKAGE):
@@ -32,12 +46,119 @@ def timing_gears(package=PACKAGE):
 
 
 def frequency_limit(package=PACKAGE):
-    """Frequency limit in codes per clock from the package's TR_FREQ_LIMIT_DEF, full range for 0."""
+    """Half width L of the frequency window in LSBs from the package's TR_FREQ_LIMIT_DEF, 0 for none."""
     match = re.search(r"TR_FREQ_LIMIT_DEF\s*=\s*4'd(\d+)", package.read_text())
     if not match:
         raise ValueError(f"no TR_FREQ_LIMIT_DEF in {package}")
-    steps = int(match.group(1))
-    return 0.5 if steps == 0 else steps * 2.0**FREQUENCY_LIMIT_SHIFT * FREQUENCY_LSB
+    return int(match.group(1)) << FREQUENCY_LIMIT_SHIFT
+
+
+def saturate(value, bits):
+    return min(max(value, -(1 << (bits - 1))), (1 << (bits - 1)) - 1)
+
+
+def signed_phase(value):
+    value &= PHASE_MASK
+    return value - (1 << PHASE_BITS) if value >> (PHASE_BITS - 1) else value
+
+
+def phase_code(phase):
+    """Phase rounded to the nearest code, a half up."""
+    return ((phase + (CODE_ONE >> 1)) >> PHASE_FRAC) % CODES
+
+
+class TimingLoop:
+    """Loop filter and slew limiter of the timing unit in its integer formats, one call per clock.
+
+    Outside TRACK_FD the phase integrates freq + prop and freq integrates inc inside its window. In
+    TRACK_FD the phase is a reference that advances by the held freq in the slave and stands in the master,
+    dev filters the detector error over 2^kp symbols, and a code step of the reference is due when the
+    rounded dev leaves the dead band at once or for TR_BAND_DWELL cycles on one side.
+    """
+
+    def __init__(self, master, limit, dead_band=DEAD_BAND, dwell=TR_BAND_DWELL, hysteresis=HYSTERESIS, code=0):
+        self.master = master
+        self.limit = limit
+        self.dead_band = dead_band
+        self.dwell = dwell
+        self.hysteresis = hysteresis
+        self.code = code
+        self.phase = code * CODE_ONE
+        self.freq = 0
+        self.centre = 0
+        self.dev = 0
+        self.count = 0
+        self.side = 0
+        self.held = False
+        self.full_duplex = False
+        self.steps_due = 0
+
+    def clip(self, value):
+        if self.limit:
+            value = min(max(value, self.centre - self.limit), self.centre + self.limit)
+        return saturate(value, FREQUENCY_BITS)
+
+    def step_due(self, level):
+        """Direction of a reference step in a TRACK_FD cycle after the first, and the dwell count."""
+        side = (level > 0) - (level < 0)
+        if abs(level) <= self.dead_band:
+            self.count = 0
+            return 0
+        if side != self.side:
+            self.count = 0
+        self.side = side
+        self.count += 1
+        if abs(level) > self.dead_band + 1 or self.count >= self.dwell:
+            self.count = 0
+            return side
+        return 0
+
+    def clock(self, mode, kp, ki, error):
+        """One edge: error is the detector error whose registered steps reach the loop now, None for none."""
+        prop = saturate((error << PHASE_FRAC) >> kp, PHASE_BITS) if error is not None else 0
+        inc = saturate((error << PHASE_FRAC) >> ki, FREQUENCY_BITS) if error is not None else 0
+
+        # Slew limiter toward the phase code of this cycle
+        target = phase_code(self.phase)
+        distance = (target - self.code) % CODES
+        move = 0 if distance == 0 else (1 if distance <= CODES // 2 else -1)
+        magnitude = min(distance, CODES - distance)
+        kept = False
+        if self.master and mode == TRACK and move and magnitude <= self.hysteresis:
+            kept = (self.code == CODES - 1 and move > 0) or (self.code == 0 and move < 0)
+        if not self.master and mode == TRACK_FD and abs(self.freq) >= TR_ONE_WAY_FREQ and move:
+            kept = (move > 0) != (self.freq > 0)
+        code_next = self.code if kept else (self.code + move) % CODES
+        held = self.held
+
+        # Loop filter and the window centre
+        if mode == TRACK_FD:
+            if not self.full_duplex:
+                self.dev = signed_phase(self.phase - self.code * CODE_ONE)
+                self.phase = self.code * CODE_ONE
+                self.count = 0
+                self.side = 0
+            else:
+                level = (self.dev + (CODE_ONE >> 1)) >> PHASE_FRAC
+                step = self.step_due(level)
+                self.steps_due += step != 0
+                advance = 0 if self.master else self.freq
+                self.phase = (self.phase + advance + step * CODE_ONE) & PHASE_MASK
+                self.dev = saturate(self.dev + prop - (self.dev >> kp) - step * CODE_ONE, PHASE_BITS)
+            self.centre = self.freq
+            self.full_duplex = True
+        else:
+            self.dev = 0
+            self.count = 0
+            self.full_duplex = False
+            if held:
+                self.phase = (self.phase + prop - (signed_phase(self.phase - self.code * CODE_ONE) >> kp)) & PHASE_MASK
+            else:
+                self.phase = (self.phase + self.freq + prop) & PHASE_MASK
+                self.freq = self.clip(self.freq + inc)
+        self.held = kept
+        self.code = code_next
+        return code_next
 
 
 @dataclass
@@ -47,19 +168,36 @@ class TimingRun:
     frequency: np.ndarray
     decisions: np.ndarray
     errors: np.ndarray
+    full_duplex_start: int
+    steps_due: int
 
 
-def run_slave_timing(profile, scenario, count, ppm, pull_in, gear, seed=1):
-    """Slave in TRACK on fixed equalizer coefficients: gear 0 for pull_in cycles, then the given gear.
+def gear_schedule(count, full_duplex_start):
+    """(kp, ki, mode) of every cycle: gears 0 to 3 at their default dwells in TRACK, TRACK_FD from the start."""
+    gears = timing_gears()
+    rows = []
+    edge = 0
+    for gear in range(3):
+        length = 16 * gears[gear][2]
+        rows += [(gears[gear][0], gears[gear][1], TRACK)] * length
+        edge += length
+    rows += [(gears[3][0], gears[3][1], TRACK)] * max(full_duplex_start - edge, 0)
+    rows = rows[:full_duplex_start]
+    rows += [(gears[3][0], gears[3][1], TRACK_FD)] * (count - len(rows))
+    return rows
 
-    The loop has the timing unit's structure in double precision: e[n] = x[n] d[n-1] - x[n-1] d[n] on the
-    FE output at the FFE main tap, phase += freq + e 2^-kp and freq += e 2^-ki (within the default
-    frequency limit) on the next edges, and pi_code one step per clock toward the phase rounded to a code. The slave's clock phase is its code, so the sample of
-    cycle t is taken 128 t + (sum of code steps) ticks after the start.
+
+def run_timing(profile, scenario, count, ppm, full_duplex_start, master=False, start_code=0, seed=1):
+    """Timing loop on fixed equalizer coefficients and the model's own line, far end only.
+
+    The gears step from 0 to 3 at their default dwells in TRACK, and TRACK_FD starts at full_duplex_start.
+    The slave's clock phase is its code, so its sample of cycle t is taken 128 t + (sum of code steps)
+    ticks after the start. The master samples pi_code ticks after its edge, and its far end runs on its
+    own clock (ppm is 0).
     """
     rng = np.random.default_rng(seed)
-    gears = timing_gears()
-    limit = frequency_limit()
+    schedule = gear_schedule(count, full_duplex_start)
+    loop = TimingLoop(master, frequency_limit(), code=start_code)
     p = scenario.ffe_main_pos
     level = scenario.slicer_level
     threshold = level // 2
@@ -88,39 +226,27 @@ def run_slave_timing(profile, scenario, count, ppm, pull_in, gear, seed=1):
     x_line = np.zeros(count + taps)
     decisions = np.zeros(count + DFE_PAD)
     errors = np.zeros(count)
-    detector = np.zeros(count)
+    detector = np.zeros(count, dtype=np.int64)
     detector_valid = np.zeros(count, dtype=bool)
 
-    code = 0
-    unwrapped = 0
-    phase = 0.0
-    frequency = 0.0
+    unwrapped = start_code
     line_in = 0.0
     line_out = 0.0
     for c in range(count):
-        kp, ki, _ = gears[0] if c < pull_in else gears[gear]
+        kp, ki, mode = schedule[c]
 
-        # Loop filter: the phase of this cycle carries the detector error of the sample 15 + p cycles back
+        # The phase of this cycle carries the detector error of the sample 15 + p cycles back
         source = c - PHASE_LATENCY - p
-        proportional = 0.0
-        integral = 0.0
-        if source >= 0 and detector_valid[source]:
-            proportional = min(max(detector[source] * 2.0**-kp, -STEP_LIMIT), STEP_LIMIT)
-            integral = detector[source] * 2.0**-ki
-        target = int(np.floor(phase + 0.5)) % CODES
-        phase = (phase + frequency + proportional) % CODES
-        frequency = min(max(frequency + integral, -limit), limit)
-
-        # Slew limiter toward the phase code of the previous cycle, shortest way round
-        distance = (target - code) % CODES
-        step = 0 if distance == 0 else (1 if distance <= CODES // 2 else -1)
-        code = (code + step) % CODES
+        error = int(detector[source]) if source >= 0 and detector_valid[source] else None
+        before = loop.code
+        code = loop.clock(mode, kp, ki, error)
+        step = (code - before + CODES // 2) % CODES - CODES // 2
         unwrapped += step
         codes[c] = code
-        frequency_out[c] = frequency
+        frequency_out[c] = loop.freq
 
-        # Line at the rotated sampling instant, coupling high-pass, offset, noise and ADC
-        tick = TICKS_PER_UI * c + unwrapped
+        # Line at the sampling instant, coupling high-pass, offset, noise and ADC
+        tick = TICKS_PER_UI * c + (code if master else unwrapped)
         ticks[c] = tick
         newest = int(np.floor((tick - first_launch) / symbol_ticks))
         indices = np.arange(max(newest - span, 0), newest + 1)
@@ -146,10 +272,11 @@ def run_slave_timing(profile, scenario, count, ppm, pull_in, gear, seed=1):
         if cursor >= 1:
             current = x_line[cursor + taps]
             previous = x_line[cursor - 1 + taps]
-            detector[cursor] = current * decisions[cursor - 1 + DFE_PAD] - previous * decision
+            detector[cursor] = int(current * decisions[cursor - 1 + DFE_PAD] - previous * decision)
             detector_valid[cursor] = True
 
-    return TimingRun(codes, ticks, frequency_out, decisions[DFE_PAD - p : DFE_PAD - p + count], errors)
+    return TimingRun(codes, ticks, frequency_out, decisions[DFE_PAD - p : DFE_PAD - p + count], errors,
+                     full_duplex_start, loop.steps_due)
 
 
 def sampling_phase(run, ppm, scenario):

@@ -25,3 +25,22 @@ $(MODEL_BUILD)/step_rounding/done: dv/model/dfy_step_check.py dv/model/dfy_chain
 .PHONY: test-model-rounding
 UNIT_TESTS += test-model-rounding
 test-model-rounding: $(MODEL_BUILD)/step_rounding/done
+
+# Model self-check: the timing loop's full-duplex rules on the model's own line. Cases are role-profile, with
+# -p200 or -m200 for the slave's far end.
+MODEL_TIMING_CASES := slave-len05_con2-p200 slave-len05_con2-m200 master-len07_con4
+
+model_word = $(word $(2),$(subst -, ,$(1)))
+model_ppm = $(or $(subst p,,$(subst m,-,$(call model_word,$(1),3))),0)
+
+$(MODEL_BUILD)/timing-%/done: dv/model/dfy_model.py dv/model/dfy_timing.py
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) model_timing-$* -- bash -c '$(PYTHON) dv/model/dfy_model.py timing \
+		--profile dv/tests/cases/profile_$(call model_word,$*,2).txt --role $(call model_word,$*,1) \
+		--ppm $(call model_ppm,$*) $(if $(filter master,$(call model_word,$*,1)),--full-duplex-start 0) && \
+		echo "TEST model_timing-$* PASS" || echo "TEST model_timing-$* FAIL: full-duplex timing rule missed"'
+	@touch $@
+
+.PHONY: test-model-timing
+UNIT_TESTS += test-model-timing
+test-model-timing: $(addprefix $(MODEL_BUILD)/timing-,$(addsuffix /done,$(MODEL_TIMING_CASES)))
