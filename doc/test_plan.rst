@@ -549,7 +549,8 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      - Full duplex after the automatic start-up as in ``steady``, on ``len01_con2`` (4 kHz coupling corner)
        and ``len15_con3`` (400 kHz) in both roles (cases ``leak-<role>-<profile>``), and a slave on
        ``len05_con2`` with the far end at +200 and -200 ppm (``leak-slave-len05_con2-p200`` and ``-m200``,
-       record length ``TB_LEAK_PPM_SYMBOLS``). 2,000 symbols after
+       record of ``TB_LEAK_PPM_SYMBOLS`` = 60,000 symbols, the shortest that the model check takes). 2,000
+       symbols after
        ``link_ok`` rises the test writes ``EC_LEAK`` = 0x01000008, the echo canceller document's setting for
        full-duplex tracking, and records 1e5 symbols. A snapshot goes to ``start.txt`` in the first clocks,
        and the 80 taps and g are read by snapshot into ``ec_taps.txt`` every 10,000 symbols and at the end,
@@ -558,17 +559,21 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        40 dB and the slicer SNR at least 21 dB. ``dfy_model.py check-steady --leak`` runs the model with the
        same leakage from ``start.txt``: RTL slicer SNR within 0.5 dB of the model's, every snapshot of the
        taps and g within the drift bound under leakage, and g within 1 % of its first snapshot plus 2 LSBs
-       of the model's g at every snapshot. The ``pi_code`` moves over the record, their net count and the steps
-       that the crystal offset needs are reported. At this setting the bound is beyond the 24-bit range (the echo
+       of the model's g at every snapshot. The ``pi_code`` moves over the record, their net count, the steps
+       that the crystal offset needs and ``FREQ`` at the start and its change over the record are reported.
+       The code is also held to the full-duplex rules of the timing recovery document. A slave whose
+       ``FREQ`` is 30.5 ppm or more (2^16 LSB) makes no step against its sign, and a master, or a slave at
+       0 ppm whose ``FREQ`` lies within 0.01 ppm of the far end, makes no code change. At this setting the bound is beyond the 24-bit range (the echo
        canceller document says so), so the g comparison is the figure that sees a tail gain leaking like a
        tap. ``make test-top-leak`` on the echo canceller with the specified leakage of g gave SNR 26.8 to
        34.3 dB (-0.11 to -0.01 dB from the model), g within 0.95 to 2.93 LSBs of the model's, and an ERLE of
        38.9 dB (``master-len01_con2``), 35.8 dB (``slave-len01_con2``), 48.6 dB (``master-len15_con3``) and
        27.4 dB (``slave-len15_con3``). The three misses are in the known issues. On the echo canceller in
        which g leaked like a tap, the g comparison missed in all four cases (2.2 to 123 LSBs, g kept 0.50
-       to 0.95 of its first snapshot). The two cases at +/-200 ppm gave 38.1 and 38.0 dB with 2,566 and 2,567
-       code moves, all in the direction of the offset, SNR and g comparison met. They took 46 and 48 CPU
-       seconds each, start-up and model check included, like the other four (45 to 50 s).
+       to 0.95 of its first snapshot). The two cases at +/-200 ppm gave 37.9 and 38.0 dB with 1,542 and 1,543
+       code moves in 60,000 symbols, all in the direction of the offset (1,536 needed), SNR and g comparison
+       met. They took 39 CPU seconds each, start-up and model check included, against 46 to 51 s for the
+       cases of 1e5 symbols.
      - Invariants (drift under leakage), use cases 1 and 2
      - DR-20
    * - ``erle``

@@ -5,17 +5,24 @@ localparam longint LeakErleWindow = 20000;
 localparam int LeakErleTail = 32;
 localparam real LeakErleTarget = 40.0;
 localparam real LeakSnrTarget = 21.0;
+localparam real LeakFreqLsbPpm = 1.0e6 / 2147483648.0;
+// A slave's code never steps against a FREQ this large, and stands for a far end this close to FREQ
+localparam longint LeakOneWayFreq = 65536;
+localparam real LeakStillPpm = 0.01;
 
 string leak_target = "test-top-leak";
 string leak_misses[$];
 int leak_snapshots = 0;
-longint leak_net_steps = 0;
+longint leak_steps_up = 0;
+longint leak_steps_down = 0;
 logic [PI_W-1:0] leak_code_before = '0;
 
-// Signed code steps over the record, one step per clock at most
+// Code steps over the record by direction, one step per clock at most
 always @(posedge clk) begin
-  if (steady_recording && pi_code != leak_code_before)
-    leak_net_steps += (PI_W'(pi_code - leak_code_before) == PI_W'(1)) ? 1 : -1;
+  if (steady_recording && pi_code != leak_code_before) begin
+    if (PI_W'(pi_code - leak_code_before) == PI_W'(1)) leak_steps_up++;
+    else leak_steps_down++;
+  end
   leak_code_before = pi_code;
 end
 
@@ -71,6 +78,11 @@ task automatic test_leak();
   real path_power;
   real erle_db;
   real ser;
+  logic [31:0] word;
+  longint freq_start;
+  longint freq_end;
+  longint steps_against;
+  real far_missed_ppm;
   string reason = "";
 
   void'($value$plusargs("role=%s", role));
@@ -115,6 +127,8 @@ task automatic test_leak();
   fd = $fopen({out_folder, "ec_taps.txt"}, "w");
   if (fd == 0) fail($sformatf("cannot write ec_taps.txt in %s", out_folder));
   leak_snapshot(fd);
+  apb_read(REG_FREQ, word);
+  freq_start = longint'($signed(word));
 
   // Taps and tail gain every snap_interval symbols, and once more at the end
   next_snapshot = snap_interval;
@@ -127,6 +141,8 @@ task automatic test_leak();
   end
   leak_snapshot(fd);
   $fclose(fd);
+  apb_read(REG_FREQ, word);
+  freq_end = longint'($signed(word));
   steady_recording = 1'b0;
   erle_on = 1'b0;
   u_recorder.stop();
@@ -155,10 +171,23 @@ task automatic test_leak();
   leak_figure("symbol_error_rate", $sformatf("%.2e", ser), "(reported)", 1'b1);
   leak_figure("residual_echo_rms_lsb", $sformatf("%.4f", $sqrt(path_power)), "(reported)", 1'b1);
   leak_figure("pi_code_moves", $sformatf("%0d", steady_code_moves), "(reported)", 1'b1);
-  leak_figure("pi_code_net_steps", $sformatf("%0d", leak_net_steps), "(reported)", 1'b1);
-  leak_figure("pi_code_steps_needed", $sformatf("%.0f", (u_line.ppm < 0.0 ? -u_line.ppm : u_line.ppm) *
-                                                        1.0e-6 * real'(PI_STEPS) * real'(symbols)),
+  leak_figure("pi_code_net_steps", $sformatf("%0d", leak_steps_up - leak_steps_down), "(reported)", 1'b1);
+  leak_figure("pi_code_steps_needed", $sformatf("%.0f", -u_line.ppm * 1.0e-6 * real'(PI_STEPS) *
+                                                        real'(symbols)), "(reported)", 1'b1);
+  leak_figure("freq_ppm", $sformatf("%.4f", real'(freq_start) * LeakFreqLsbPpm), "(reported)", 1'b1);
+  leak_figure("freq_change_ppm", $sformatf("%.4f", real'(freq_end - freq_start) * LeakFreqLsbPpm),
               "(reported)", 1'b1);
+
+  // Code rules of full-duplex tracking
+  far_missed_ppm = u_line.ppm + real'(freq_start) * LeakFreqLsbPpm;
+  if (!role_master && (freq_start >= LeakOneWayFreq || freq_start <= -LeakOneWayFreq)) begin
+    steps_against = (freq_start > 0) ? leak_steps_down : leak_steps_up;
+    leak_figure("pi_code_steps_against_freq", $sformatf("%0d", steps_against), "0",
+                steps_against == 0);
+  end else if (role_master || (far_missed_ppm <= LeakStillPpm && far_missed_ppm >= -LeakStillPpm)) begin
+    leak_figure("pi_code_moves_far_end_still", $sformatf("%0d", steady_code_moves), "0",
+                steady_code_moves == 0);
+  end
   if (!u_monitor.aligned) leak_misses.push_back("receive stream never aligned");
 
   if (leak_misses.size() != 0) begin

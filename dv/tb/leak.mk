@@ -2,7 +2,7 @@
 # corner, and a slave tracking a far end at +200 and -200 ppm. Cases are role-profile, with -p200 or -m200
 # for the far-end crystal offset. Start-up takes up to 400,000 symbols before the record.
 TB_LEAK_SYMBOLS ?= 100000
-TB_LEAK_PPM_SYMBOLS ?= 100000
+TB_LEAK_PPM_SYMBOLS ?= 60000
 TB_LEAK_PROFILES := len01_con2 len15_con3
 TB_LEAK_PPM_CASES := slave-len05_con2-p200 slave-len05_con2-m200
 TB_LEAK_CASES := $(foreach role,master slave,$(addprefix $(role)-,$(TB_LEAK_PROFILES))) $(TB_LEAK_PPM_CASES)
