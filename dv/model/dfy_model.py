@@ -59,8 +59,9 @@ TAIL_MATCH_SHARE = 0.01
 TAIL_MATCH_LSB = 2.0
 LEAK_ERLE_WINDOW = 20000
 RESTART_BLIND = 4000
-# Phase error bound of full-duplex tracking: slope it is taken at, and the block it is a mean over
+# Phase error bound of full-duplex tracking: slope and shift it is taken at, and the block it is a mean over
 BOUND_SLOPE = 0.75
+BOUND_KP = 12
 PHASE_BLOCK = 5000
 # A slave whose freq is this close to the far end makes no code change at 0 ppm
 STILL_PPM = 0.01
@@ -805,19 +806,21 @@ def command_timing(args):
     first_launch = scenario.fe_offset_ui * TICKS_PER_UI
     start_code = int(round(scenario.lock_phase + first_launch + args.code_offset)) % TICKS_PER_UI if master else 0
     count = args.full_duplex_start + args.symbols
-    run = run_timing(profile, scenario, count, ppm, args.full_duplex_start, master, start_code, args.seed)
+    freq_error = int(round(args.freq_error * 1e-6 * 2**31))
+    run = run_timing(profile, scenario, count, ppm, args.full_duplex_start, master, start_code, args.seed,
+                     freq_error)
 
     full_duplex = slice(args.full_duplex_start, count)
     phase = sampling_phase(run, ppm, scenario)
-    codes = run.codes[args.full_duplex_start - 1 :]
+    before = run.codes[args.full_duplex_start - 1] if args.full_duplex_start else start_code
+    codes = np.concatenate([[before], run.codes[full_duplex]])
     steps = (np.diff(codes) + TICKS_PER_UI // 2) % TICKS_PER_UI - TICKS_PER_UI // 2
     ups = int(np.sum(steps > 0))
     downs = int(np.sum(steps < 0))
     held_ppm = run.frequency[args.full_duplex_start] * 2.0**-24 / TICKS_PER_UI * 1e6
     offset_ppm = ppm + held_ppm if not master else 0.0
     rate = abs(offset_ppm) * 1e-6 * TICKS_PER_UI
-    kp = 12
-    bound = (DEAD_BAND + 0.5) / BOUND_SLOPE + rate * 2**kp + min(rate * TR_BAND_DWELL, 1 / BOUND_SLOPE)
+    bound = (DEAD_BAND + 0.5) / BOUND_SLOPE + rate * 2**BOUND_KP + min(rate * TR_BAND_DWELL, 1 / BOUND_SLOPE)
     bound += 0 if master else 1
     worst = 0.0
     for block in range(args.full_duplex_start, count - PHASE_BLOCK + 1, PHASE_BLOCK):
@@ -832,7 +835,7 @@ def command_timing(args):
     if master:
         report.info("master code at TRACK_FD", f"{start_code}, {args.code_offset:+.0f} code from the lock point")
     else:
-        report.info("far end not covered by freq", f"{offset_ppm:+.4f} ppm ({held_ppm:+.3f} ppm held)")
+        report.info("freq against the far end", f"{offset_ppm:+.4f} ppm ({held_ppm:+.3f} ppm held)")
     report.figure("worst 5,000-symbol phase error", worst, f"<= {bound:.2f} code", worst <= bound, "code")
     report.figure("model slicer SNR", snr, f">= {SNR_TARGET_DB:.1f} dB", snr >= SNR_TARGET_DB)
     frequency_moves = int(np.sum(np.diff(run.frequency[full_duplex]) != 0))
@@ -840,7 +843,7 @@ def command_timing(args):
     report.info("code steps in TRACK_FD", f"{ups} up, {downs} down, {run.steps_due} from the dead band")
     if master or (ppm == 0 and abs(offset_ppm) <= STILL_PPM):
         report.figure("code changes for a far end that stands", ups + downs, "0", ups + downs == 0, "")
-    elif abs(held_ppm) * 1e-6 * TICKS_PER_UI * 2**24 >= TR_ONE_WAY_FREQ:
+    elif abs(run.frequency[args.full_duplex_start]) >= TR_ONE_WAY_FREQ:
         against = downs if held_ppm > 0 else ups
         report.figure("steps against freq", against, "0", against == 0, "")
         net = ups - downs
@@ -937,6 +940,8 @@ def main():
     timing.add_argument("--full-duplex-start", type=int, default=40000,
                         help="cycle at which TRACK_FD starts, after gears 0 to 3 in TRACK (master: 0)")
     timing.add_argument("--code-offset", type=float, default=1.0, help="master's code from the lock point")
+    timing.add_argument("--freq-error", type=float, default=0.0,
+                        help="ppm added to the size of the slave's freq as TRACK_FD starts")
     timing.add_argument("--seed", type=int, default=1)
     timing.set_defaults(run=command_timing)
 

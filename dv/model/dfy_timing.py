@@ -187,13 +187,15 @@ def gear_schedule(count, full_duplex_start):
     return rows
 
 
-def run_timing(profile, scenario, count, ppm, full_duplex_start, master=False, start_code=0, seed=1):
+def run_timing(profile, scenario, count, ppm, full_duplex_start, master=False, start_code=0, seed=1,
+               freq_error=0):
     """Timing loop on fixed equalizer coefficients and the model's own line, far end only.
 
     The gears step from 0 to 3 at their default dwells in TRACK, and TRACK_FD starts at full_duplex_start.
     The slave's clock phase is its code, so its sample of cycle t is taken 128 t + (sum of code steps)
     ticks after the start. The master samples pi_code ticks after its edge, and its far end runs on its
-    own clock (ppm is 0).
+    own clock (ppm is 0). freq_error LSBs are added to the magnitude of freq as TRACK_FD starts, as if
+    gear 3 had overestimated the far end's rate.
     """
     rng = np.random.default_rng(seed)
     schedule = gear_schedule(count, full_duplex_start)
@@ -238,6 +240,8 @@ def run_timing(profile, scenario, count, ppm, full_duplex_start, master=False, s
         # The phase of this cycle carries the detector error of the sample 15 + p cycles back
         source = c - PHASE_LATENCY - p
         error = int(detector[source]) if source >= 0 and detector_valid[source] else None
+        if c == full_duplex_start and freq_error:
+            loop.freq += freq_error if loop.freq >= 0 else -freq_error
         before = loop.code
         code = loop.clock(mode, kp, ki, error)
         step = (code - before + CODES // 2) % CODES - CODES // 2

@@ -27,8 +27,8 @@ UNIT_TESTS += test-model-rounding
 test-model-rounding: $(MODEL_BUILD)/step_rounding/done
 
 # Model self-check: the timing loop's full-duplex rules on the model's own line. Cases are role-profile, with
-# -p200 or -m200 for the slave's far end.
-MODEL_TIMING_CASES := slave-len05_con2-p200 slave-len05_con2-m200 master-len07_con4
+# -p200 or -m200 for the slave's far end and -overN for a held frequency N ppm too large.
+MODEL_TIMING_CASES := slave-len05_con2-p200 slave-len05_con2-m200-over2 master-len07_con4
 
 model_word = $(word $(2),$(subst -, ,$(1)))
 model_ppm = $(or $(subst p,,$(subst m,-,$(call model_word,$(1),3))),0)
@@ -37,7 +37,8 @@ $(MODEL_BUILD)/timing-%/done: dv/model/dfy_model.py dv/model/dfy_timing.py
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(RUN_TEST) model_timing-$* -- bash -c '$(PYTHON) dv/model/dfy_model.py timing \
 		--profile dv/tests/cases/profile_$(call model_word,$*,2).txt --role $(call model_word,$*,1) \
-		--ppm $(call model_ppm,$*) $(if $(filter master,$(call model_word,$*,1)),--full-duplex-start 0) && \
+		--ppm $(call model_ppm,$*) $(if $(filter master,$(call model_word,$*,1)),--full-duplex-start 0) \
+		$(if $(call model_word,$*,4),--freq-error $(subst over,,$(call model_word,$*,4))) && \
 		echo "TEST model_timing-$* PASS" || echo "TEST model_timing-$* FAIL: full-duplex timing rule missed"'
 	@touch $@
 

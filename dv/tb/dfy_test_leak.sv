@@ -162,8 +162,9 @@ task automatic test_leak();
   u_recorder.note("role", role);
   u_recorder.note("ppm", $sformatf("%.1f", u_line.ppm));
   u_recorder.note("snr_db", $sformatf("%.2f", u_recorder.snr_db()));
-  $display("%s: %s %s at %.0f ppm, EC_LEAK 0x%08h, link_ok %0d symbols after window 1, %0d snapshots",
-           test_name, u_line.profile_name, role, u_line.ppm, leak_word, link_time, leak_snapshots);
+  $display(
+      "%s: %s %s at %.0f ppm, EC_LEAK 0x%08h, link_ok %0d symbols after window 1, %0d snapshots",
+      test_name, u_line.profile_name, role, u_line.ppm, leak_word, link_time, leak_snapshots);
   leak_figure("link_ok_falls", $sformatf("%0d", steady_falls), "0", steady_falls == 0);
   leak_figure("erle_db", $sformatf("%.2f", erle_db), ">= 40 dB", erle_db >= LeakErleTarget);
   leak_figure("slicer_snr_db", $sformatf("%.2f", u_recorder.snr_db()), ">= 21 dB",
@@ -171,10 +172,12 @@ task automatic test_leak();
   leak_figure("symbol_error_rate", $sformatf("%.2e", ser), "(reported)", 1'b1);
   leak_figure("residual_echo_rms_lsb", $sformatf("%.4f", $sqrt(path_power)), "(reported)", 1'b1);
   leak_figure("pi_code_moves", $sformatf("%0d", steady_code_moves), "(reported)", 1'b1);
-  leak_figure("pi_code_net_steps", $sformatf("%0d", leak_steps_up - leak_steps_down), "(reported)", 1'b1);
-  leak_figure("pi_code_steps_needed", $sformatf("%.0f", -u_line.ppm * 1.0e-6 * real'(PI_STEPS) *
-                                                        real'(symbols)), "(reported)", 1'b1);
-  leak_figure("freq_ppm", $sformatf("%.4f", real'(freq_start) * LeakFreqLsbPpm), "(reported)", 1'b1);
+  leak_figure("pi_code_net_steps", $sformatf("%0d", leak_steps_up - leak_steps_down), "(reported)",
+              1'b1);
+  leak_figure("pi_code_steps_needed", $sformatf(
+              "%.0f", -u_line.ppm * 1.0e-6 * real'(PI_STEPS) * real'(symbols)), "(reported)", 1'b1);
+  leak_figure("freq_ppm", $sformatf("%.4f", real'(freq_start) * LeakFreqLsbPpm), "(reported)",
+              1'b1);
   leak_figure("freq_change_ppm", $sformatf("%.4f", real'(freq_end - freq_start) * LeakFreqLsbPpm),
               "(reported)", 1'b1);
 
