@@ -785,7 +785,8 @@ Only the hardest units have a testbench of their own. The others are tested at t
    * - ``test-model-rounding``, ``test-model-wander``, ``test-model-timing``
      - The reference model's own step rounding against the shared scaler for every loop, its echo training at
        coupling corners below 1.79 kHz, and its timing loop in full-duplex tracking against the rules of the
-       timing recovery document (slave at +200 and -200 ppm, master one code off the lock point)
+       timing recovery document (slave at +200 ppm, slave at -200 ppm with a held frequency 2 ppm too large,
+       master one code off the lock point)
    * - ``test-regs-header``
      - The C register header against the register map of the package
 
