@@ -10,10 +10,10 @@ from scipy import linalg, signal
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from dfy_chain import gear_rows, run_fixed, slicer_snr_db  # noqa: E402
+from dfy_chain import SAMPLE_LIMIT, OffsetLoop, gear_rows, run_fixed, slicer_snr_db  # noqa: E402
 from dfy_channel import TICKS_PER_UI, Profile, simulate_line  # noqa: E402
 from dfy_loops import TailPole, ec_tail_word, synthetic_echo, train_echo, wander_train_shift  # noqa: E402
-from dfy_timing import circular_mean, run_slave_timing, sampling_phase  # noqa: E402
+from dfy_timing import DEAD_BAND, TR_BAND_DWELL, TR_ONE_WAY_FREQ, circular_mean, run_timing, sampling_phase  # noqa: E402
 from dfy_receiver import (  # noqa: E402
     ReceiverConfig,
     equalizer_optimum,
@@ -59,6 +59,12 @@ TAIL_MATCH_SHARE = 0.01
 TAIL_MATCH_LSB = 2.0
 LEAK_ERLE_WINDOW = 20000
 RESTART_BLIND = 4000
+# Phase error bound of full-duplex tracking: slope and shift it is taken at, and the block it is a mean over
+BOUND_SLOPE = 0.75
+BOUND_KP = 12
+PHASE_BLOCK = 5000
+# A slave whose freq is this close to the far end makes no code change at 0 ppm
+STILL_PPM = 0.01
 
 
 class Report:
@@ -694,26 +700,157 @@ def leak_figures(report, config, snapshots, model):
         report.info("tail gain kept, RTL", f"{last_gain / first_gain:.4f} of the first snapshot")
 
 
+def offset_track(samples, shift, accumulator, fractional):
+    """Offset loop of the front end on 4 adc, whole SAMPLE units or, with fractional, the accumulator itself.
+
+    The whole form is OffsetLoop. The fractional one subtracts acc_o / 1024 and adds the exact step
+    o 2^(10 - s), so it differs only by the rounding of its output and of its step.
+    """
+    count = len(samples)
+    offsets = np.zeros(count)
+    if not fractional:
+        loop = OffsetLoop(shift)
+        loop.accumulator = int(accumulator)
+        for index, sample in enumerate(samples.tolist()):
+            offsets[index] = sample - loop.correct(sample)
+        return offsets
+    value = accumulator / 1024
+    history = [0.0, 0.0]
+    for index, sample in enumerate(samples.tolist()):
+        value = min(max(value + history[0] * 2.0**-shift, -SAMPLE_LIMIT), SAMPLE_LIMIT)
+        offsets[index] = value
+        history = [history[1], sample - value]
+    return offsets
+
+
+def command_corrections(args):
+    """ERLE at the echo subtraction of a full-duplex record with the offset correction made finer or slower.
+
+    The RTL's corrections of every line are 4 adc - est - r. In tracking the training wander is held, so
+    only the offset moves. The model's offset loop is started from the RTL's word in start.txt at the line
+    where it reproduces the RTL's offsets, then run again with a fractional output and at slower shifts.
+    """
+    report = Report("corrections")
+    rec = pathlib.Path(args.rec)
+    for name in ("echo_path.txt", "start.txt"):
+        if not (rec / name).exists():
+            report.fail(f"no {name} in {rec}")
+    if report.misses:
+        return report.finish()
+    record = read_columns(rec / "echo_path.txt", 4)
+    code, echo, estimate, residual = (record[:, column] for column in range(4))
+    words = {}
+    for line in (rec / "start.txt").read_text().splitlines():
+        key, *values = line.split()
+        words[key] = [int(value) for value in values]
+    usable = len(record) - ERLE_TAIL_LINES
+    last = usable
+    first = last - args.window
+    if first < args.search:
+        report.fail(f"echo_path.txt holds {len(record)} lines, too few for --window and --search")
+        return report.finish()
+    lines = np.arange(usable)
+    samples = 4.0 * code[lines]
+    rtl_offset = samples - estimate[lines + LAT_FE_ECHO] - residual[lines + LAT_FE_RESIDUAL]
+    clamped = np.abs(residual[lines + LAT_FE_RESIDUAL]) >= SAMPLE_MAX
+    if np.any(clamped[first:last]):
+        report.fail("residual at the SAMPLE limit in the window")
+        return report.finish()
+    training_wander = float(np.floor(words["bw_train"][0] / 1024))
+    rtl_offset -= training_wander
+    shift = gear_rows("SCHED_OFS")[3][0]
+
+    # Line at which start.txt's offset word reproduces the RTL's whole offsets
+    best = (-1.0, 0)
+    for origin in range(args.search):
+        model = offset_track(samples[origin : origin + 4000], shift, words["offset"][0], False)
+        agreement = float(np.mean(model == rtl_offset[origin : origin + 4000]))
+        if agreement > best[0]:
+            best = (agreement, origin)
+        if agreement == 1.0:
+            break
+    origin = best[1]
+    whole = offset_track(samples[origin:], shift, words["offset"][0], False)
+    agreement = float(np.mean(whole == rtl_offset[origin:]))
+    print(f"corrections {rec}: offset shift {shift}, start.txt word {words['offset'][0]} taken at line {origin}, "
+          f"window lines {first}..{last}")
+    report.figure("model whole offset equal to the RTL's", 100 * agreement, "100 %", agreement == 1.0, "%")
+
+    window = slice(first - origin, last - origin)
+    echo_power = np.var(echo[first:last])
+    alone = echo[first:last] - estimate[first + LAT_FE_ECHO : last + LAT_FE_ECHO] / 4
+
+    def erle_with(offsets):
+        return 10 * np.log10(echo_power / np.var(alone - offsets[window] / 4))
+
+    report.info("RTL ERLE at the echo subtraction", f"{erle_with(rtl_offset[origin:]):.2f} dB")
+    report.info("model, whole offset", f"{erle_with(whole):.2f} dB")
+    fine = offset_track(samples[origin:], shift, words["offset"][0], True)
+    report.info("model, fractional offset", f"{erle_with(fine):.2f} dB, offset {np.std(fine[window]) / 4:.3f} LSB rms")
+    for extra in (2, 4):
+        slow = offset_track(samples[origin:], shift + extra, words["offset"][0], True)
+        report.info(f"model, fractional offset at shift {shift + extra}", f"{erle_with(slow):.2f} dB")
+    report.info("estimate alone, offset held", f"{10 * np.log10(echo_power / np.var(alone)):.2f} dB")
+    return report.finish()
+
+
 def command_timing(args):
+    """Timing loop on the model's own line, gears 0 to 3 in TRACK and then TRACK_FD, against the rules of
+    the timing recovery document for full-duplex tracking."""
     report = Report("timing")
     profile = Profile(args.profile)
-    design = solve_ideal(profile, "slave", args.ppm, phase_rule="mm")
+    master = args.role == "master"
+    ppm = 0.0 if master else args.ppm
+    design = solve_ideal(profile, "slave", ppm, phase_rule="mm")
     scenario = design.scenario
-    run = run_slave_timing(profile, scenario, args.symbols, args.ppm, args.pull_in, args.gear, args.seed)
-    settled = slice(args.symbols // 2, args.symbols)
-    phase = circular_mean(sampling_phase(run, args.ppm, scenario)[settled])
-    offset = (phase - scenario.lock_phase + 64) % 128 - 64
-    snr = slicer_snr_db(run.decisions[settled], run.errors[settled], scenario.slicer_level)
-    moves = int(round(run.ticks[-1] - TICKS_PER_UI * (args.symbols - 1)))
+    first_launch = scenario.fe_offset_ui * TICKS_PER_UI
+    start_code = int(round(scenario.lock_phase + first_launch + args.code_offset)) % TICKS_PER_UI if master else 0
+    count = args.full_duplex_start + args.symbols
+    freq_error = int(round(args.freq_error * 1e-6 * 2**31))
+    run = run_timing(profile, scenario, count, ppm, args.full_duplex_start, master, start_code, args.seed,
+                     freq_error)
 
-    print(f"timing {profile.name} slave at {args.ppm:.0f} ppm: {args.symbols} symbols, gear 0 for {args.pull_in}, "
-          f"then gear {args.gear}; measured over the second half")
+    full_duplex = slice(args.full_duplex_start, count)
+    phase = sampling_phase(run, ppm, scenario)
+    before = run.codes[args.full_duplex_start - 1] if args.full_duplex_start else start_code
+    codes = np.concatenate([[before], run.codes[full_duplex]])
+    steps = (np.diff(codes) + TICKS_PER_UI // 2) % TICKS_PER_UI - TICKS_PER_UI // 2
+    ups = int(np.sum(steps > 0))
+    downs = int(np.sum(steps < 0))
+    held_ppm = run.frequency[args.full_duplex_start] * 2.0**-24 / TICKS_PER_UI * 1e6
+    offset_ppm = ppm + held_ppm if not master else 0.0
+    rate = abs(offset_ppm) * 1e-6 * TICKS_PER_UI
+    bound = (DEAD_BAND + 0.5) / BOUND_SLOPE + rate * 2**BOUND_KP + min(rate * TR_BAND_DWELL, 1 / BOUND_SLOPE)
+    bound += 0 if master else 1
+    worst = 0.0
+    for block in range(args.full_duplex_start, count - PHASE_BLOCK + 1, PHASE_BLOCK):
+        mean = circular_mean(phase[block : block + PHASE_BLOCK])
+        worst = max(worst, abs((mean - scenario.lock_phase + 64) % 128 - 64))
+    snr = slicer_snr_db(run.decisions[full_duplex], run.errors[full_duplex], scenario.slicer_level)
+    needed = -ppm * 1e-6 * TICKS_PER_UI * args.symbols
+
+    print(f"timing {profile.name} {args.role}" + ("" if master else f" at {ppm:.0f} ppm") +
+          f": TRACK after the gears for {args.full_duplex_start} cycles, then {args.symbols} symbols of TRACK_FD")
     report.info("predicted lock point (tick)", f"{scenario.lock_phase:.2f}")
-    report.info("mean sampling phase (tick)", f"{phase:.2f}")
-    report.figure("phase against the lock point", offset, "within +/-1 code", abs(offset) <= 1.0, "code")
+    if master:
+        report.info("master code at TRACK_FD", f"{start_code}, {args.code_offset:+.0f} code from the lock point")
+    else:
+        report.info("freq against the far end", f"{offset_ppm:+.4f} ppm ({held_ppm:+.3f} ppm held)")
+    report.figure("worst 5,000-symbol phase error", worst, f"<= {bound:.2f} code", worst <= bound, "code")
     report.figure("model slicer SNR", snr, f">= {SNR_TARGET_DB:.1f} dB", snr >= SNR_TARGET_DB)
-    report.info("frequency integrator", f"{np.mean(run.frequency[settled]) / 128 * 1e6:.1f} ppm of a UI per clock")
-    report.info("net code steps", f"{moves} (the far end needs {-args.ppm * 1e-6 * 128 * args.symbols:.0f})")
+    frequency_moves = int(np.sum(np.diff(run.frequency[full_duplex]) != 0))
+    report.figure("freq changes in TRACK_FD", frequency_moves, "0", frequency_moves == 0, "")
+    report.info("code steps in TRACK_FD", f"{ups} up, {downs} down, {run.steps_due} from the dead band")
+    if master or (ppm == 0 and abs(offset_ppm) <= STILL_PPM):
+        report.figure("code changes for a far end that stands", ups + downs, "0", ups + downs == 0, "")
+    elif abs(run.frequency[args.full_duplex_start]) >= TR_ONE_WAY_FREQ:
+        against = downs if held_ppm > 0 else ups
+        report.figure("steps against freq", against, "0", against == 0, "")
+        net = ups - downs
+        report.figure("net steps - offset's need", net - needed, f"within +/-{2 * bound:.1f}",
+                      abs(net - needed) <= 2 * bound, "")
+    else:
+        report.info("net steps", f"{ups - downs} (the far end needs {needed:.0f})")
     return report.finish()
 
 
@@ -795,14 +932,25 @@ def main():
                         help="EC_LEAK word of the record: model with leakage, drift bound and tail gain checks")
     steady.set_defaults(run=command_check_steady)
 
-    timing = commands.add_parser("timing", help="slave timing loop on the model's own line")
+    timing = commands.add_parser("timing", help="timing loop on the model's own line, TRACK and then TRACK_FD")
     timing.add_argument("--profile", required=True)
-    timing.add_argument("--ppm", type=float, default=0.0, help="far-end frequency offset")
-    timing.add_argument("--symbols", type=int, default=100000)
-    timing.add_argument("--pull-in", type=int, default=2048, help="cycles on gear 0")
-    timing.add_argument("--gear", type=int, default=1, help="gear after the pull-in")
+    timing.add_argument("--role", choices=["master", "slave"], default="slave")
+    timing.add_argument("--ppm", type=float, default=0.0, help="far-end frequency offset of the slave")
+    timing.add_argument("--symbols", type=int, default=100000, help="symbols of TRACK_FD")
+    timing.add_argument("--full-duplex-start", type=int, default=40000,
+                        help="cycle at which TRACK_FD starts, after gears 0 to 3 in TRACK (master: 0)")
+    timing.add_argument("--code-offset", type=float, default=1.0, help="master's code from the lock point")
+    timing.add_argument("--freq-error", type=float, default=0.0,
+                        help="ppm added to the size of the slave's freq as TRACK_FD starts")
     timing.add_argument("--seed", type=int, default=1)
     timing.set_defaults(run=command_timing)
+
+    corrections = commands.add_parser("corrections",
+                                      help="ERLE of a full-duplex record with a finer or slower offset correction")
+    corrections.add_argument("--rec", required=True, help="recording folder (echo_path.txt, start.txt)")
+    corrections.add_argument("--window", type=int, default=LEAK_ERLE_WINDOW)
+    corrections.add_argument("--search", type=int, default=2000, help="lines searched for the start word")
+    corrections.set_defaults(run=command_corrections)
 
     synth = commands.add_parser("synth", help="write a recording from the model's line model")
     synth.add_argument("--profile", required=True)
