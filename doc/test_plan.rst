@@ -945,6 +945,9 @@ Sequencer
        the edge after the 65th cycle (the edge the design takes), and a shorter overlap that ended without a
        failure (``dfy_sequencer_chk``)
      - ``far_in_echo``, ``far_silent_window2``, ``role_change-p200``
+   * - ``clear_int_acq_timeout``
+     - ``clear_int`` with the ACQ_TIMEOUT of a slave (``dfy_sequencer_chk``)
+     - ``cover_sequencer``
    * - ``decision_run``
      - 64 equal nonzero decisions in a row on the error bus
      - ``wander_runs``, ``force``

@@ -465,6 +465,8 @@ module dfy_seq_fsm
   end
 
   // Registered outputs
+  // clear_int also pulses when the slave's acquisition times out, so that a frequency pulled off by a
+  // burst or clipped at the limit does not carry into the next pull-in.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       modes <= {NUM_LOOPS{MODE_HOLD}};
@@ -481,7 +483,8 @@ module dfy_seq_fsm
       modes <= modes_next;
       loop_restart <= training_start ? (cold ? MASK_ALL : MASK_WARM) & ~MASK_TR : '0;
       cold_start <= training_start && cold;
-      clear_int <= state_change && (state_next == SEQ_ECHO_TRAIN) && phase_found_next;
+      clear_int <= (state_change && (state_next == SEQ_ECHO_TRAIN) && phase_found_next) ||
+          (fail_next[FAIL_ACQ_TIMEOUT] && !role_q);
       link_ok <= (state_next == SEQ_LINK_UP) || manual_link_next;
       fail_event <= fail_next;
       link_up_event <= (state_change && (state_next == SEQ_LINK_UP)) ||

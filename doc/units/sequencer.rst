@@ -368,7 +368,19 @@ WAIT and, in the first WAIT cycle, pulses ``restart`` on the FFE, DFE, AGC, BW a
 start keeps the echo taps and the timing integrator. When the sampled role differs from the role of the
 previous training, or no training has run since reset, it is a cold start: ``ec_loop.restart`` and
 ``timing.cold_start`` pulse in the same cycle as well, clearing the echo taps and the timing integrator,
-phase and slip state. ``timing.clear_int`` pulses in the first cycle of the master's window-3 ECHO_TRAIN.
+phase and slip state.
+
+``timing.clear_int`` is a one-cycle pulse that clears the frequency integrator and leaves the phase alone.
+It is high in two cases:
+
+- in the first cycle of the master's window-3 ECHO_TRAIN, so the master trains its echo on a frequency of 0;
+- in the first WAIT cycle after a slave's acquisition (ACQ_BLIND or ACQ_DD) ends as ACQ_TIMEOUT, the same
+  cycle in which ``fail_event`` reports it, whatever the role sampled for the retrain.
+
+We clear on the slave's timeout because a pull-in that failed may have left the integrator far off, for
+example driven into the ``FREQ_LIMIT`` clip by a burst (design review, DR-28), and a warm retrain would
+otherwise start the next pull-in from there. A master's ACQ_TIMEOUT leaves the integrator as it is. Its
+far end is loop-timed, and its integrator is cleared again at the start of window 3.
 
 A retrain starts on a loss (through LOSS), on a failure, or on ``ctrl.retrain`` in any state except IDLE,
 MANUAL and LOSS. ``ctrl.retrain`` is a one-cycle request, and a cycle with it high in WAIT starts training
@@ -449,7 +461,8 @@ Checker
 MANUAL; ``link_ok`` high in LINK_UP; buffer occupancy below 4, no output without a queued or arriving
 decision, and an empty, silent buffer after a full cycle; no estimator accumulator overflow and a known
 MSE; a legal state, one-hot failures and HOLD in IDLE and LOSS; every retrain and failure event in WAIT and
-LOSS left after one cycle; restarts only in WAIT and an echo restart only with a cold start.
+LOSS left after one cycle; restarts only in WAIT and an echo restart only with a cold start; the master's
+WAIT rule after a retrain; and ``clear_int`` in exactly the two cases of the retrain section.
 
 Verification status
 -------------------

@@ -20,6 +20,7 @@ bind dfy_sequencer dfy_sequencer_chk u_sequencer_chk (
     .retrain_event  (retrain_event),
     .link_loss_event(link_loss_event),
     .cold_start     (cold_start),
+    .clear_int      (clear_int),
     .loop_restart   (loop_restart),
     .modes          (modes)
 );
