@@ -170,10 +170,6 @@ Features and tests not run
   at shift 8, the tail gain above shift 18) their steps carry a mean of half an error LSB. For the taps it
   multiplies a zero-mean symbol and averages out, and for g it is the c_g of the reference model. These
   scalers have not been changed, and the effect on g has not been measured.
-- The sequencer document does not say whether the cycle that decides the 64-cycle far-end rule of window 1
-  (DR-18) is one of the 64. The design ends window 1 at the edge after the 65th cycle in ``far_in_echo``,
-  ``far_retrain_gap`` and ``far_silent_window2`` (cover point ``far_overlap_fails_late``), and
-  ``dfy_sequencer_chk`` accepts the edge after the 64th or the 65th.
 - The cover points ``training_to_idle`` and ``training_to_manual`` count a disable and a manual entry from
   any training state as one point each, so the eleven source states are not covered one by one. A link
   loss on a full output buffer has no cover point.

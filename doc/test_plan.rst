@@ -940,10 +940,9 @@ Sequencer
      - A master in WAIT after a retrain with its transmitter on and not yet seen low, held there, and the
        same master entering window 1 once it has seen it low (``dfy_sequencer_chk``)
      - ``far_retrain_gap``, ``role_change-p200``, ``cover_sequencer``
-   * - ``far_overlap_fails``, ``far_overlap_fails_late``, ``far_overlap_short``
-     - Window 1 ended as FAR_END_IN_ECHO after 64 cycles of far end over our transmitter, the same ended at
-       the edge after the 65th cycle (the edge the design takes), and a shorter overlap that ended without a
-       failure (``dfy_sequencer_chk``)
+   * - ``far_overlap_fails``, ``far_overlap_short``
+     - Window 1 ended as FAR_END_IN_ECHO at the edge after the 64th cycle of far end over our transmitter,
+       and a shorter overlap that ended without a failure (``dfy_sequencer_chk``)
      - ``far_in_echo``, ``far_silent_window2``, ``role_change-p200``
    * - ``clear_int_acq_timeout``
      - ``clear_int`` with the ACQ_TIMEOUT of a slave (``dfy_sequencer_chk``)

@@ -47,7 +47,8 @@ module dfy_seq_fsm
   // activity span. When window 2 follows window 1 at once, tx_active still holds for up to
   // TX_ACTIVE_WINDOW cycles after our last symbol, while the partner's signal is already in the energy.
   localparam int unsigned FAR_OVERLAP_CYCLES = 2 * TX_ACTIVE_WINDOW;
-  localparam int unsigned FAR_OVERLAP_W = $clog2(FAR_OVERLAP_CYCLES + 1);
+  localparam int unsigned FAR_OVERLAP_W = $clog2(FAR_OVERLAP_CYCLES);
+  localparam logic [FAR_OVERLAP_W-1:0] FAR_OVERLAP_LAST = FAR_OVERLAP_W'(FAR_OVERLAP_CYCLES - 1);
 
   // Loop masks by loop_e
   localparam logic [NUM_LOOPS-1:0] MASK_EC = NUM_LOOPS'(1) << LOOP_EC;
@@ -110,6 +111,7 @@ module dfy_seq_fsm
   loop_mode_e [    NUM_LOOPS-1:0] modes_next;
 
   logic                           window1;
+  logic                           far_overlap_now;
   logic       [FAR_OVERLAP_W-1:0] far_overlap;
   logic                           far_overlap_hit;
 
@@ -154,16 +156,17 @@ module dfy_seq_fsm
   assign search_ok = search_done && (state_timer >= SEARCH_GUARD);
 
   // Far end over our own transmitter in window 1
+  // The register counts the earlier cycles of the run, so the 64th cycle itself decides and window 1
+  // ends at the edge that closes it, as the qualification and loss runs do.
   assign window1 = (state == SEQ_ECHO_TRAIN) && !phase_found;
-  assign far_overlap_hit = far_overlap == FAR_OVERLAP_W'(FAR_OVERLAP_CYCLES);
+  assign far_overlap_now = window1 && tx_active && far_present;
+  assign far_overlap_hit = far_overlap_now && (far_overlap == FAR_OVERLAP_LAST);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       far_overlap <= '0;
-    end else if (window1 && tx_active && far_present) begin
-      if (!far_overlap_hit) begin
-        far_overlap <= far_overlap + 1'b1;
-      end
+    end else if (far_overlap_now && !far_overlap_hit) begin
+      far_overlap <= far_overlap + 1'b1;
     end else begin
       far_overlap <= '0;
     end

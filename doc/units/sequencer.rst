@@ -316,7 +316,10 @@ PHY control outside the block.
 The conditions are:
 
 - echo_done = ``echo_quiet`` and the echo canceller on gear 3 of ``SCHED_EC_TRAIN``.
-- far_overlap = in window 1, ``far_present`` and ``tx_active`` high together in 64 consecutive cycles.
+- far_overlap = in window 1, ``far_present`` and ``tx_active`` high together in 64 consecutive cycles. The
+  64th of them is the deciding cycle, as for qualified and loss below: if both are high in cycles t-63 to
+  t, the state is WAIT in cycle t+1 with FAR_END_IN_ECHO on ``fail_event``. A run of 63 cycles never fails,
+  and a run that breaks starts again from 0.
 - acq_done = in ACQ_DD, MSE < ``DD_THRESH``, and the FFE and timing loops on gear 3. The slave must reach
   timing gear 3 before its transmitter starts, because window 2 runs on the frequency held at that gear.
 - qualified = MSE < ``QUAL_THRESH`` and level >= ``LEVEL_MIN`` in max(1, 16 x ``QUAL_TIME``) consecutive
@@ -462,7 +465,8 @@ MANUAL; ``link_ok`` high in LINK_UP; buffer occupancy below 4, no output without
 decision, and an empty, silent buffer after a full cycle; no estimator accumulator overflow and a known
 MSE; a legal state, one-hot failures and HOLD in IDLE and LOSS; every retrain and failure event in WAIT and
 LOSS left after one cycle; restarts only in WAIT and an echo restart only with a cold start; the master's
-WAIT rule after a retrain; and ``clear_int`` in exactly the two cases of the retrain section.
+WAIT rule after a retrain; the window-1 far-end rule ending window 1 at the edge after the 64th cycle of
+overlap and at no other edge; and ``clear_int`` in exactly the two cases of the retrain section.
 
 Verification status
 -------------------

@@ -149,18 +149,15 @@ module dfy_sequencer_chk
       wait_go && wait_retrained ##1 state == SEQ_ECHO_TRAIN);
 
   // Window-1 far end over our own transmitter
-  // Window 1 is the master's ECHO_TRAIN entered from WAIT. far_present and tx_active together for
-  // 64 cycles in a row end it as FAR_END_IN_ECHO, never earlier. The unit document leaves open whether
-  // the deciding cycle is one of the 64, so the window may end at the edge after the 64th or after the
-  // next cycle. The second cover point shows the later edge.
+  // Window 1 is the master's ECHO_TRAIN entered from WAIT. The 64th cycle in a row with far_present
+  // and tx_active decides, so window 1 ends as FAR_END_IN_ECHO at the edge after that cycle and never
+  // at another edge.
   localparam logic [OVERLAP_W-1:0] OVERLAP_LAST = OVERLAP_W'(FAR_OVERLAP_CYCLES);
 
   logic                 window1;
   logic [OVERLAP_W-1:0] overlap_before;
   logic [OVERLAP_W-1:0] overlap_run;
   logic                 overlap_now;
-  logic                 overlap_due;
-  logic                 overlap_due_before;
   logic                 far_fail;
 
   always_ff @(posedge clk) begin
@@ -183,35 +180,22 @@ module dfy_sequencer_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       overlap_before <= '0;
-      overlap_due <= 1'b0;
-      overlap_due_before <= 1'b0;
     end else begin
       overlap_before <= overlap_run;
-      overlap_due <= overlap_run == OVERLAP_LAST;
-      overlap_due_before <= overlap_due;
     end
   end
 
   a_far_overlap_fails :
   assert property (@(posedge clk) disable iff (!rst_n)
-      overlap_run == OVERLAP_LAST && ctrl.enable && !ctrl.manual
-      |=> far_fail || state == SEQ_ECHO_TRAIN);
-
-  a_far_overlap_fails_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      overlap_due && state == SEQ_ECHO_TRAIN && ctrl.enable && !ctrl.manual |=> far_fail);
+      overlap_run == OVERLAP_LAST && ctrl.enable && !ctrl.manual |=> far_fail);
 
   a_far_overlap_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == SEQ_ECHO_TRAIN && window1 && overlap_run < OVERLAP_LAST && !overlap_due
+      state == SEQ_ECHO_TRAIN && window1 && overlap_run != OVERLAP_LAST
       |=> !fail_event[FAIL_FAR_END_IN_ECHO]);
 
   c_far_overlap_fails :
-  cover property (@(posedge clk) disable iff (!rst_n) far_fail && (overlap_due || overlap_due_before));
-
-  c_far_overlap_fails_late :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      overlap_due && state == SEQ_ECHO_TRAIN ##1 far_fail);
+  cover property (@(posedge clk) disable iff (!rst_n) overlap_run == OVERLAP_LAST ##1 far_fail);
 
   c_far_overlap_short :
   cover property (@(posedge clk) disable iff (!rst_n)
