@@ -170,9 +170,6 @@ Features and tests not run
   at shift 8, the tail gain above shift 18) their steps carry a mean of half an error LSB. For the taps it
   multiplies a zero-mean symbol and averages out, and for g it is the c_g of the reference model. These
   scalers have not been changed, and the effect on g has not been measured.
-- The cover points ``training_to_idle`` and ``training_to_manual`` count a disable and a manual entry from
-  any training state as one point each, so the eleven source states are not covered one by one. A link
-  loss on a full output buffer has no cover point.
 - The gate-level datapath test (``dv/gls/datapath.sh``, run by ``make gls`` and ``make pnr``) runs one master
   scenario with fixed coefficients and then tracking, 3,000 symbols in all. The sequencer's automatic
   training, the slave's rotating clock and the slips are not run on a netlist.

@@ -904,10 +904,11 @@ Sequencer
    * - ``idle_to_wait``, ``idle_to_manual``, ``manual_to_idle``, ``manual_to_wait``
      - Training started or stopped through ``CTRL``
      - ``cover_sequencer``
-   * - ``training_to_idle``, ``training_to_manual``
-     - Disable or manual entry from any state other than IDLE and MANUAL. They take priority over every
-       other rule in every state, so one point each stands for all eleven sources.
-     - ``cover_sequencer``, ``regs``
+   * - ``*_to_idle``, ``*_to_manual``
+     - Disable and manual entry from each of the ten training states (WAIT, ECHO_TRAIN, SEARCH, ACQ_BLIND,
+       ACQ_DD, HOLDOVER, RESUME, QUALIFY, LINK_UP and LOSS), one point per source and target. LOSS lasts
+       one cycle, so its two points need the override to land in exactly that cycle.
+     - ``cover_sequencer``
    * - ``wait_to_wait``
      - A software retrain in WAIT, which starts training again in the same state
      - ``cover_sequencer``
@@ -930,6 +931,9 @@ Sequencer
      - LINK_UP to LOSS with the MSE above ``LOSS_THRESH``, and with the level below ``LEVEL_MIN``, in the
        last LINK_UP cycle
      - ``loss_burst``, ``loss_open``
+   * - ``loss_buffer_full``
+     - LINK_UP to LOSS on a full output buffer (``dfy_sequencer_chk``)
+     - ``cover_sequencer``
    * - ``retrain_software``
      - ``ctrl.retrain`` outside IDLE, MANUAL and LOSS, followed by ``retrain_event``
      - ``far_retrain_gap``, ``cover_sequencer``, ``cover_windows``
@@ -1012,8 +1016,14 @@ do not reach. Each checks what it does through the registers.
        that clips the ADC while the AGC is blind. Then with ``SEQ_TIMEOUT_ECHO`` at 4, window 1 times out
        while our transmitter stays on: ``TRAIN_FAIL`` reads ECHO_TIMEOUT alone and the state stays WAIT
        until the transmitter has been off, then enters ECHO_TRAIN. A search with a long dwell meets our
-       transmitter (SEARCH). Last, a retrain as slave (a role change) and an acquisition timeout
-       (ACQ_TIMEOUT alone), then MANUAL and IDLE from a training state.
+       transmitter (SEARCH). Then a retrain as slave (a role change) and an acquisition timeout
+       (ACQ_TIMEOUT alone), then MANUAL and IDLE from a training state. Last, with one-cycle gears and
+       thresholds that hold each state until the test lets it pass, a fast schedule runs from IDLE or
+       MANUAL to every training state of the master and to the slave's HOLDOVER and RESUME, and a
+       disable or a manual entry there must read IDLE or MANUAL in ``STATUS``. The two overrides of LOSS
+       are timed to land in its single cycle, so ``CNT_LINK_LOSS`` must count one loss and
+       ``CNT_RETRAIN`` none. Four backward slips forced in LINK_UP must then fill the output buffer:
+       ``CNT_SLIP_BWD`` counts at least four, ``CNT_LINK_LOSS`` one, and ``link_ok`` falls.
    * - ``cover_slips``
      - Master in MANUAL with every loop held, code forced across the wrap: a backward slip and a forward
        slip 10 cycles later, then a walk up to the wrap and a forward slip followed by a backward one.

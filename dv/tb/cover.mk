@@ -1,5 +1,5 @@
-# Directed runs for cover points: sequencer control, failures and manual gears, opposite slips, and
-# slave schedules on short windows
+# Directed runs for cover points: sequencer control, failures, manual gears, overrides from every
+# training state and a full output buffer, opposite slips, and slave schedules on short windows
 TB_COVER_CASES := sequencer slips windows
 
 $(TB_BUILD)/cover_%/done: $(TB_BIN)

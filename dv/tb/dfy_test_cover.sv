@@ -38,6 +38,220 @@ task automatic cover_ctrl(input bit enable, input bit manual);
   wait_cycles(4);
 endtask
 
+// Fast schedule for the override sweep
+// Every gear lasts one cycle and each threshold holds its state until the sweep lets it pass.
+// FAR_END_THRESH sits at its maximum in WAIT and while the echo trains, so that the tail of an
+// earlier far end cannot end WAIT and the untrained echo reads as quiet, with echo_done after the
+// hold-off. Lowering it then lets the untrained echo count as a far end.
+localparam logic [31:0] CoverThreshMax = 32'h000F_FFFF;
+localparam logic [31:0] CoverLevelMax = 32'h0000_1FFF;
+localparam logic [31:0] CoverFarThresh = 400;
+localparam int CoverMseShift = 2;
+localparam int CoverQuietHoldoff = 8 << CoverMseShift;
+localparam int CoverSearchDwell = 8;
+localparam int CoverLossTime = 1;
+localparam int CoverStateLimit = 4000;
+localparam int CoverGearSettle = 32;
+localparam int CoverApbCycles = 3;
+localparam int CoverBackwardSlips = 4;
+localparam int CoverWalkCycles = 72;
+
+task automatic cover_fast_schedule();
+  logic [31:0] word;
+  logic [APB_ADDR_W-1:0] address;
+
+  for (int schedule = 0; schedule < NUM_SCHED; schedule++) begin
+    for (int gear_index = 0; gear_index < GEAR_COUNT; gear_index++) begin
+      address = REG_GEAR_BASE + APB_ADDR_W'(GEAR_SCHED_STRIDE * schedule + 4 * gear_index);
+      apb_read(address, word);
+      word[GEAR_DWELL_LSB+:DWELL_W] = '0;
+      apb_write(address, word);
+    end
+  end
+  apb_read(REG_TR_CFG, word);
+  word[TR_CFG_SEARCH_DWELL_LSB+:TR_SEARCH_DWELL_W] = TR_SEARCH_DWELL_W'(CoverSearchDwell);
+  apb_write(REG_TR_CFG, word);
+  apb_write(REG_SEQ_TIMEOUT_ECHO, 0);
+  apb_write(REG_SEQ_TIMEOUT_ACQ, 0);
+  apb_write(REG_SEQ_TIMEOUT_QUALIFY, 0);
+  apb_write(REG_MSE_CFG, CoverMseShift);
+  apb_write(REG_QUAL_TIME, 0);
+  apb_write(REG_LOSS_THRESH, CoverThreshMax);
+  apb_write(REG_LOSS_TIME, CoverLossTime);
+endtask
+
+// Disable or manual entry in the current state, checked through STATUS
+task automatic cover_override(input seq_state_e source, input bit manual);
+  string when = $sformatf("%s from %s", manual ? "manual entry" : "disable", source.name());
+  cover_ctrl(manual, manual);
+  cover_expect_state(manual ? SEQ_MANUAL : SEQ_IDLE, when);
+endtask
+
+// LINK_UP to LOSS on the loss rule, with the override landing in the single LOSS cycle. LEVEL_MIN at
+// its maximum makes the loss condition true from the cycle after the write, so LOSS is the state
+// max(1, 16 x LOSS_TIME) + 1 cycles after it. The bus model puts CoverApbCycles cycles between two
+// writes issued back to back, so we wait the rest of the loss delay between them.
+task automatic cover_override_loss(input bit manual);
+  int losses_before;
+  int losses_after;
+  int retrains_before;
+  int retrains_after;
+  string when = manual ? "manual entry from SEQ_LOSS" : "disable from SEQ_LOSS";
+
+  startup_read_counter(CNT_LINK_LOSS, losses_before);
+  startup_read_counter(CNT_RETRAIN, retrains_before);
+  apb_write(REG_LEVEL_MIN, CoverLevelMax);
+  wait_cycles(16 * CoverLossTime + 1 - CoverApbCycles);
+  apb_write(REG_CTRL, 32'((int'(manual) << CTRL_MANUAL) | (int'(manual) << CTRL_ENABLE)));
+  wait_cycles(4);
+  cover_expect_state(manual ? SEQ_MANUAL : SEQ_IDLE, when);
+  startup_read_counter(CNT_LINK_LOSS, losses_after);
+  startup_read_counter(CNT_RETRAIN, retrains_after);
+  if (losses_after != losses_before + 1)
+    fail($sformatf("%s: CNT_LINK_LOSS moved by %0d, expected 1", when, losses_after - losses_before));
+  if (retrains_after != retrains_before)
+    fail($sformatf("%s: a retrain was counted, so LOSS was left before the override", when));
+  apb_write(REG_LEVEL_MIN, 0);
+endtask
+
+// Runs the fast schedule from IDLE or MANUAL as far as the source state and overrides it there. With
+// SEQ_IDLE as the source it stops in LINK_UP.
+task automatic cover_override_from(input bit master, input seq_state_e source, input bit manual);
+  role_master = master;
+  u_phy.free_run(1'b0, 1'b0);
+  wait_cycles(2 * TX_ACTIVE_WINDOW);
+  apb_write(REG_DD_THRESH, 0);
+  apb_write(REG_QUAL_THRESH, 0);
+  apb_write(REG_LEVEL_MIN, 0);
+  apb_write(REG_FAR_END_THRESH, CoverThreshMax);
+  cover_ctrl(1'b1, 1'b0);
+  cover_expect_state(SEQ_WAIT, "fast schedule start");
+  if (source == SEQ_WAIT) begin
+    cover_override(source, manual);
+    return;
+  end
+
+  // Windows 1 and 2
+  if (master) begin
+    u_phy.free_run(1'b1, 1'b0);
+    cover_wait_state(SEQ_ECHO_TRAIN, CoverStateLimit, "fast window 1");
+    if (source == SEQ_ECHO_TRAIN) begin
+      cover_override(source, manual);
+      return;
+    end
+    u_phy.free_run(1'b0, 1'b1);
+    apb_write(REG_FAR_END_THRESH, CoverFarThresh);
+    cover_wait_state(SEQ_SEARCH, CoverStateLimit, "fast search");
+    if (source == SEQ_SEARCH) begin
+      cover_override(source, manual);
+      return;
+    end
+  end else begin
+    u_phy.free_run(1'b0, 1'b1);
+    apb_write(REG_FAR_END_THRESH, CoverFarThresh);
+  end
+  cover_wait_state(SEQ_ACQ_BLIND, CoverStateLimit, "fast blind acquisition");
+  if (source == SEQ_ACQ_BLIND) begin
+    cover_override(source, manual);
+    return;
+  end
+  apb_write(REG_DD_THRESH, CoverThreshMax);
+  cover_wait_state(SEQ_ACQ_DD, CoverStateLimit, "fast decision-directed acquisition");
+  if (source == SEQ_ACQ_DD) begin
+    cover_override(source, manual);
+    return;
+  end
+  wait_cycles(CoverGearSettle);
+
+  // Echo training of window 3 (master) or 2 (slave)
+  apb_write(REG_FAR_END_THRESH, CoverThreshMax);
+  u_phy.free_run(1'b1, 1'b0);
+  cover_wait_state(master ? SEQ_ECHO_TRAIN : SEQ_HOLDOVER, CoverStateLimit, "fast echo training");
+  if (source == SEQ_HOLDOVER) begin
+    cover_override(source, manual);
+    return;
+  end
+  wait_cycles(CoverQuietHoldoff + CoverGearSettle);
+  if (master) begin
+    u_phy.free_run(1'b1, 1'b1);
+    apb_write(REG_FAR_END_THRESH, CoverFarThresh);
+  end else begin
+    u_phy.free_run(1'b0, 1'b1);
+    apb_write(REG_FAR_END_THRESH, CoverFarThresh);
+    cover_wait_state(SEQ_RESUME, CoverStateLimit, "fast resume");
+    if (source == SEQ_RESUME) begin
+      cover_override(source, manual);
+      return;
+    end
+    wait_cycles(2 * TX_ACTIVE_WINDOW);
+    u_phy.free_run(1'b1, 1'b1);
+  end
+
+  // Window 4
+  cover_wait_state(SEQ_QUALIFY, CoverStateLimit, "fast qualification");
+  if (source == SEQ_QUALIFY) begin
+    cover_override(source, manual);
+    return;
+  end
+  apb_write(REG_QUAL_THRESH, CoverThreshMax);
+  cover_wait_state(SEQ_LINK_UP, CoverStateLimit, "fast link up");
+  if (!link_ok) fail("fast schedule: LINK_UP without link_ok");
+  if (source == SEQ_LINK_UP) begin
+    cover_override(source, manual);
+  end else if (source == SEQ_LOSS) begin
+    cover_override_loss(manual);
+  end
+endtask
+
+// A disable and a manual entry from every training state: the master's path through windows 1 to
+// 4 and the slave's HOLDOVER and RESUME
+task automatic cover_override_sweep();
+  seq_state_e master_states[8] = '{SEQ_WAIT, SEQ_ECHO_TRAIN, SEQ_SEARCH, SEQ_ACQ_BLIND, SEQ_ACQ_DD,
+                                   SEQ_QUALIFY, SEQ_LINK_UP, SEQ_LOSS};
+  seq_state_e slave_states[2] = '{SEQ_HOLDOVER, SEQ_RESUME};
+
+  cover_fast_schedule();
+  for (int manual = 0; manual < 2; manual++) begin
+    foreach (master_states[k]) cover_override_from(1'b1, master_states[k], manual[0]);
+    foreach (slave_states[k]) cover_override_from(1'b0, slave_states[k], manual[0]);
+  end
+endtask
+
+// Four net backward slips in LINK_UP fill the output buffer, which is a loss. The forced code walks
+// down to 1 and steps back over the wrap each time, with every walk shorter than half a turn so that
+// it never crosses the wrap the other way. Same-direction slips stay more than 128 cycles apart.
+task automatic cover_buffer_loss();
+  int losses_before;
+  int losses_after;
+  int slips_before;
+  int slips_after;
+  logic [31:0] word;
+
+  cover_override_from(1'b1, SEQ_IDLE, 1'b0);
+  startup_read_counter(CNT_LINK_LOSS, losses_before);
+  startup_read_counter(CNT_SLIP_BWD, slips_before);
+  for (int slip = 0; slip < CoverBackwardSlips; slip++) begin
+    cover_force_code(PI_STEPS / 2, CoverWalkCycles);
+    cover_force_code(1, CoverWalkCycles);
+    cover_force_code(PI_STEPS - 1, CoverSlipGap);
+  end
+  wait_cycles(CoverSettle);
+  startup_read_counter(CNT_LINK_LOSS, losses_after);
+  startup_read_counter(CNT_SLIP_BWD, slips_after);
+  if (slips_after - slips_before < CoverBackwardSlips)
+    fail($sformatf("CNT_SLIP_BWD moved by %0d in LINK_UP, expected at least %0d",
+                   slips_after - slips_before, CoverBackwardSlips));
+  if (losses_after != losses_before + 1)
+    fail($sformatf("CNT_LINK_LOSS moved by %0d on a full output buffer, expected 1",
+                   losses_after - losses_before));
+  if (link_ok) fail("link_ok still high after the output buffer filled");
+  apb_read(REG_STATUS, word);
+  if (word[STATUS_LINK_OK]) fail("STATUS.LINK_OK still set after the output buffer filled");
+  apb_write(REG_FORCE_PI, '0);
+  u_phy.free_run(1'b0, 1'b0);
+  cover_ctrl(1'b0, 1'b0);
+endtask
+
 // Disable and manual entry, retrains and failures, the master's WAIT rule after a retrain, and every
 // loop mode on every gear in manual mode
 task automatic test_cover_sequencer();
@@ -133,6 +347,9 @@ task automatic test_cover_sequencer();
   cover_ctrl(1'b0, 1'b1);
   cover_expect_state(SEQ_IDLE, "disable");
   u_phy.free_run(1'b0, 1'b0);
+
+  cover_override_sweep();
+  cover_buffer_loss();
   u_recorder.note("test", test_name);
 endtask
 

@@ -58,6 +58,10 @@ module dfy_sequencer_chk
   a_buffer_full_stops :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_full |=> !rx_valid && occupancy == '0);
 
+  c_loss_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state == SEQ_LINK_UP && buffer_full ##1 state == SEQ_LOSS);
+
   // Estimators saturate instead of wrapping
   a_mse_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) !mse_overflow && !level_overflow && !energy_overflow);

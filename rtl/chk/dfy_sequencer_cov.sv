@@ -407,14 +407,70 @@ module dfy_sequencer_cov
   cover property (@(posedge clk) disable iff (!rst_n)
       active[LOOP_TR] && modes[LOOP_TR] inside {MODE_TRACK_FD} && gears[LOOP_TR] == GEAR_IDX_W'(3));
 
-  // Overrides from any training state
-  c_training_to_idle :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      !(state inside {SEQ_IDLE, SEQ_MANUAL}) ##1 state == SEQ_IDLE);
+  // Disable and manual entry from each training state
+  c_wait_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_WAIT ##1 state == SEQ_IDLE);
 
-  c_training_to_manual :
+  c_echo_train_to_idle :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !(state inside {SEQ_IDLE, SEQ_MANUAL}) ##1 state == SEQ_MANUAL);
+      state == SEQ_ECHO_TRAIN ##1 state == SEQ_IDLE);
+
+  c_search_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_SEARCH ##1 state == SEQ_IDLE);
+
+  c_acq_blind_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_ACQ_BLIND ##1 state == SEQ_IDLE);
+
+  c_acq_dd_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_ACQ_DD ##1 state == SEQ_IDLE);
+
+  c_holdover_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_HOLDOVER ##1 state == SEQ_IDLE);
+
+  c_resume_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_RESUME ##1 state == SEQ_IDLE);
+
+  c_qualify_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_QUALIFY ##1 state == SEQ_IDLE);
+
+  c_link_up_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_LINK_UP ##1 state == SEQ_IDLE);
+
+  c_loss_to_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_LOSS ##1 state == SEQ_IDLE);
+
+  c_wait_to_manual :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_WAIT ##1 state == SEQ_MANUAL);
+
+  c_echo_train_to_manual :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state == SEQ_ECHO_TRAIN ##1 state == SEQ_MANUAL);
+
+  c_search_to_manual :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_SEARCH ##1 state == SEQ_MANUAL);
+
+  c_acq_blind_to_manual :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state == SEQ_ACQ_BLIND ##1 state == SEQ_MANUAL);
+
+  c_acq_dd_to_manual :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_ACQ_DD ##1 state == SEQ_MANUAL);
+
+  c_holdover_to_manual :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state == SEQ_HOLDOVER ##1 state == SEQ_MANUAL);
+
+  c_resume_to_manual :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_RESUME ##1 state == SEQ_MANUAL);
+
+  c_qualify_to_manual :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_QUALIFY ##1 state == SEQ_MANUAL);
+
+  c_link_up_to_manual :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_LINK_UP ##1 state == SEQ_MANUAL);
+
+  c_loss_to_manual :
+  cover property (@(posedge clk) disable iff (!rst_n) state == SEQ_LOSS ##1 state == SEQ_MANUAL);
 
   c_wait_to_wait :
   cover property (@(posedge clk) disable iff (!rst_n)
