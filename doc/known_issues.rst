@@ -183,13 +183,6 @@ Features and tests not run
   at the noisy end of the specified detector noise (DR-27). ``FREQ_LIMIT`` clips the absolute frequency
   while the trap it guards against is relative to the far end (DR-28). Their figures come from a
   stand-alone model of the specified equations. None has a fix or a test yet.
-- The sequencer document does not say whether the cycle that decides the 64-cycle far-end rule of window 1
-  (DR-18) is one of the 64. The design ends window 1 at the edge after the 65th cycle in ``far_in_echo``,
-  ``far_retrain_gap`` and ``far_silent_window2`` (cover point ``far_overlap_fails_late``), and
-  ``dfy_sequencer_chk`` accepts the edge after the 64th or the 65th.
-- The cover points ``training_to_idle`` and ``training_to_manual`` count a disable and a manual entry from
-  any training state as one point each, so the eleven source states are not covered one by one. A link
-  loss on a full output buffer has no cover point.
 - The gate-level datapath test (``dv/gls/datapath.sh``, run by ``make gls`` and ``make pnr``) runs one master
   scenario with fixed coefficients and then tracking, 3,000 symbols in all. The sequencer's automatic
   training, the slave's rotating clock and the slips are not run on a netlist.

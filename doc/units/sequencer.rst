@@ -317,7 +317,10 @@ PHY control outside the block.
 The conditions are:
 
 - echo_done = ``echo_quiet`` and the echo canceller on gear 3 of ``SCHED_EC_TRAIN``.
-- far_overlap = in window 1, ``far_present`` and ``tx_active`` high together in 64 consecutive cycles.
+- far_overlap = in window 1, ``far_present`` and ``tx_active`` high together in 64 consecutive cycles. The
+  64th of them is the deciding cycle, as for qualified and loss below: if both are high in cycles t-63 to
+  t, the state is WAIT in cycle t+1 with FAR_END_IN_ECHO on ``fail_event``. A run of 63 cycles never fails,
+  and a run that breaks starts again from 0.
 - acq_done = in ACQ_DD, MSE < ``DD_THRESH``, and the FFE and timing loops on gear 3. The slave must reach
   timing gear 3 before its transmitter starts, because window 2 runs on the frequency held at that gear.
 - qualified = MSE < ``QUAL_THRESH`` and level >= ``LEVEL_MIN`` in max(1, 16 x ``QUAL_TIME``) consecutive
@@ -369,7 +372,19 @@ WAIT and, in the first WAIT cycle, pulses ``restart`` on the FFE, DFE, AGC, BW a
 start keeps the echo taps and the timing integrator. When the sampled role differs from the role of the
 previous training, or no training has run since reset, it is a cold start: ``ec_loop.restart`` and
 ``timing.cold_start`` pulse in the same cycle as well, clearing the echo taps and the timing integrator,
-phase and slip state. ``timing.clear_int`` pulses in the first cycle of the master's window-3 ECHO_TRAIN.
+phase and slip state.
+
+``timing.clear_int`` is a one-cycle pulse that clears the frequency integrator and leaves the phase alone.
+It is high in two cases:
+
+- in the first cycle of the master's window-3 ECHO_TRAIN, so the master trains its echo on a frequency of 0;
+- in the first WAIT cycle after a slave's acquisition (ACQ_BLIND or ACQ_DD) ends as ACQ_TIMEOUT, the same
+  cycle in which ``fail_event`` reports it, whatever the role sampled for the retrain.
+
+We clear on the slave's timeout because a pull-in that failed may have left the integrator far off, for
+example driven into the ``FREQ_LIMIT`` clip by a burst (design review, DR-28), and a warm retrain would
+otherwise start the next pull-in from there. A master's ACQ_TIMEOUT leaves the integrator as it is. Its
+far end is loop-timed, and its integrator is cleared again at the start of window 3.
 
 A retrain starts on a loss (through LOSS), on a failure, or on ``ctrl.retrain`` in any state except IDLE,
 MANUAL and LOSS. ``ctrl.retrain`` is a one-cycle request, and a cycle with it high in WAIT starts training
@@ -450,7 +465,9 @@ Checker
 MANUAL; ``link_ok`` high in LINK_UP; buffer occupancy below 4, no output without a queued or arriving
 decision, and an empty, silent buffer after a full cycle; no estimator accumulator overflow and a known
 MSE; a legal state, one-hot failures and HOLD in IDLE and LOSS; every retrain and failure event in WAIT and
-LOSS left after one cycle; restarts only in WAIT and an echo restart only with a cold start.
+LOSS left after one cycle; restarts only in WAIT and an echo restart only with a cold start; the master's
+WAIT rule after a retrain; the window-1 far-end rule ending window 1 at the edge after the 64th cycle of
+overlap and at no other edge; and ``clear_int`` in exactly the two cases of the retrain section.
 
 Verification status
 -------------------
@@ -461,5 +478,7 @@ of both roles through the four windows, loss and retrain, a role change as a col
 meeting a loss, a far end during echo training, an echo timeout, disable, manual modes and gears, and the
 elastic buffer against a queue model under random slips and bubbles, with the checker bound. It is not
 part of the committed test suite. The window-1 far-end rule is covered at the top level by ``test-top-far``
-(``far_retrain_gap`` and ``far_silent_window2``). The thresholds and dwells have not been run against the
-real loops.
+(``far_retrain_gap`` and ``far_silent_window2``). ``cover_sequencer`` in ``test-top-cover`` reaches a disable
+and a manual entry from every training state, the slave's ACQ_TIMEOUT with ``clear_int``, and a loss on a
+full output buffer, on one-cycle gears and thresholds set by the test. The thresholds and dwells have not
+been run against the real loops.
