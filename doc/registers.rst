@@ -152,7 +152,7 @@ Register map
    * - 0x05C
      - ``TR_CFG``
      - RW
-     - 0x02004108
+     - 0x02004104
      - ``HYSTERESIS`` [6:0], ``DEAD_BAND`` [11:8], ``FREQ_LIMIT`` [15:12], ``SEARCH_DWELL`` [31:16]
    * - 0x060
      - ``SEQ_TIMEOUT_ECHO``
@@ -403,14 +403,15 @@ quantities of the unit documents.
      - 1024
      - AGC gain after a loop restart
    * - ``TR_CFG.HYSTERESIS`` [6:0]
-     - 8
-     - Master wrap hysteresis in codes
+     - 4
+     - Master wrap hysteresis in codes, in TRACK only
    * - ``TR_CFG.DEAD_BAND`` [11:8]
      - 1
-     - Master dead band on code changes in full-duplex tracking, in X LSBs of filtered detector error
+     - Dead band on code changes in full-duplex tracking (both roles), in X LSBs of filtered detector error
    * - ``TR_CFG.FREQ_LIMIT`` [15:12]
      - 4
-     - Timing frequency limit in steps of 2^17 LSB of ``FREQ`` (61.0 ppm), 0 for the full range
+     - Timing frequency limit in steps of 2^17 LSB of ``FREQ`` (61.0 ppm) around the frequency held before
+       the loop last started to integrate, 0 for the full range
    * - ``TR_CFG.SEARCH_DWELL`` [31:16]
      - 512
      - Symbols per phase in the master's coarse search

@@ -4,8 +4,9 @@ Timing recovery
 The timing unit (``dfy_timing_recovery``) recovers the far-end symbol phase and drives the
 phase-interpolator code ``pi_code``. A Mueller-Muller detector compares the front-end output with the final
 decisions, a proportional-integral loop filter turns its error into a modular phase, and a slew limiter
-moves ``pi_code`` toward that phase by at most one step per clock. In the master the unit also runs the
-coarse phase search, applies the full-duplex dead band and the wrap hysteresis, and reports slips.
+moves ``pi_code`` toward that phase by at most one step per clock. In full-duplex tracking both roles hold
+their frequency and move the code only when a filtered detector error leaves a dead band. In the master the
+unit also runs the coarse phase search and the wrap hysteresis, and reports slips.
 
 We run the detector on the FFE input rather than the slicer input. The FFE and the DFE would otherwise null
 the pre- and postcursor that the detector measures, and the timing loop and the FFE would fight over one
@@ -13,8 +14,9 @@ quantity. The decisions still come from the slicer, delayed so that each one mee
 the FFE main tap when it was made.
 
 The unit is split into ``dfy_tr_detector`` (alignment and detector), ``dfy_tr_loop_filter`` (gain shifts,
-frequency integrator, phase register), ``dfy_tr_slew`` (slew limiter, dead band, hysteresis, slip pulses)
-and ``dfy_tr_search`` (coarse search). The top module only decodes the mode and picks the code target.
+frequency integrator and its clip window, phase register, full-duplex deviation and dead band),
+``dfy_tr_slew`` (slew limiter, hysteresis, slip pulses) and ``dfy_tr_search`` (coarse search). The top
+module only decodes the mode and picks the code target.
 
 A code step of one is 1/128 UI, and a larger code samples later in both roles. Time is counted in clock
 cycles, one symbol each, and "during cycle t" means the clock period after edge t.
@@ -73,12 +75,13 @@ pauses the search.
    * - TRACK, and TRAIN in the slave
      - Mueller-Muller tracking; the slave's TRAIN is its acquisition on tentative decisions
    * - TRACK_FD
-     - tracking, and in the master the dead band applies to every code change
+     - full-duplex tracking in both roles (below): the frequency holds and the code moves only when the
+       filtered detector error leaves the dead band
    * - HOLD, or ``freeze``
      - holdover; no loop updates, the frequency holds and still advances the phase
 
 In the master the wrap hysteresis applies only in TRACK without ``freeze``, the one case in which the
-loop updates and no dead band holds the code.
+loop updates and the code follows the phase without a dead band.
 
 Detector
 --------
@@ -129,29 +132,49 @@ arithmetic right shift. Both are registered and are zero in a cycle without an u
 when ``det_valid`` is high and the mode table allows one.
 
 In the next cycle the frequency and the phase take their new values. Let held be the registered flag from
-the slew limiter (below), and dev the signed 31-bit value of (phase - pi_code * 2^24) mod 2^31::
+the slew limiter (below), and dev the signed 31-bit value of (phase - pi_code * 2^24) mod 2^31. Outside
+TRACK_FD::
 
     freq  <- 0                                 on clear_int or cold_start
     freq  <- freq                              on force, search or held
-    freq  <- clip(freq + inc, L)               otherwise
+    freq  <- clip(freq + inc)                  otherwise
     phase <- code_next * 2^24                  on force, search or cold_start
     phase <- phase + prop - floor(dev / 2^kp)  when held
     phase <- phase + freq + prop               otherwise (mod 2^31)
 
-code_next is the value ``pi_code`` takes at the same edge. The phase code, phase / 2^24 rounded to the
-nearest code (a fraction of one half rounds up), is the target of the slew limiter when the loop owns the
-code. We round rather than truncate so that the dead band below is equally wide on both sides.
+code_next is the value ``pi_code`` takes at the same edge. TRACK_FD has rules of its own (full-duplex
+tracking, below), in which the frequency holds unless ``clear_int`` or ``cold_start`` clears it. The phase
+code, phase / 2^24 rounded to the nearest code (a fraction of one half rounds up), is the target of the slew
+limiter when the loop owns the code. We round rather than truncate so that the dead band below is equally
+wide on both sides.
 
-clip(v, L) limits v to [-L, L] with L = ``freq_limit`` x 2^17 LSB, or to the full range [-2^23, 2^23 - 1]
-when ``freq_limit`` is 0. One step of the field is 61.0 ppm and the default of 4 gives +/-244 ppm
-(524,288 LSB), a little above the specification's pull-in range of +/-200 ppm. The limit keeps a loop that
-integrates a disturbance from walking far outside the range any partner can have. Without it, a 20 dB
-burst over the start of a slave's acquisition took the integrator to about -2,680 ppm in gear 0, and the
-later gears could not pull it back. They cannot pull back from much less either. While the FFE and the
-DFE adapt along with a turning code, gears 1 to 3 can hold the frequency near -240 ppm (the code turns by
-0.03 code per symbol). With a limit of 7 (427 ppm) that burst left the frequency at the limit, and with 5
-(305 ppm) at about -240 ppm, both until the next schedule. With 4 the loop pulled in during gear 3 and the
-link came up in the same schedule, with the test's seed and two others.
+Frequency limit
+~~~~~~~~~~~~~~~
+
+clip(v) limits v to the window [centre - L, centre + L] and to the full range [-2^23, 2^23 - 1], with
+L = ``freq_limit`` x 2^17 LSB. For a ``freq_limit`` of 0 only the full range applies. One step of the field
+is 61.0 ppm and the default of 4 gives +/-244 ppm (524,288 LSB), a little above the specification's pull-in
+range of +/-200 ppm.
+
+The centre is a signed 24-bit register. It is cleared by either reset, ``clear_int`` and ``cold_start``. At
+every other edge it takes the value ``freq`` had during the cycle before that edge if the frequency could
+not integrate in that cycle (HOLD, ``freeze``, force, the master's TRAIN, and TRACK_FD), and it holds in
+every other cycle, including a TRACK cycle with held. Because ``freq`` does not change in such a cycle, the
+window of the first update after HOLD is centred exactly on the frequency of that cycle. After a warm retrain
+that is the frequency the loop held from the last link. After a cold start, or after ``clear_int``, the
+window is centred on 0. The sequencer pulses ``clear_int`` in the cycle in which the slave's acquisition ends
+in ACQ_TIMEOUT, so a pull-in that failed does not hand a clipped integrator to the next one.
+
+The limit guards against a trap that is relative to the far end. While the FFE and the DFE adapt along with
+a turning code, gears 1 to 3 can hold the frequency near 240 ppm away from the far end (the code turns by
+0.03 code per symbol). Without a limit, a 20 dB burst over the start of a slave's acquisition took the
+integrator to about -2,680 ppm in gear 0, and the later gears could not pull it back. With a limit of 7
+(427 ppm) that burst left the frequency at the limit, and with 5 (305 ppm) at about -240 ppm, both until
+the next schedule. With 4 the loop pulled in during gear 3 and the link came up in the same schedule, with
+the test's seed and two others. The earlier window was absolute, so a slave at +200 ppm had its clips at
+-444 and +44 ppm relative to the far end. With the window on the held frequency, a warm retrain of that slave
+runs from about -44 to +444 ppm, which is +/-244 ppm around the far end. A cold start still centres on 0,
+because nothing better is known then.
 
 The full range is +/-3906 ppm and the slew limit allows 7812 ppm. The detector has one stable zero per
 UI, so the loop pulls in from any phase. Pull-in on the gear schedule is tested at +/-200 ppm. Note that
@@ -212,6 +235,188 @@ later, and the slew limiter updates ``pi_code`` one edge after that. A code chan
 own effect after 16 + p clocks (19 with the default p = 3). The proportional gain of gear 0 times this
 delay is 0.36, well inside the stable range.
 
+Full-duplex tracking
+--------------------
+
+In full duplex every code step moves the sampled echo by about -30 dB of the echo, and the echo canceller
+needs several thousand symbols to follow it. So in TRACK_FD both roles hold their frequency, and the code
+moves only as the far end needs: not at all for a far end that stands still, in single steps for a slow
+drift, and in the slave at the rate of the frequency offset.
+
+In TRACK_FD the phase register becomes a reference that the code follows, and a second register, dev
+(signed 31 bits in phase LSBs, so 2^-24 code), holds the detector error filtered over 2^kp symbols. The
+reference advances by the held frequency in the slave and stands still in the master, and it moves by one
+code whenever dev leaves the dead band. A cycle is a TRACK_FD cycle when the mode is TRACK_FD and the code
+is not forced. In a TRACK_FD cycle::
+
+    adv   = freq in the slave, 0 in the master
+    level = round(dev / 2^24)                                  a half rounds up
+    s     = +1 or -1 when a step is due (below), otherwise 0
+    phase <- phase + adv + s * 2^24                            (mod 2^31)
+    dev   <- sat31(dev + prop - floor(dev / 2^kp) - s * 2^24)
+    freq  <- freq
+
+prop is the proportional step of the detector error, zero in a cycle without an update (with ``freeze``,
+for example), and sat31 clips to [-2^30, 2^30 - 1] (+/-64 codes) with a saturation event. The target of the
+slew limiter is the phase code as in every other mode, so the code follows the rounded reference one step
+per clock. Because the leak and the proportional step use the same shift, dev settles at the mean detector
+error in X LSB. For a lock point that lies x codes from the code it settles at Kd x.
+
+The first TRACK_FD cycle after a cycle of any other kind aligns the registers instead. It sets
+phase <- ``pi_code`` * 2^24 and dev <- dev of the old phase, (phase - ``pi_code`` * 2^24) as a signed
+value, so the code stays and the fraction of the phase carries over into dev. No step is due in that cycle,
+and the frequency holds. Leaving TRACK_FD clears dev and the dwell count, and the phase goes on from the
+reference under the rules of the next mode. ``cold_start`` in a TRACK_FD cycle sets phase <-
+code_next * 2^24 and clears dev and the dwell count.
+
+Dead band and dwell
+~~~~~~~~~~~~~~~~~~~
+
+A step is due in the direction of level in two cases:
+
+- at once, when \|level\| > ``dead_band`` + 1;
+- when \|level\| > ``dead_band`` has held on the same side in ``TR_BAND_DWELL`` (4,096) consecutive TRACK_FD
+  cycles, counting the cycle of the step.
+
+The dwell count restarts after a step, when level returns into the band or changes side, and in the first
+TRACK_FD cycle. With the default ``dead_band`` of 1, the code moves once the filtered error has stayed at
+1.5 X or beyond for 4,096 cycles, or at once at 2.5 X. Each step takes exactly one code out of dev, so after
+a step up from 1.5 X dev is at 0.5 X, and a step back needs a swing of 2 X (about 2.7 codes at Kd 0.75).
+
+The dwell is there for the noise. A far end one code away (the partner's holdover limit) gives 0.75 to 0.85 X,
+only 0.65 to 0.75 X inside the threshold. The filtered detector noise below is at most 0.1 X in the model,
+but we design for 0.3 X, three times the noisiest profile, to cover the echo residue and the equalizer
+adaptation of full duplex that the model run leaves out. At 0.3 X and without the dwell, a stand-alone model
+of these equations (white noise, loop delay of 19 cycles) moved the code within 1e5 symbols in 13 of 20 seeds
+at Kd 0.75 and in 17 of 20 at Kd 0.85. With the dwell of 4,096 it moved in 1 and 3 of 100 seeds at
+0.3 X, and in none of 100 at 0.2 X. A dwell of 2,048 left 5 and 10 of 100 at 0.3 X.
+
+Phase error bound
+~~~~~~~~~~~~~~~~~
+
+For a lock point that moves at r codes per symbol relative to the reference, the sampling phase stays
+within::
+
+    (dead_band + 1/2) / Kd + r 2^kp + min(r TR_BAND_DWELL, 1 / Kd)        codes
+
+of the lock point, in the mean over every block of 5,000 symbols. The first term is the band, the second the
+lag of the filter and the third the dwell, which never costs more than the one code of the immediate
+threshold. For the master r is the rate of the round trip. For the slave it is the far-end frequency minus
+``freq`` (1 ppm is 1.28e-4 code per symbol), and the slave's bound is one code larger, because its reference
+moves the code in whole steps of its own. For verification the bound is taken with Kd = 0.75 and kp = 12:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 26 26
+
+   * - Case
+     - r (code per symbol)
+     - Bound (codes)
+   * - master, wander of 4 codes over 1e5 symbols (``drift-wander``)
+     - 2.51e-4
+     - 4.06
+   * - master, drift of 0.05 ppm
+     - 6.4e-6
+     - 2.05
+   * - slave, ``freq`` 0.2 ppm off the far end
+     - 2.56e-5
+     - 3.21
+   * - slave, far end drifted 2 ppm after gear 3
+     - 2.56e-4
+     - 5.10
+
+At Kd 0.75 the model gave 3.63, 2.03, 2.00 (1.88 at 200 ppm) and 4.25 codes for these cases, with filtered
+noise of 0.1 X.
+
+The rule a test checks for a far end that stands still is this. A master whose round trip stands one code
+from its code makes no code change in 1e5 symbols of window 4 with the default settings, on every profile.
+The same holds for a slave at 0 ppm whose ``freq`` is within 0.01 ppm of the far end.
+
+Detector noise
+~~~~~~~~~~~~~~
+
+The slope Kd at the lock point depends on the pulse shape, and the filtered detector noise is the standard
+deviation of the detector error after the filter of 2^12 symbols. Both come from the NumPy model. The slope
+is taken at the lock point and AGC gain of each profile. The noise comes from the slave at its lock point at
+0 ppm, with fixed ideal coefficients and the far end alone (the profile's noise and crosstalk, no echo), over
+110,000 symbols with the code held. It is sqrt(2^-13 S), where S is the sum of the error's autocovariance up
+to lag 256.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Pulse
+     - Kd (X per code)
+     - Raw error (X rms)
+     - Filtered noise (X)
+   * - ``len01_con2``
+     - 0.84 to 0.85
+     - 6.8
+     - 0.029
+   * - ``len03_con3``
+     - 0.84 to 0.85
+     - 12.3
+     - 0.047
+   * - ``len05_con2``
+     - 0.75
+     - 8.9
+     - 0.046
+   * - ``len07_con4``
+     - 0.79 (0.77 measured)
+     - 12.9
+     - 0.097
+   * - ``len10_con3``
+     - 0.75
+     - 16.3
+     - 0.061
+   * - ``len12_con2``
+     - 0.84 to 0.85
+     - 18.9
+     - 0.070
+   * - ``len15_con3``
+     - 0.80
+     - 26.3
+     - 0.091
+   * - ``len15_con4``
+     - 0.80
+     - 28.3
+     - 0.096
+   * - unit testbench pulse
+     - 1.2
+     -
+     -
+
+Because the slope varies by only +/-6 % over the profiles, we set the band for the flattest one rather
+than estimate the slope in the loop, which would need a divide or a calibration step. The noisiest profile
+is ``len07_con4``, where much of the error is ISI that varies slowly with the data.
+
+The slave
+~~~~~~~~~
+
+The slave enters TRACK_FD with ``freq`` at its gear-3 estimate, and the reference then turns the code at
+the far end's rate, one step every 1 / (1.28e-4 \|ppm\|) symbols (39 at 200 ppm). The dead band corrects
+only what the estimate misses. A slave at +/-200 ppm makes 2,560 steps per 1e5 symbols.
+
+The frequency holds because the code cannot show a mean error that is smaller than the band. An
+integrator behind the dead band keeps integrating that residual error, and in a stand-alone model the loop
+then limit-cycles between the band edges. Advancing the phase by ``freq`` with the leak toward the integer
+code does not work either, because the leak then cancels ``freq`` and dev settles 2^kp ``freq`` away (105
+codes at 200 ppm). That is why the leak pulls toward the reference, which carries the frequency.
+
+The price is that the slave does not follow a change of the far end's crystal after gear 3. Each ppm of
+change adds 0.52 code of filter lag and up to 0.52 code of dwell to the bound (5.10 codes after 2 ppm).
+Beyond about 2.5 ppm (r above 1 / (Kd ``TR_BAND_DWELL``)) every correction comes at the immediate threshold
+and only the lag grows, by 0.52 code per ppm. The model tracked 10 ppm with at most 10 codes of error. A
+retrain takes a new estimate.
+
+A correction against the frequency would step the code back between two steps of the reference. The one-way
+rule of the slew limiter holds the code instead until the reference catches up, which drops one step of the
+reference. So above 30.5 ppm every step of the slave goes in the direction of ``freq``. Below it, an
+estimate that is off by d ppm costs about 26 d steps back and forth per 1e5 symbols (one pair of a
+reference step and a correction every 1 / (1.28e-4 d) symbols). The model gave 4 such steps at 0 ppm for
+d = 0.2 and none for d = 0.01.
+
 Slew limiter
 ------------
 
@@ -220,88 +425,44 @@ The slew limiter moves ``pi_code`` by at most one step per clock toward its targ
 the magnitude is the distance or 128 minus it. During the coarse search it walks the straight way and
 never crosses the wrap. The code holds instead of moving when either rule applies:
 
-- dead band: master in TRACK_FD, and magnitude <= ``dead_band``;
 - wrap hysteresis: master in TRACK without ``freeze``, the step would cross 127/0, and magnitude <=
-  ``hysteresis``.
+  ``hysteresis``;
+- one way: slave in TRACK_FD, \|``freq``\| >= 2^16 LSB (``TR_ONE_WAY_FREQ``, 30.5 ppm), and the step
+  would go against the sign of ``freq``.
 
-The flag held is set for one cycle after a cycle in which the code wanted to move and a rule kept it. While
-held, the phase leaks toward the code with the time constant of the proportional gain, so the loop does not
-wind up against a held code. The phase then settles at the mean detector error away from the code (in codes
-per X LSB, because the leak and the proportional step use the same shift), filtered with a time constant of
-2^kp symbols (4,096 at gear 3).
-
-Dead band
-~~~~~~~~~
-
-Each code step in full duplex moves the master's sampled echo by about -30 dB of the echo, and the echo
-canceller needs several thousand symbols to follow it, so the master should step only when the far end
-has really moved. With the rounded phase code the rule above reads: a held code moves once the filtered
-detector error reaches ``dead_band`` + 1/2 X LSB in either direction. For a detector slope Kd (X per code
-at lock) that is a sampling phase (``dead_band`` + 1/2) / Kd codes away from the lock point. A round trip
-that moves r codes per symbol adds the lag of the filter, so the rule we specify is::
-
-    |sampling phase - lock point| <= (dead_band + 1/2) / Kd + r 2^kp        codes
-
-The slope depends on the pulse shape. The model gives these values at the lock point and the AGC gain of
-each profile:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Pulse
-     - Kd (X per code)
-     - Dead band of 1 (codes)
-   * - ``len05_con2``, ``len10_con3``
-     - 0.75
-     - 2.0
-   * - ``len07_con4``
-     - 0.79 (0.77 measured)
-     - 1.9
-   * - ``len15_con3``, ``len15_con4``
-     - 0.80
-     - 1.9
-   * - ``len01_con2``, ``len03_con3``, ``len12_con2``
-     - 0.84 to 0.85
-     - 1.8
-   * - unit testbench pulse
-     - 1.2
-     - 1.25
-
-Because the slope varies by only +/-6 % over the profiles, we set the default for the flattest one rather
-than estimate the slope in the loop, which would need a divide or a calibration step. The default
-``dead_band`` of 1 keeps the sampling phase within 2.0 codes of the lock point plus the lag on every
-profile. For verification the bound is (``dead_band`` + 1/2) / 0.75 + r 4096 codes, for example 3.03 codes
-for a wander of 4 codes over 1e5 symbols (r up to 2.51e-4) and 2.03 codes for a drift of 0.05 ppm
-(r = 6.4e-6).
-
-The band must also keep the code still when the far end does not move. A far end one code away (the
-partner's holdover limit) gives 0.75 to 0.85 X, 0.65 X inside the threshold. The filtered detector noise
-is 0.06 to 0.3 X on the profiles (the model's ISI alone, 0.13 X on ``len07_con4``), so the code does not
-dither. The earlier default of 2 with a truncated phase code moved the code at 3 X upward and 2 X
-downward, 4.0 and 2.7 codes on the flattest profile.
+The flag held is set for one cycle after a cycle in which the code wanted to move and a rule kept it.
+Outside TRACK_FD, while held, the phase leaks toward the code with the time constant of the proportional
+gain, so the loop does not wind up against a held code. The phase then settles at the mean detector error
+away from the code (in codes per X LSB, because the leak and the proportional step use the same shift),
+filtered with a time constant of 2^kp symbols (4,096 at gear 3). In TRACK_FD held has no effect.
 
 Wrap hysteresis
 ~~~~~~~~~~~~~~~
 
 In TRACK the code follows the phase without a dead band, so a lock point on the wrap would dither across
 it and slip every few hundred symbols. There the hysteresis holds the code at 127 or 0 until the phase is
-more than ``hysteresis`` codes beyond (default 8). It is off in every other mode:
+more than ``hysteresis`` codes beyond (default 4). It is off in every other mode:
 
-- In TRACK_FD the dead band already guards the wrap. After a step the filtered error must swing by
-  2 ``dead_band`` X LSB (about 2.5 codes) before the code steps back, which the noise above cannot do. A
-  crossing is then one step like any other. The hysteresis used to hold the code at the wrap and then let
-  it walk 8 codes at once, about -12 dB of the echo, which cost the canceller about 16,000 symbols.
+- In TRACK_FD the dead band already guards the wrap, and a crossing is one step like any other. The
+  hysteresis used to hold the code at the wrap there and then let it walk 8 codes at once, about -12 dB of
+  the echo, which cost the canceller about 16,000 symbols.
 - In HOLD and ``freeze`` the loop makes no updates, so nothing can dither.
 
-The price is one slip when the master leaves window 2. A master whose lock point lies within about
-``hysteresis`` codes beyond the wrap ends window 2 with its code held at 127 or 0. At the start of window 3
-(HOLD) the code walks to the phase code, up to ``hysteresis`` codes in as many clocks, and slips once. The
-master then trains its echo at the new code in window 3, so window 4 starts on a trained echo, and at most
-the rest of the offset (the phase settles at Kd times the offset, not the offset) is left to the dead band.
-We prefer this to the other choices. Keeping the hysteresis in TRACK_FD would keep the 8-code walk at every
-crossing, and keeping it in HOLD would carry the offset into window 4, where the code would walk away from
-the echo it was trained on. Values of ``hysteresis`` above 63 are not supported.
+The price is one slip when the master leaves window 2. While the code is held, dev settles at Kd x for a lock
+point x codes beyond the wrap, so the code is held for every lock point up to (``hysteresis`` + 1/2) / Kd
+codes beyond. With the default that is 6.0 codes at Kd 0.75 and 5.3 codes at Kd 0.85. At the start of
+window 3 (HOLD) the code walks to the phase code, k = round(Kd x) <= ``hysteresis`` codes in as many clocks,
+and slips once. The master then trains its echo at the new code in window 3. In window 4 the rest of the
+offset, x - k codes, gives a filtered error Kd x - Kd k, which lies within (1 - Kd) k +/- 1/2 X. With a
+hysteresis of 4 that stays below the 1.5 X of the default dead band for every Kd from 0.75 to 1.2, so the
+code does not step away from the trained echo. Only at Kd 0.75 and a lock point just under 6 codes beyond
+is the mean error just inside the band, where the dwell keeps short noise excursions from stepping. The
+earlier default of 8 held lock points up to 11.3 codes beyond at Kd 0.75 and left up to 2.5 X, and the code
+then stepped once or twice in window 4 away from the trained echo.
+
+We prefer this to the other choices. Keeping the hysteresis in TRACK_FD would bring back the multi-code walk
+at every crossing, and keeping it in HOLD would carry the offset into window 4. Values of ``hysteresis``
+above 63 are not supported.
 
 Slips
 ~~~~~
@@ -315,8 +476,10 @@ logic keeps no state beyond these pulses and the held flag.
 Holdover
 --------
 
-In HOLD, or with ``freeze``, the loop makes no updates and the frequency holds, but the phase keeps
-advancing by it every clock, so the code keeps ramping. ``clear_int`` clears the frequency. ``cold_start``
+In HOLD, or with ``freeze`` outside TRACK_FD, the loop makes no updates and the frequency holds, but the
+phase keeps advancing by it every clock, so the code keeps ramping. In TRACK_FD with ``freeze`` the
+full-duplex rules run without updates, so the slave's reference keeps turning the code at ``freq`` and the
+master's code stands. ``clear_int`` clears the frequency. ``cold_start``
 clears the frequency and aligns the phase with the code (fraction zero), which also drops any pending move
 against a held code. Neither touches ``pi_code``.
 
@@ -355,28 +518,28 @@ Reset
      - loads 0
      - 0
      - 0
-     - cleared
+     - cleared, centre 0
    * - ``dsp_rst_n`` low
      - holds
      - ``pi_code`` * 2^24
      - 0
-     - cleared
+     - cleared, centre 0
    * - ``cold_start``
      - moves on
      - code_next * 2^24
      - 0
-     - pending move against a held code dropped
+     - centre 0, dev and dwell count 0, pending move against a held code dropped
    * - ``clear_int``
      - moves on
      - moves on
      - 0
-     -
+     - centre 0
 
 ``pi_code`` is never loaded in a soft reset, so the PHY clock generation only sees the jump from the block
 reset. The unit accepts a sample and a decision in the first cycle after either reset. ``sat_event`` is high
-for one cycle for every clock in which a step, the frequency (at its limit or its full range) or the search
-energy saturated. For a step it comes two cycles after the detector error, for the frequency and the
-energy in the cycle that shows the clipped value.
+for one cycle for every clock in which a step, the frequency (at its window or its full range), dev or the
+search energy saturated. For a step it comes two cycles after the detector error, for the frequency and the
+energy and dev in the cycle that shows the clipped value.
 
 ``force_en`` itself never raises ``sat_event``, because every 7-bit ``force_code`` is a valid target and
 nothing is clamped. While the code is forced the loop makes no steps, the frequency holds and the search is
@@ -390,8 +553,13 @@ Checker
 ``rst_n`` and holds during a soft reset; that slips come only in the master, exactly on the 127/0 crossings
 and never together; that ``err.valid`` follows the FE valid by ``LAT_FFE_PIPE`` + ``LAT_DFE`` cycles and
 the cursor equals the sample ``main_pos`` valid samples behind it; that the steps equal the saturated shift
-of the detector error; that the frequency is clipped to ``freq_limit`` (or its full range) and the search
-energy saturates instead of wrapping; and that ``sat_event`` stays low from the third cycle of a force.
+of the detector error; that the frequency stays inside its window around the centre (or its full range) and
+the search energy saturates instead of wrapping; and that ``sat_event`` stays low from the third cycle of a
+force. For full-duplex tracking it asserts that the frequency does not move in a TRACK_FD cycle of either
+role without ``clear_int`` or ``cold_start``, that the centre follows the frequency exactly in the cycles
+listed above, that a step of the reference comes only with level beyond the band (at once only beyond
+``dead_band`` + 1), that the master's reference keeps a zero fraction in TRACK_FD, and that the slave's code
+never steps against the sign of a frequency of 2^16 LSB or more in TRACK_FD.
 
 Size
 ----
@@ -443,16 +611,30 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
    * - Forced crossings
      - master two forward and one backward slip, slave none
      - pass
-   * - Master on the wrap, hysteresis 0 and 8
+   * - Master on the wrap, hysteresis 0 and 4
      - slips without hysteresis, none with it
-     - 158 and 0 slips in 40,000 symbols
-   * - Master on the wrap in TRACK_FD, hysteresis 8; lock point 3 codes beyond the wrap held at 127 in
+     - not run yet
+   * - Master on the wrap in TRACK_FD, hysteresis 4; lock point 3 codes beyond the wrap held at 127 in
        TRACK, then HOLD
-     - at most one slip in TRACK_FD; in HOLD one forward slip to a code from 1 to 8
+     - at most one slip in TRACK_FD; in HOLD one forward slip to a code from 1 to 4
      - 0 slips in 40,000 symbols; code 4 after one slip
    * - Master with 2 ppm drift, TRACK and TRACK_FD, ``dead_band`` 2
      - TRACK_FD follows the drift in single steps, phase error below 6 codes
-     - 414 and 9 code changes (drift 10.2 codes), peak 3.12 codes
+     - not run yet
+   * - Master in TRACK_FD, round trip still 0.3 code off the code for 300,000 symbols
+     - frequency unchanged, no code change, no saturation event
+     - not run yet
+   * - Master in TRACK_FD, round trip one code away, 1e5 symbols, with the noise raised so that the filtered
+       error is about 0.1 X
+     - no code change
+     - not run yet
+   * - Slave in TRACK_FD at 0, +200 and -200 ppm after acquisition, 1e5 symbols each
+     - 0 ppm: no code change; +/-200 ppm: 2,560 +/- 8 steps, all in the direction of ``freq``; phase error
+       within the slave's bound
+     - not run yet
+   * - Warm acquisition after a frequency held at +200 ppm, with both shifts at 0
+     - integrator stops at the centre +/- the limit with saturation events; ``clear_int`` re-centres on 0
+     - not run yet
    * - Saturation
      - none after gear 0, events with both shifts at 0, the integrator alone stops exactly at the default
        limit and at the full range for ``freq_limit`` 0
