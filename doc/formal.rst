@@ -75,7 +75,7 @@ backward slip whose marked cycle carries a bubble inserts no placeholder, as the
 Slew limiter and slips
 ----------------------
 
-The harness drives ``dfy_tr_slew`` with any target, role, walk mode, dead band and hysteresis in every cycle,
+The harness drives ``dfy_tr_slew`` with any target, role, walk mode, one-way rule and hysteresis in every cycle,
 with ``rst_n`` and ``dsp_rst_n`` free after the first reset cycle. The proof shows:
 
 - ``pi_code`` changes by 0 or +/-1 modulo 128 per clock, and not at all in a cycle with ``dsp_rst_n`` low;
@@ -83,8 +83,8 @@ with ``rst_n`` and ``dsp_rst_n`` free after the first reset cycle. The proof sho
 - ``slip_fwd`` is high exactly after a 127 to 0 step made while ``role_master`` was high, and ``slip_bwd``
   exactly after a 0 to 127 step, so a slave never slips;
 - once the target and the settings have been held for 64 clocks (127 for the straight walk of the search),
-  with both resets high, the code has stopped, either on the target or within the dead band, or at the wrap
-  within the hysteresis;
+  with both resets high, the code has stopped, either on the target, or against the direction that the
+  one-way rule allows, or at the wrap within the hysteresis;
 - the code holds exactly when one of these rules applies, so it never stops short of them.
 
 The progress bounds are tight: the proof fails with a bound of 63 for the short walk. One helper assertion

@@ -2,8 +2,8 @@
 // The detector compares the front-end output with the final decisions, so no adaptive
 // tap sits inside the loop. The slew limiter follows the phase of the loop filter one
 // step per clock, unless a force or the master's coarse search owns the code target.
-// The master's wrap hysteresis only acts while the loop updates without the dead band,
-// because that is the only case in which the code can dither across the wrap.
+// In full-duplex tracking the loop filter itself applies the dead band, so the master's
+// wrap hysteresis only acts in TRACK, the one mode in which the code can dither on the wrap.
 module dfy_timing_recovery
   import dfy_pkg::*;
 (
@@ -17,6 +17,8 @@ module dfy_timing_recovery
 );
 
   localparam int unsigned ERROR_W = X_W + 2;
+  localparam logic signed [FREQ_W-1:0] ONE_WAY_HIGH = FREQ_W'(TR_ONE_WAY_FREQ);
+  localparam logic signed [FREQ_W-1:0] ONE_WAY_LOW = -ONE_WAY_HIGH;
 
   logic                      unit_rst_n;
   logic                      master;
@@ -25,7 +27,9 @@ module dfy_timing_recovery
   logic                      tracking;
   logic                      phase_load;
   logic                      update_en;
-  logic                      dead_band_en;
+  logic                      full_duplex;
+  logic                      one_way_en;
+  logic                      one_way_up;
   logic                      hysteresis_en;
   logic        [   PI_W-1:0] target_code;
   logic        [   PI_W-1:0] phase_code;
@@ -33,6 +37,7 @@ module dfy_timing_recovery
   logic        [   PI_W-1:0] code_next;
   logic        [   PI_W-1:0] pi_code;
   logic                      code_held;
+  logic signed [ FREQ_W-1:0] freq;
 
   logic                      det_valid;
   logic signed [ERROR_W-1:0] det_error;
@@ -48,8 +53,12 @@ module dfy_timing_recovery
   assign tracking = !forced && !search_mode;
   assign phase_load = !tracking;
   assign update_en = tracking && !timing.freeze && (timing.mode != MODE_HOLD);
-  assign dead_band_en = tracking && master && (timing.mode == MODE_TRACK_FD);
+  assign full_duplex = tracking && (timing.mode == MODE_TRACK_FD);
   assign hysteresis_en = tracking && master && (timing.mode == MODE_TRACK) && !timing.freeze;
+
+  // Slave's one-way rule above TR_ONE_WAY_FREQ
+  assign one_way_up = !freq[FREQ_W-1];
+  assign one_way_en = full_duplex && !master && ((freq >= ONE_WAY_HIGH) || (freq <= ONE_WAY_LOW));
 
   always_comb begin
     if (forced) target_code = cfg.tr.force_code;
@@ -74,23 +83,26 @@ module dfy_timing_recovery
   dfy_tr_loop_filter #(
       .ERROR_W(ERROR_W)
   ) u_loop_filter (
-      .clk       (clk),
-      .rst_n     (unit_rst_n),
-      .det_valid (det_valid),
-      .det_error (det_error),
-      .update_en (update_en),
-      .kp_shift  (timing.kp_shift),
-      .ki_shift  (timing.ki_shift),
-      .freq_limit(cfg.tr.freq_limit),
-      .clear_int (timing.clear_int),
-      .cold_start(timing.cold_start),
-      .phase_load(phase_load),
-      .code_held (code_held),
-      .pi_code   (pi_code),
-      .code_next (code_next),
-      .phase_code(phase_code),
-      .freq      (timing.freq),
-      .sat_event (loop_sat)
+      .clk        (clk),
+      .rst_n      (unit_rst_n),
+      .det_valid  (det_valid),
+      .det_error  (det_error),
+      .update_en  (update_en),
+      .full_duplex(full_duplex),
+      .role_master(master),
+      .kp_shift   (timing.kp_shift),
+      .ki_shift   (timing.ki_shift),
+      .freq_limit (cfg.tr.freq_limit),
+      .dead_band  (cfg.tr.dead_band),
+      .clear_int  (timing.clear_int),
+      .cold_start (timing.cold_start),
+      .phase_load (phase_load),
+      .code_held  (code_held),
+      .pi_code    (pi_code),
+      .code_next  (code_next),
+      .phase_code (phase_code),
+      .freq       (freq),
+      .sat_event  (loop_sat)
   );
 
   dfy_tr_search u_search (
@@ -114,8 +126,8 @@ module dfy_timing_recovery
       .role_master  (master),
       .target_code  (target_code),
       .linear_walk  (search_mode),
-      .dead_band_en (dead_band_en),
-      .dead_band    (cfg.tr.dead_band),
+      .one_way_en   (one_way_en),
+      .one_way_up   (one_way_up),
       .hysteresis_en(hysteresis_en),
       .hysteresis   (cfg.tr.hysteresis),
       .code_next    (code_next),
@@ -126,6 +138,7 @@ module dfy_timing_recovery
   );
 
   assign timing.pi_code   = pi_code;
+  assign timing.freq      = freq;
   assign timing.sat_event = loop_sat || search_sat;
 
 endmodule

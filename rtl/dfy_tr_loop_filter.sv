@@ -1,9 +1,9 @@
 // Proportional-integral loop filter and modular phase register of the timing loop.
-// The first stage scales the detector error by 2^-kp_shift and 2^-ki_shift, the
-// second adds them to the phase and the frequency. The phase wraps modulo one UI and
-// only the frequency saturates, at its full range or at the programmed limit. While the
-// slew limiter holds the code against the phase, the frequency holds and the phase leaks
-// toward the code instead of winding up.
+// The first stage scales the detector error by 2^-kp_shift and 2^-ki_shift, the second adds
+// them to the phase and the frequency, which is clipped to a window around the frequency held
+// before the loop last started to integrate. In full-duplex tracking the frequency holds, the
+// phase becomes a reference that moves by the slave's frequency, and a filtered deviation moves
+// the reference by one code when it leaves the dead band, at once or after a dwell.
 module dfy_tr_loop_filter
   import dfy_pkg::*;
 #(
@@ -14,9 +14,12 @@ module dfy_tr_loop_filter
     input  logic                              det_valid,
     input  logic signed [        ERROR_W-1:0] det_error,
     input  logic                              update_en,
+    input  logic                              full_duplex,
+    input  logic                              role_master,
     input  logic        [        SHIFT_W-1:0] kp_shift,
     input  logic        [        SHIFT_W-1:0] ki_shift,
     input  logic        [TR_FREQ_LIMIT_W-1:0] freq_limit,
+    input  logic        [ TR_DEAD_BAND_W-1:0] dead_band,
     input  logic                              clear_int,
     input  logic                              cold_start,
     input  logic                              phase_load,
@@ -32,34 +35,65 @@ module dfy_tr_loop_filter
   localparam int unsigned PHASE_ACC_W = PI_W + STEP_FRAC_W;
   localparam int unsigned SCALED_W = ERROR_W + STEP_FRAC_W;
   localparam int unsigned PROP_W = PHASE_ACC_W;
+  localparam int unsigned DEV_SUM_W = PHASE_ACC_W + 2;
+  localparam int unsigned ROUNDED_W = PI_W + 1;
   localparam logic signed [SCALED_W-1:0] PROP_MAX = SCALED_W'((64'sd1 <<< (PROP_W - 1)) - 1);
   localparam logic signed [SCALED_W-1:0] PROP_MIN = -SCALED_W'(64'sd1 <<< (PROP_W - 1));
   localparam logic signed [SCALED_W-1:0] INC_MAX = SCALED_W'((64'sd1 <<< (FREQ_W - 1)) - 1);
   localparam logic signed [SCALED_W-1:0] INC_MIN = -SCALED_W'(64'sd1 <<< (FREQ_W - 1));
-  localparam logic signed [FREQ_W:0] FREQ_MAX = (FREQ_W + 1)'((64'sd1 <<< (FREQ_W - 1)) - 1);
-  localparam logic signed [FREQ_W:0] FREQ_MIN = -(FREQ_W + 1)'(64'sd1 <<< (FREQ_W - 1));
+  localparam logic signed [FREQ_W+1:0] FREQ_MAX = (FREQ_W + 2)'((64'sd1 <<< (FREQ_W - 1)) - 1);
+  localparam logic signed [FREQ_W+1:0] FREQ_MIN = -(FREQ_W + 2)'(64'sd1 <<< (FREQ_W - 1));
+  localparam logic signed [DEV_SUM_W-1:0] DEV_MAX = DEV_SUM_W'((64'sd1 <<< (PHASE_ACC_W - 1)) - 1);
+  localparam logic signed [DEV_SUM_W-1:0] DEV_MIN = -DEV_SUM_W'(64'sd1 <<< (PHASE_ACC_W - 1));
+  localparam logic [TR_BAND_DWELL_W-1:0] DWELL_LAST = TR_BAND_DWELL_W'(TR_BAND_DWELL - 1);
 
-  logic signed [   SCALED_W-1:0] scaled;
-  logic signed [   SCALED_W-1:0] prop_full;
-  logic signed [   SCALED_W-1:0] inc_full;
-  logic                          prop_sat;
-  logic                          inc_sat;
-  logic                          step_en;
-  logic signed [     PROP_W-1:0] prop_q;
-  logic signed [     FREQ_W-1:0] inc_q;
-  logic                          step_sat_q;
+  logic signed [       SCALED_W-1:0] scaled;
+  logic signed [       SCALED_W-1:0] prop_full;
+  logic signed [       SCALED_W-1:0] inc_full;
+  logic                              prop_sat;
+  logic                              inc_sat;
+  logic                              step_en;
+  logic signed [         PROP_W-1:0] prop_q;
+  logic signed [         FREQ_W-1:0] inc_q;
+  logic                              step_sat_q;
 
-  logic        [PHASE_ACC_W-1:0] phase;
-  logic                          freq_clear;
-  logic                          freq_hold;
-  logic signed [PHASE_ACC_W-1:0] deviation;
-  logic signed [PHASE_ACC_W-1:0] leak_full;
-  logic signed [PHASE_ACC_W-1:0] leak;
-  logic signed [PHASE_ACC_W-1:0] advance;
-  logic signed [       FREQ_W:0] freq_sum;
-  logic signed [       FREQ_W:0] freq_high;
-  logic signed [       FREQ_W:0] freq_low;
-  logic                          freq_sat;
+  logic        [    PHASE_ACC_W-1:0] phase;
+  logic                              freq_clear;
+  logic                              freq_hold;
+  logic                              centre_follow;
+  logic signed [         FREQ_W-1:0] centre;
+  logic signed [         FREQ_W+1:0] limit;
+  logic signed [         FREQ_W+1:0] freq_sum;
+  logic signed [         FREQ_W+1:0] window_high;
+  logic signed [         FREQ_W+1:0] window_low;
+  logic signed [         FREQ_W+1:0] freq_high;
+  logic signed [         FREQ_W+1:0] freq_low;
+  logic                              freq_sat;
+  logic signed [    PHASE_ACC_W-1:0] deviation;
+  logic signed [    PHASE_ACC_W-1:0] leak_full;
+  logic signed [    PHASE_ACC_W-1:0] leak;
+  logic signed [    PHASE_ACC_W-1:0] advance;
+
+  logic                              duplex_q;
+  logic                              duplex_first;
+  logic signed [    PHASE_ACC_W-1:0] dev;
+  logic signed [      DEV_SUM_W-1:0] dev_sum;
+  logic                              dev_sat;
+  logic signed [      ROUNDED_W-1:0] level;
+  logic signed [        ROUNDED_W:0] level_wide;
+  logic signed [        ROUNDED_W:0] band;
+  logic signed [        ROUNDED_W:0] band_far;
+  logic                              over_up;
+  logic                              over_down;
+  logic                              far_up;
+  logic                              far_down;
+  logic                              same_side;
+  logic                              dwell_done;
+  logic                              step_up;
+  logic                              step_down;
+  logic signed [    PHASE_ACC_W-1:0] reference_step;
+  logic        [TR_BAND_DWELL_W-1:0] dwell_count;
+  logic                              dwell_up;
 
   // Stage 1: gain shifts
   assign step_en   = det_valid && update_en;
@@ -91,18 +125,26 @@ module dfy_tr_loop_filter
 
   // Stage 2: frequency integrator
   assign freq_clear = clear_int || cold_start;
-  assign freq_hold  = phase_load || code_held;
-  assign freq_sum   = (FREQ_W + 1)'(freq) + (FREQ_W + 1)'(inc_q);
+  assign freq_hold = phase_load || code_held || full_duplex;
+  assign freq_sum = (FREQ_W + 2)'(freq) + (FREQ_W + 2)'(inc_q);
 
-  // Programmed limit, or the full range for a limit of 0
+  // Clip window around the held frequency
+  assign centre_follow = !update_en || full_duplex;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || freq_clear) centre <= '0;
+    else if (centre_follow) centre <= freq;
+  end
+
+  assign limit = (FREQ_W + 2)'({freq_limit, TR_FREQ_LIMIT_SHIFT'(0)});
+  assign window_high = (FREQ_W + 2)'(centre) + limit;
+  assign window_low = (FREQ_W + 2)'(centre) - limit;
+
   always_comb begin
-    if (freq_limit == '0) begin
-      freq_high = FREQ_MAX;
-      freq_low  = FREQ_MIN;
-    end else begin
-      freq_high = (FREQ_W + 1)'({freq_limit, TR_FREQ_LIMIT_SHIFT'(0)});
-      freq_low  = -(FREQ_W + 1)'({freq_limit, TR_FREQ_LIMIT_SHIFT'(0)});
-    end
+    if (freq_limit == '0 || window_high > FREQ_MAX) freq_high = FREQ_MAX;
+    else freq_high = window_high;
+    if (freq_limit == '0 || window_low < FREQ_MIN) freq_low = FREQ_MIN;
+    else freq_low = window_low;
   end
 
   assign freq_sat = (freq_sum > freq_high) || (freq_sum < freq_low);
@@ -119,7 +161,62 @@ module dfy_tr_loop_filter
     end
   end
 
-  // Stage 2: modular phase, with the leak toward a held code
+  // Full-duplex dead band: rounded deviation against the band, with the dwell count
+  always_ff @(posedge clk) begin
+    if (!rst_n) duplex_q <= 1'b0;
+    else duplex_q <= full_duplex;
+  end
+
+  assign duplex_first = full_duplex && !duplex_q;
+  assign level = ROUNDED_W'($signed(
+      dev[PHASE_ACC_W-1-:PI_W]
+  )) + ROUNDED_W'({1'b0, dev[STEP_FRAC_W-1]});
+  assign level_wide = (ROUNDED_W + 1)'(level);
+  assign band = $signed((ROUNDED_W + 1)'(dead_band));
+  assign band_far = band + (ROUNDED_W + 1)'(1);
+  assign over_up = level_wide > band;
+  assign over_down = level_wide < -band;
+  assign far_up = level_wide > band_far;
+  assign far_down = level_wide < -band_far;
+  assign same_side = (dwell_count != '0) && (dwell_up ? over_up : over_down);
+  assign dwell_done = same_side && (dwell_count == DWELL_LAST);
+  assign step_up = full_duplex && !duplex_first && over_up && (far_up || dwell_done);
+  assign step_down = full_duplex && !duplex_first && over_down && (far_down || dwell_done);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cold_start || !full_duplex || duplex_first || step_up || step_down) begin
+      dwell_count <= '0;
+      dwell_up    <= 1'b0;
+    end else if (over_up || over_down) begin
+      dwell_count <= same_side ? dwell_count + 1'b1 : TR_BAND_DWELL_W'(1);
+      dwell_up    <= over_up;
+    end else begin
+      dwell_count <= '0;
+      dwell_up    <= 1'b0;
+    end
+  end
+
+  // Full-duplex deviation: leaky filter of the steps, one code out per reference step
+  always_comb begin
+    if (step_up) reference_step = PHASE_ACC_W'(1) <<< STEP_FRAC_W;
+    else if (step_down) reference_step = -(PHASE_ACC_W'(1) <<< STEP_FRAC_W);
+    else reference_step = '0;
+  end
+
+  assign dev_sum = DEV_SUM_W'(dev) + DEV_SUM_W'(prop_q) - DEV_SUM_W'(dev >>> kp_shift) -
+      DEV_SUM_W'(reference_step);
+  assign dev_sat = full_duplex && !duplex_first && !cold_start &&
+      ((dev_sum > DEV_MAX) || (dev_sum < DEV_MIN));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cold_start || !full_duplex) dev <= '0;
+    else if (duplex_first) dev <= deviation;
+    else if (dev_sum > DEV_MAX) dev <= PHASE_ACC_W'(DEV_MAX);
+    else if (dev_sum < DEV_MIN) dev <= PHASE_ACC_W'(DEV_MIN);
+    else dev <= PHASE_ACC_W'(dev_sum);
+  end
+
+  // Stage 2: modular phase, with the leak toward a held code outside full duplex
   assign deviation = {phase[PHASE_ACC_W-1-:PI_W] - pi_code, phase[STEP_FRAC_W-1:0]};
   assign leak_full = deviation >>> kp_shift;
   assign leak = code_held ? leak_full : '0;
@@ -128,6 +225,10 @@ module dfy_tr_loop_filter
   always_ff @(posedge clk) begin
     if (!rst_n || phase_load || cold_start) begin
       phase <= {code_next, STEP_FRAC_W'(0)};
+    end else if (duplex_first) begin
+      phase <= {pi_code, STEP_FRAC_W'(0)};
+    end else if (full_duplex) begin
+      phase <= phase + (role_master ? '0 : PHASE_ACC_W'(freq)) + reference_step;
     end else begin
       phase <= phase + advance + PHASE_ACC_W'(prop_q) - leak;
     end
@@ -138,7 +239,7 @@ module dfy_tr_loop_filter
 
   always_ff @(posedge clk) begin
     if (!rst_n) sat_event <= 1'b0;
-    else sat_event <= step_sat_q || (freq_sat && !freq_clear && !freq_hold);
+    else sat_event <= step_sat_q || (freq_sat && !freq_clear && !freq_hold) || dev_sat;
   end
 
 endmodule

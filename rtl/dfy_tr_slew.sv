@@ -1,26 +1,27 @@
 // Slew limiter and slip detector for the phase-interpolator code.
 // The code steps at most once per clock toward its target, the short way round, or
-// the straight way during the coarse search. In the master it holds inside the dead
-// band and at 127 or 0 until the target is more than the hysteresis beyond the wrap,
-// and a crossing pulses slip_fwd or slip_bwd. Only rst_n loads the code.
+// the straight way during the coarse search. In the master's TRACK it holds at 127 or 0
+// until the target is more than the hysteresis beyond the wrap, and in the slave's
+// full-duplex tracking it never steps against a large frequency. A master crossing pulses
+// slip_fwd or slip_bwd. Only rst_n loads the code.
 module dfy_tr_slew
   import dfy_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      dsp_rst_n,
-    input  logic                      role_master,
-    input  logic [          PI_W-1:0] target_code,
-    input  logic                      linear_walk,
-    input  logic                      dead_band_en,
-    input  logic [TR_DEAD_BAND_W-1:0] dead_band,
-    input  logic                      hysteresis_en,
-    input  logic [          PI_W-1:0] hysteresis,
-    output logic [          PI_W-1:0] code_next,
-    output logic [          PI_W-1:0] pi_code,
-    output logic                      slip_fwd,
-    output logic                      slip_bwd,
-    output logic                      code_held
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            dsp_rst_n,
+    input  logic            role_master,
+    input  logic [PI_W-1:0] target_code,
+    input  logic            linear_walk,
+    input  logic            one_way_en,
+    input  logic            one_way_up,
+    input  logic            hysteresis_en,
+    input  logic [PI_W-1:0] hysteresis,
+    output logic [PI_W-1:0] code_next,
+    output logic [PI_W-1:0] pi_code,
+    output logic            slip_fwd,
+    output logic            slip_bwd,
+    output logic            code_held
 );
 
   localparam logic [PI_W-1:0] PI_RESET_CODE = '0;
@@ -32,7 +33,7 @@ module dfy_tr_slew
   logic            want_up;
   logic            want_down;
   logic            crossing;
-  logic            hold_dead_band;
+  logic            hold_one_way;
   logic            hold_wrap;
   logic            move_up;
   logic            move_down;
@@ -52,12 +53,12 @@ module dfy_tr_slew
 
   assign magnitude = want_down ? -distance : distance;
 
-  // Dead band and wrap hysteresis
+  // Wrap hysteresis and one-way rule
   assign crossing = (want_up && (pi_code == CODE_MAX)) || (want_down && (pi_code == '0));
-  assign hold_dead_band = dead_band_en && (magnitude <= PI_W'(dead_band));
   assign hold_wrap = hysteresis_en && crossing && (magnitude <= hysteresis);
-  assign move_up = want_up && !hold_dead_band && !hold_wrap;
-  assign move_down = want_down && !hold_dead_band && !hold_wrap;
+  assign hold_one_way = one_way_en && (one_way_up ? want_down : want_up);
+  assign move_up = want_up && !hold_one_way && !hold_wrap;
+  assign move_down = want_down && !hold_one_way && !hold_wrap;
 
   always_comb begin
     if (!rst_n) code_next = PI_RESET_CODE;

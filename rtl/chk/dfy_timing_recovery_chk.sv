@@ -30,6 +30,17 @@ module dfy_timing_recovery_chk
     input logic        [TR_FREQ_LIMIT_W-1:0] freq_limit,
     input logic                              freq_hold,
     input logic                              freq_clear,
+    input logic signed [         FREQ_W-1:0] centre,
+    input logic                              update_en,
+    input logic                              full_duplex,
+    input loop_mode_e                        mode,
+    input logic                              clear_int,
+    input logic                              cold_start,
+    input logic        [ TR_DEAD_BAND_W-1:0] dead_band,
+    input logic signed [         PROP_W-1:0] dev,
+    input logic        [         PROP_W-1:0] phase,
+    input logic                              step_up,
+    input logic                              step_down,
     input logic                              accumulate,
     input logic        [       SQUARE_W-1:0] square,
     input logic        [       ENERGY_W-1:0] energy,
@@ -58,6 +69,8 @@ module dfy_timing_recovery_chk
   logic                        history_known;
   logic signed [      X_W-1:0] expected_cursor;
   longint                      freq_high;
+  longint                      freq_low;
+  longint                      window;
 
   function automatic longint clamp(input longint value, input longint low, input longint high);
     if (value > high) return high;
@@ -197,8 +210,14 @@ module dfy_timing_recovery_chk
       scaled_step($past(det_error), $past(ki_shift)), FreqMin, FreqMax
   ) : 0));
 
-  // Programmed frequency limit, full range for 0
-  assign freq_high = (freq_limit == '0) ? FreqMax : longint'(freq_limit) <<< TR_FREQ_LIMIT_SHIFT;
+  // Clip window around the centre, full range for a limit of 0
+  assign window = longint'(freq_limit) <<< TR_FREQ_LIMIT_SHIFT;
+  assign freq_high = (freq_limit == '0) ? FreqMax : clamp(
+      longint'(centre) + window, FreqMin, FreqMax
+  );
+  assign freq_low = (freq_limit == '0) ? FreqMin : clamp(
+      longint'(centre) - window, FreqMin, FreqMax
+  );
 
   a_freq_no_wrap :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
@@ -208,19 +227,32 @@ module dfy_timing_recovery_chk
   ) && !$past(
       freq_hold
   ) |-> longint'(freq) == clamp(
-      longint'($past(
-          freq
-      )) + longint'($past(
-          inc
-      )),
-      ($past(
-          freq_limit
-      ) == '0) ? FreqMin : -$past(
-          freq_high
-      ),
-      $past(
-          freq_high)
+      longint'($past(freq)) + longint'($past(inc)), $past(freq_low), $past(freq_high)
   ));
+
+  a_centre_follow :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run
+  ) |-> centre == ($past(
+      freq_clear
+  ) ? '0 : ($past(
+      !update_en || full_duplex
+  ) ? $past(
+      freq
+  ) : $past(
+      centre
+  ))));
+
+  // Full-duplex tracking: the frequency holds in either role, by the mode alone
+  a_freq_hold_track_fd :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run
+  ) && $past(
+      mode == MODE_TRACK_FD && !force_en && !clear_int && !cold_start
+  ) |-> freq == $past(
+      freq
+  ))
+  else $error("frequency moved from %0d to %0d in TRACK_FD", $past(freq), freq);
 
   a_freq_hold :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
@@ -263,6 +295,86 @@ module dfy_timing_recovery_chk
   a_force_no_event :
   assert property (@(posedge clk) disable iff (!unit_run) (forced_q == 2'b11) |-> !sat_event);
 
+  // Dead band and dwell, counted here on their own
+  localparam longint HalfCode = 64'sd1 <<< (STEP_FRAC_W - 1);
+
+  logic   duplex_q;
+  logic   duplex_first;
+  longint level;
+  longint band;
+  logic   over_up;
+  logic   over_down;
+  logic   due_up;
+  logic   due_down;
+  int     run;
+  logic   run_up;
+
+  assign duplex_first = full_duplex && !duplex_q;
+  assign level = (longint'(dev) + HalfCode) >>> STEP_FRAC_W;
+  assign band = longint'(dead_band);
+  assign over_up = level > band;
+  assign over_down = level < -band;
+  assign due_up = full_duplex && !duplex_first && over_up &&
+      (level > band + 1 || (run_up && run == int'(TR_BAND_DWELL) - 1));
+  assign due_down = full_duplex && !duplex_first && over_down &&
+      (level < -band - 1 || (!run_up && run == int'(TR_BAND_DWELL) - 1));
+
+  always_ff @(posedge clk) begin
+    if (!unit_run) begin
+      duplex_q <= 1'b0;
+      run      <= 0;
+      run_up   <= 1'b0;
+    end else begin
+      duplex_q <= full_duplex;
+      if (!full_duplex || duplex_first || cold_start || due_up || due_down ||
+          !(over_up || over_down)) begin
+        run <= 0;
+      end else if (run != 0 && run_up == over_up) begin
+        run <= run + 1;
+      end else begin
+        run    <= 1;
+        run_up <= over_up;
+      end
+    end
+  end
+
+  a_band_step :
+  assert property (@(posedge clk) disable iff (!unit_run) step_up == due_up && step_down == due_down)
+  else
+    $error("reference step %0d%0d at level %0d after %0d cycles", step_up, step_down, level, run);
+
+  a_duplex_align :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run && duplex_first && !cold_start
+  ) |-> phase == {$past(
+      pi_code
+  ), STEP_FRAC_W'(0)});
+
+  a_master_reference_still :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run && full_duplex && !duplex_first && role_master && !cold_start
+  ) |-> phase[STEP_FRAC_W-1:0] == $past(
+      phase[STEP_FRAC_W-1:0]
+  ));
+
+  a_slave_one_way :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run && full_duplex && !role_master && !force_en
+  ) && ($past(
+      longint'(freq)
+  ) >= longint'(TR_ONE_WAY_FREQ)) |-> pi_code - $past(
+      pi_code
+  ) != '1);
+
+  a_slave_one_way_down :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run && full_duplex && !role_master && !force_en
+  ) && ($past(
+      longint'(freq)
+  ) <= -longint'(TR_ONE_WAY_FREQ)) |-> pi_code - $past(
+      pi_code
+  ) != PI_W'(1));
+
   c_slip_fwd :
   cover property (@(posedge clk) disable iff (!rst_n) slip_fwd);
   c_slip_bwd :
@@ -273,5 +385,11 @@ module dfy_timing_recovery_chk
   ) == CodeMax && pi_code == '0);
   c_prop_saturated :
   cover property (@(posedge clk) disable iff (!unit_run) longint'(prop) == PropMax);
+  c_band_step_at_once :
+  cover property (@(posedge clk) disable iff (!unit_run) (step_up || step_down) && (level > band + 1 || level < -band - 1));
+  c_band_step_dwell :
+  cover property (@(posedge clk) disable iff (!unit_run) (step_up || step_down) && (level == band + 1 || level == -band - 1));
+  c_one_way_hold :
+  cover property (@(posedge clk) disable iff (!unit_run) full_duplex && !role_master && step_down && (longint'(freq) >= longint'(TR_ONE_WAY_FREQ)));
 
 endmodule

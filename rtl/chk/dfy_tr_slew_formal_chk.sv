@@ -2,17 +2,17 @@
 module dfy_tr_slew_formal_chk
   import dfy_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      dsp_rst_n,
-    input logic [          PI_W-1:0] target_code,
-    input logic                      linear_walk,
-    input logic                      dead_band_en,
-    input logic [TR_DEAD_BAND_W-1:0] dead_band,
-    input logic                      hysteresis_en,
-    input logic [          PI_W-1:0] hysteresis,
-    input logic [          PI_W-1:0] code_next,
-    input logic [          PI_W-1:0] pi_code
+    input logic            clk,
+    input logic            rst_n,
+    input logic            dsp_rst_n,
+    input logic [PI_W-1:0] target_code,
+    input logic            linear_walk,
+    input logic            one_way_en,
+    input logic            one_way_up,
+    input logic            hysteresis_en,
+    input logic [PI_W-1:0] hysteresis,
+    input logic [PI_W-1:0] code_next,
+    input logic [PI_W-1:0] pi_code
 );
 
   localparam logic [PI_W-1:0] CodeMax = PI_W'(PI_STEPS - 1);
@@ -22,12 +22,12 @@ module dfy_tr_slew_formal_chk
   localparam int unsigned RUN_W = PI_W + 1;
 
   typedef struct packed {
-    logic [PI_W-1:0]           target_code;
-    logic                      linear_walk;
-    logic                      dead_band_en;
-    logic [TR_DEAD_BAND_W-1:0] dead_band;
-    logic                      hysteresis_en;
-    logic [PI_W-1:0]           hysteresis;
+    logic [PI_W-1:0] target_code;
+    logic            linear_walk;
+    logic            one_way_en;
+    logic            one_way_up;
+    logic            hysteresis_en;
+    logic [PI_W-1:0] hysteresis;
   } setting_t;
 
   logic unit_run;
@@ -36,7 +36,7 @@ module dfy_tr_slew_formal_chk
   logic [RUN_W-1:0] run;
 
   assign unit_run = rst_n && dsp_rst_n;
-  assign setting  = '{target_code, linear_walk, dead_band_en, dead_band, hysteresis_en, hysteresis};
+  assign setting  = '{target_code, linear_walk, one_way_en, one_way_up, hysteresis_en, hysteresis};
 
   // Run of cycles with the same target and settings
   always_ff @(posedge clk) begin
@@ -69,7 +69,7 @@ module dfy_tr_slew_formal_chk
     magnitude = upward ? distance : -distance;
     crossing = upward ? pi_code == CodeMax : pi_code == '0;
     settled = magnitude == '0 ||
-        (held.dead_band_en && magnitude <= PI_W'(held.dead_band)) ||
+        (held.one_way_en && upward != held.one_way_up) ||
         (held.hysteresis_en && crossing && magnitude <= held.hysteresis);
     bound = RUN_W'(held.linear_walk ? LINEAR_BOUND : SHORT_BOUND);
   end

@@ -2,16 +2,16 @@
 module dfy_tr_slew_formal
   import dfy_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      dsp_rst_n,
-    input logic                      role_master,
-    input logic [          PI_W-1:0] target_code,
-    input logic                      linear_walk,
-    input logic                      dead_band_en,
-    input logic [TR_DEAD_BAND_W-1:0] dead_band,
-    input logic                      hysteresis_en,
-    input logic [          PI_W-1:0] hysteresis
+    input logic            clk,
+    input logic            rst_n,
+    input logic            dsp_rst_n,
+    input logic            role_master,
+    input logic [PI_W-1:0] target_code,
+    input logic            linear_walk,
+    input logic            one_way_en,
+    input logic            one_way_up,
+    input logic            hysteresis_en,
+    input logic [PI_W-1:0] hysteresis
 );
 
   localparam logic [PI_W-1:0] CodeMax = PI_W'(PI_STEPS - 1);
@@ -41,8 +41,8 @@ module dfy_tr_slew_formal
       .role_master  (role_master),
       .target_code  (target_code),
       .linear_walk  (linear_walk),
-      .dead_band_en (dead_band_en),
-      .dead_band    (dead_band),
+      .one_way_en   (one_way_en),
+      .one_way_up   (one_way_up),
       .hysteresis_en(hysteresis_en),
       .hysteresis   (hysteresis),
       .code_next    (code_next),
@@ -75,19 +75,19 @@ module dfy_tr_slew_formal
 
   // Run of cycles with the same target and settings, out of both resets
   typedef struct packed {
-    logic [PI_W-1:0]           target_code;
-    logic                      linear_walk;
-    logic                      dead_band_en;
-    logic [TR_DEAD_BAND_W-1:0] dead_band;
-    logic                      hysteresis_en;
-    logic [PI_W-1:0]           hysteresis;
+    logic [PI_W-1:0] target_code;
+    logic            linear_walk;
+    logic            one_way_en;
+    logic            one_way_up;
+    logic            hysteresis_en;
+    logic [PI_W-1:0] hysteresis;
   } setting_t;
 
   setting_t setting;
   setting_t held;
   logic [RUN_W-1:0] run;
 
-  assign setting = '{target_code, linear_walk, dead_band_en, dead_band, hysteresis_en, hysteresis};
+  assign setting = '{target_code, linear_walk, one_way_en, one_way_up, hysteresis_en, hysteresis};
 
   always_ff @(posedge clk) begin
     held <= setting;
@@ -119,7 +119,7 @@ module dfy_tr_slew_formal
     magnitude = upward ? distance : -distance;
     crossing = upward ? pi_code == CodeMax : pi_code == '0;
     settled = magnitude == '0 ||
-        (held.dead_band_en && magnitude <= PI_W'(held.dead_band)) ||
+        (held.one_way_en && upward != held.one_way_up) ||
         (held.hysteresis_en && crossing && magnitude <= held.hysteresis);
     bound = RUN_W'(held.linear_walk ? LINEAR_BOUND : SHORT_BOUND);
   end
