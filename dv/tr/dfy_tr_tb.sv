@@ -17,6 +17,9 @@ module dfy_tr_tb;
   localparam int unsigned DecisionHist = 16;
   localparam real Steps = real'(PI_STEPS);
   localparam real FreqScale = real'(64'd1 << (PHASE_FRAC_W + FREQ_FRAC_W));
+  localparam real CodesPerPpm = 1.0e-6 * real'(PI_STEPS);
+  localparam int Block = 5000;
+  localparam int DuplexSymbols = 100000;
   localparam logic [PI_W-1:0] CodeMax = PI_W'(PI_STEPS - 1);
 
   // Gears used by the tests (kp_shift, ki_shift), fast to slow
@@ -74,10 +77,15 @@ module dfy_tr_tb;
   longint stat_count;
   real stat_sum;
   real stat_peak;
+  real block_sum;
+  longint block_count;
+  real block_worst;
   longint wraps;
   longint slips_fwd;
   longint slips_bwd;
   longint code_changes;
+  longint code_ups;
+  longint code_downs;
   longint step_errors;
   longint hold_errors;
   longint slip_errors;
@@ -224,6 +232,14 @@ module dfy_tr_tb;
       stat_sum += offset;
       if ((offset > stat_peak) || (-offset > stat_peak))
         stat_peak = (offset > 0.0) ? offset : -offset;
+      block_sum += offset;
+      block_count++;
+      if (block_count == Block) begin
+        if ((block_sum > block_worst * Block) || (-block_sum > block_worst * Block))
+          block_worst = ((block_sum > 0.0) ? block_sum : -block_sum) / real'(Block);
+        block_sum   = 0.0;
+        block_count = 0;
+      end
     end
 
     // FE output for cycle t + 1
@@ -265,6 +281,8 @@ module dfy_tr_tb;
       end
       if (!soft_hist[1] && step != 0) hold_errors++;
       if (step != 0) code_changes++;
+      if (step > 0) code_ups++;
+      if (step < 0) code_downs++;
       if ((previous == CodeMax) && (timing_bus.pi_code == '0)) wraps++;
       if ((previous == '0) && (timing_bus.pi_code == CodeMax)) wraps++;
     end
@@ -330,9 +348,12 @@ module dfy_tr_tb;
 
   task automatic stats_start();
     stat_count = 0;
-    stat_sum   = 0.0;
-    stat_peak  = 0.0;
-    stats_on   = 1'b1;
+    stat_sum = 0.0;
+    stat_peak = 0.0;
+    block_sum = 0.0;
+    block_count = 0;
+    block_worst = 0.0;
+    stats_on = 1'b1;
   endtask
 
   // Gear schedule as the sequencer runs it
@@ -670,7 +691,7 @@ module dfy_tr_tb;
   task automatic test_hysteresis();
     longint slips[2];
     int hysteresis[2];
-    hysteresis = '{0, 8};
+    hysteresis = '{0, int'(TR_HYST_DEF)};
     $display("-- master tracking on the wrap");
     set_far_end(0.0, $ceil(lock_offset) - lock_offset);
     foreach (hysteresis[k]) begin
@@ -689,7 +710,7 @@ module dfy_tr_tb;
                hysteresis[k], slips[k], stat_peak);
       if (stat_peak > 8.0) fail("master lost lock on the wrap");
     end
-    if (slips[1] != 0) fail($sformatf("%0d slips with hysteresis 8", slips[1]));
+    if (slips[1] != 0) fail($sformatf("%0d slips with hysteresis %0d", slips[1], TR_HYST_DEF));
     if (slips[0] < 2) fail("lock point on the wrap did not dither across it without hysteresis");
     cfg_bus.tr.hysteresis <= TR_HYST_DEF;
   endtask
@@ -715,8 +736,9 @@ module dfy_tr_tb;
              stat_peak);
     if (slips > 1) fail($sformatf("%0d slips on the wrap in TRACK_FD", slips));
 
-    // Lock point 3 codes beyond the wrap, approached from below and held at 127 in TRACK
-    set_far_end(0.0, $ceil(lock_offset) - lock_offset + 3.0 / Steps);
+    // Lock point at code 2, 3 codes from 127, approached from below and held at 127 in TRACK
+    // (3 Kd = 3.6 X rounds to 4, inside the hysteresis)
+    set_far_end(0.0, $ceil(lock_offset) - lock_offset + 2.0 / Steps);
     timing_bus.mode <= MODE_TRACK;
     force_code(7'd118, 10);
     set_gear(3);
@@ -730,7 +752,7 @@ module dfy_tr_tb;
     wait_cycles(100);
     $display("  HOLD: code %0d, %0d forward slips", timing_bus.pi_code, slips_fwd - forward);
     if (slips_fwd != forward + 1) fail("HOLD: held code did not cross the wrap once");
-    if (timing_bus.pi_code == '0 || timing_bus.pi_code > PI_W'(8))
+    if (timing_bus.pi_code == '0 || timing_bus.pi_code > TR_HYST_DEF)
       fail($sformatf("HOLD: code %0d after the crossing", timing_bus.pi_code));
     timing_bus.mode <= MODE_TRACK;
   endtask
@@ -769,6 +791,183 @@ module dfy_tr_tb;
     if (real'(changes[1]) < drift - 2.0) fail("dead band: code did not follow the drift");
     if (changes[1] * 4 > changes[0]) fail("dead band did not reduce code changes");
     cfg_bus.tr.dead_band <= TR_DEAD_BAND_DEF;
+  endtask
+
+  // Puts the master's lock point the given number of codes above its present code
+  task automatic place_lock_point(input real codes);
+    set_far_end(0.0, (real'(timing_bus.pi_code) + codes) / Steps - lock_offset);
+  endtask
+
+  // Master in TRACK_FD on a still round trip 0.3 code off its code: the frequency holds and the
+  // code stays, where the earlier loop integrated the mean error open loop
+  task automatic test_duplex_still();
+    logic signed [FREQ_W-1:0] held;
+    longint changes;
+    longint events;
+    longint moved;
+    real dev_sum;
+    real dev_square;
+    real dev_std;
+    longint dev_count;
+    $display("-- master in TRACK_FD, round trip 0.3 code off the code");
+    set_far_end(0.0, 0.3);
+    timing_bus.role_master <= 1'b1;
+    timing_bus.mode <= MODE_TRACK;
+    block_reset();
+    acquire(8192);
+    timing_bus.mode <= MODE_TRACK_FD;
+    wait_cycles(2);
+    place_lock_point(0.3);
+    held = timing_bus.freq;
+    changes = code_changes;
+    events = sat_events;
+    moved = 0;
+    dev_sum = 0.0;
+    dev_square = 0.0;
+    dev_count = 0;
+    for (int k = 0; k < 300000; k++) begin
+      @(posedge clk);
+      if (timing_bus.freq != held) moved++;
+      if (k >= 20000) begin
+        dev_sum += real'(dut.u_loop_filter.dev) / FreqScale;
+        dev_square += (real'(dut.u_loop_filter.dev) / FreqScale) ** 2;
+        dev_count++;
+      end
+    end
+    dev_std = $sqrt(dev_square / real'(dev_count) - (dev_sum / real'(dev_count)) ** 2);
+    $display("  %0d code changes, frequency %0d LSB moved in %0d cycles, %0d saturation events",
+             code_changes - changes, held, moved, sat_events - events);
+    $display("  filtered error %0.3f X, standard deviation %0.3f X (model %0.2f X for 0.3 code)",
+             dev_sum / real'(dev_count), dev_std, 0.3 * model_slope());
+    if (moved != 0) fail("frequency moved in the master's TRACK_FD");
+    if (code_changes != changes) fail("code moved for a still round trip 0.3 code off");
+    if (sat_events != events) fail("saturation event in the master's TRACK_FD");
+
+    // The lock point 0.7 code away gives 0.84 X at this slope, what a far end one code away gives
+    // on the steepest profile, with the noise raised threefold
+    noise_rms = 3.0 * NoiseRms;
+    place_lock_point(0.7);
+    wait_cycles(20000);
+    changes = code_changes;
+    dev_sum = 0.0;
+    dev_square = 0.0;
+    dev_count = 0;
+    for (int k = 0; k < DuplexSymbols; k++) begin
+      @(posedge clk);
+      dev_sum += real'(dut.u_loop_filter.dev) / FreqScale;
+      dev_square += (real'(dut.u_loop_filter.dev) / FreqScale) ** 2;
+      dev_count++;
+    end
+    dev_std = $sqrt(dev_square / real'(dev_count) - (dev_sum / real'(dev_count)) ** 2);
+    $display(
+        "  0.7 code off, noise x3: %0d code changes in %0d cycles, filtered error %0.3f X, sigma %0.3f X",
+        code_changes - changes, DuplexSymbols, dev_sum / real'(dev_count), dev_std);
+    noise_rms = NoiseRms;
+    if (code_changes != changes) fail("code moved for a still round trip 0.7 code off");
+    if (timing_bus.freq != held) fail("frequency moved in the master's TRACK_FD");
+  endtask
+
+  // Slope of the model S-curve at the lock point, X per code
+  function automatic real model_slope();
+    return (model_scurve(lock_offset - 0.5 / Steps) - model_scurve(lock_offset + 0.5 / Steps));
+  endfunction
+
+  // Slave in TRACK_FD: the reference turns the code at the held frequency, single steps in the
+  // direction of freq, and the dead band corrects the rest
+  task automatic test_duplex_slave(input real ppm);
+    longint ups;
+    longint downs;
+    real error_ppm;
+    real rate;
+    real bound;
+    real expected;
+    longint allowed;
+    $display("-- slave in TRACK_FD at %0.0f ppm", ppm);
+    set_far_end(ppm, 0.62);
+    timing_bus.role_master <= 1'b0;
+    timing_bus.mode <= MODE_TRACK;
+    block_reset();
+    acquire(40000);
+    timing_bus.mode <= MODE_TRACK_FD;
+    @(posedge clk);
+    error_ppm = (real'(timing_bus.freq) - model_freq()) / (FreqScale * CodesPerPpm);
+    wait_cycles(2);
+    ups   = code_ups;
+    downs = code_downs;
+    stats_start();
+    wait_cycles(DuplexSymbols);
+    stats_on = 1'b0;
+    ups = code_ups - ups;
+    downs = code_downs - downs;
+    rate = CodesPerPpm * ((error_ppm < 0.0) ? -error_ppm : error_ppm);
+    bound = (real'(TR_DEAD_BAND_DEF) + 0.5) / model_slope() + rate * 4096.0 +
+        ((rate * real'(TR_BAND_DWELL) < 1.0 / model_slope()) ?
+         rate * real'(TR_BAND_DWELL) : 1.0 / model_slope()) + 1.0;
+    expected = real'(DuplexSymbols) * CodesPerPpm * ((ppm < 0.0) ? -ppm : ppm);
+    $display(
+        "  frequency %0.3f ppm off the far end, %0d steps up and %0d down in %0d cycles (%0.0f expected)",
+        error_ppm, ups, downs, DuplexSymbols, expected);
+    $display("  phase error worst block mean %0.2f codes (bound %0.2f), peak %0.2f codes",
+             block_worst, bound, stat_peak);
+    if (block_worst > bound)
+      fail($sformatf("slave %0.0f ppm in TRACK_FD: phase error %0.2f codes", ppm, block_worst));
+    if (ppm == 0.0) begin
+      allowed = 2 * longint'(real'(DuplexSymbols) * rate + 0.999);
+      if (ups + downs > allowed)
+        fail($sformatf("slave at 0 ppm: %0d code changes, %0d allowed", ups + downs, allowed));
+    end else begin
+      if (real'(ups + downs) > expected + 8.0 || real'(ups + downs) < expected - 8.0)
+        fail($sformatf("slave at %0.0f ppm: %0d steps", ppm, ups + downs));
+      if (timing_bus.freq < 0 ? ups != 0 : downs != 0)
+        fail($sformatf("slave at %0.0f ppm: a step against the frequency", ppm));
+    end
+    timing_bus.mode <= MODE_TRACK;
+  endtask
+
+  // Clip window: centred on the frequency held in HOLD, and on 0 after clear_int
+  task automatic test_freq_window();
+    logic signed [FREQ_W-1:0] centre;
+    longint high;
+    longint low;
+    longint peak_high;
+    longint peak_low;
+    longint limit;
+    $display("-- frequency window around the held frequency");
+    limit = longint'(TR_FREQ_LIMIT_DEF) <<< TR_FREQ_LIMIT_SHIFT;
+    set_far_end(200.0, 0.62);
+    timing_bus.role_master <= 1'b0;
+    timing_bus.mode <= MODE_TRACK;
+    block_reset();
+    acquire(4096);
+    for (int round = 0; round < 2; round++) begin
+      timing_bus.mode <= MODE_HOLD;
+      wait_cycles(4);
+      if (round == 1) pulse_clear(1'b0);
+      @(posedge clk);
+      centre = timing_bus.freq;
+      if (dut.u_loop_filter.centre != centre)
+        fail($sformatf("centre %0d, held frequency %0d", dut.u_loop_filter.centre, centre));
+      high = longint'(centre) + limit;
+      low = longint'(centre) - limit;
+      sat_events = 0;
+      peak_high = longint'(centre);
+      peak_low = longint'(centre);
+      timing_bus.mode <= MODE_TRACK;
+      timing_bus.kp_shift <= SHIFT_W'(31);
+      timing_bus.ki_shift <= SHIFT_W'(12);
+      repeat (40000) begin
+        @(posedge clk);
+        if (longint'(timing_bus.freq) > peak_high) peak_high = longint'(timing_bus.freq);
+        if (longint'(timing_bus.freq) < peak_low) peak_low = longint'(timing_bus.freq);
+      end
+      set_gear(0);
+      $display("  centre %0d LSB: frequency from %0d to %0d LSB, window %0d to %0d, %0d events",
+               centre, peak_low, peak_high, low, high, sat_events);
+      if (peak_high > high || peak_low < low) fail("frequency left its window");
+      if (peak_high != high && peak_low != low) fail("integrator did not reach its window");
+      if (sat_events == 0) fail("no sat_event at the window");
+      acquire(4096);
+    end
   endtask
 
   // Saturation: none in the runs above; kp_shift = ki_shift = 0 saturates both steps
@@ -841,6 +1040,8 @@ module dfy_tr_tb;
     slips_fwd = 0;
     slips_bwd = 0;
     code_changes = 0;
+    code_ups = 0;
+    code_downs = 0;
     step_errors = 0;
     hold_errors = 0;
     slip_errors = 0;
@@ -896,7 +1097,12 @@ module dfy_tr_tb;
     test_hysteresis();
     test_wrap_modes();
     test_dead_band();
+    test_duplex_still();
+    test_duplex_slave(0.0);
+    test_duplex_slave(200.0);
+    test_duplex_slave(-200.0);
     test_saturation();
+    test_freq_window();
 
     $display("total: %0d wraps, %0d forward and %0d backward slips, %0d cycles", wraps, slips_fwd,
              slips_bwd, cycle);
