@@ -274,12 +274,13 @@ test or run that covers the case, and says so plainly where that test is not wri
        phase error was 6.63 codes against the DR-22 bound of 3.03 (2.82 from FREQ = 0). A warm retrain keeps
        that FREQ through LOSS, WAIT and window 1, so the code ramps during window-1 echo training.
      - medium
-     - Open. In the master's TRACK_FD the frequency register would hold and the leaky phase update
-       (phase + prop - dev / 2^kp) would run in every cycle, which is the filter the DR-22 bound assumes. The
-       same model then gives 2.81 codes for ``drift-wander`` and 1.82 codes for the 0.05 ppm drift (bound
-       2.03).
-     - Not written yet: the round trip held 0.3 code off for 2e7 symbols, then ``drift-wander``, with FREQ
-       and ``CNT_SAT_TR`` checked.
+     - In TRACK_FD both roles hold the frequency. The phase register becomes a reference that the code
+       follows (still in the master, advancing by the held frequency in the slave), and a register of its
+       own filters the detector error with the leak in every cycle (dev + prop - dev / 2^kp). The reference
+       moves by one code when that filter leaves the dead band, which is the filter the DR-22 bound assumes.
+     - ``test-tr`` (master round trip 0.3 code off for 300,000 symbols: frequency unchanged, no code change,
+       no saturation event). ``dfy_timing_recovery_chk`` (``a_freq_hold_track_fd``). The top-level case of
+       2e7 symbols with FREQ and ``CNT_SAT_TR`` read over APB is not written yet.
    * - DR-26
      - In window 2 (TRACK, hysteresis 8) the code is held at 127 while round(dev) <= 8, and dev settles at
        Kd times the offset, so at Kd 0.75 a lock point up to (8 + 1/2) / 0.75 = 11.3 codes beyond the wrap
@@ -289,10 +290,13 @@ test or run that covers the case, and says so plainly where that test is not wri
        echo). At 11 codes beyond it steps twice. Every lock point 8 to 11.3 codes beyond the wrap does this,
        about 2.6 % of master starts.
      - medium
-     - Open. The default ``HYSTERESIS`` would drop to 4, or the window-3 walk would go to
-       round(dev + dev / 4), and the held range would be stated as (``hysteresis`` + 1/2) / Kd. With 4,
-       every held offset leaves at most 1.49 X after the crossing for Kd 0.75 to 1.2.
-     - Not written yet: a ``drift-crossing`` case with the lock point 10 codes beyond the wrap.
+     - The default ``HYSTERESIS`` is 4. The timing recovery document states the held range,
+       (``hysteresis`` + 1/2) / Kd (6.0 codes at Kd 0.75), and the filtered error left after the window-3
+       crossing, below 1.5 X for Kd 0.75 to 1.2. The walk rule round(dev + dev / 4) was not taken, because
+       at Kd 1.2 it overshoots by half the offset.
+     - ``test-tr`` (master on the wrap with hysteresis 0 and 4, lock point 3 codes from 127 held in TRACK
+       and crossing once in HOLD). A ``drift-crossing`` case with the lock point 10 codes beyond the wrap
+       is not written yet.
    * - DR-27
      - With the far end one code away, the partner's holdover limit, a dead band of 1 leaves a margin of
        1.5 - Kd, that is 0.65 X at Kd 0.85 and 0.75 X at Kd 0.75. The filtered detector noise may be up to
@@ -302,10 +306,14 @@ test or run that covers the case, and says so plainly where that test is not wri
        ``len07_con4``, therefore holds only below about 0.15 X, and each step costs about -30 dB of the echo
        in window 4. A noisier profile can miss the figure.
      - medium
-     - Open. The filtered noise of each profile would be given and ``holdover_master`` run on the noisiest.
-       Then either one step toward the far end is accepted, with the figure and the text changed, or the
-       threshold must hold for a dwell before a step, and the dwell's lag is added to the DR-22 bound.
-     - Not written yet: ``holdover_master`` on the noisiest profile.
+     - A step at the first level beyond the dead band waits until that level has held on one side for
+       4,096 cycles (``TR_BAND_DWELL``), and a level beyond that steps at once. The bound becomes
+       (``DEAD_BAND`` + 1/2) / 0.75 + r 4096 + min(r 4096, 1 / 0.75) codes (4.06 for ``drift-wander``). The
+       timing recovery document gives each profile's filtered noise (0.029 to 0.097 X in the model,
+       noisiest ``len07_con4``). In a stand-alone model at 0.3 X the code moved in 1 and 3 of 100 seeds
+       (Kd 0.75 and 0.85), and in none of 100 at 0.2 X.
+     - ``test-tr`` (lock point 0.7 code off with three times the noise, 0.17 X filtered: no code change in
+       1e5 symbols). ``holdover_master`` runs on ``len07_con4``.
    * - DR-28
      - ``FREQ_LIMIT`` clips the absolute frequency, but the trapped state it guards against (the code turning
        against the far end at about 0.03 code per symbol) is an offset relative to the far end. For a slave at
@@ -314,9 +322,14 @@ test or run that covers the case, and says so plainly where that test is not wri
        ``loss_burst`` burst (known issues). A warm retrain keeps the timing integrator, so a clipped value
        also carries into the next acquisition. ``loss_burst`` runs only at 0 ppm.
      - medium
-     - Open. On a warm start the clip window would be centred on the frequency held at the start of
-       acquisition, and ``clear_int`` would pulse on ACQ_TIMEOUT so that the next pull-in starts from 0.
-     - Not written yet: ``loss_burst`` at +200 and -200 ppm in ``test-top-disturb``.
+     - The clip window is centred on a register that takes the frequency in every cycle in which the
+       frequency cannot integrate (HOLD, freeze, force, search, TRACK_FD) and is cleared by ``clear_int``,
+       ``cold_start`` and reset. Acquisition after a warm retrain therefore clips at +/-``FREQ_LIMIT``
+       around the frequency held before it. The sequencer pulses ``clear_int`` when the slave's
+       acquisition ends in ACQ_TIMEOUT.
+     - ``test-tr`` (window around a frequency held at +200 ppm, then around 0 after ``clear_int``).
+       ``dfy_timing_recovery_chk`` (``a_centre_follow``, ``a_freq_no_wrap``). ``loss_burst`` at +200 and
+       -200 ppm in ``test-top-disturb`` is not written yet.
    * - DR-29
      - The leak amount was read again in every cycle and cleared after a force or a slip shift, while freeze
        and HOLD were said to keep it. With ``INTERVAL`` 256 and ℓ = 8, a freeze that starts at a zero count

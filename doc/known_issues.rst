@@ -157,13 +157,23 @@ Features and tests not run
   were run and passed (all but ``slave-len15_con3`` and ``slave-len15_con4``, RTL within -0.02 to +0.05 dB
   of the model, symbol error rate below 1e-5). The 16 ``restart_steady`` runs at 1e6 symbols have not been
   run.
-- The review of the late loop rules left four medium findings open (design review, DR-25 to DR-28). While a
-  master holds its code in the dead band, its frequency register keeps integrating and can reach the
-  frequency limit after a few seconds of link (DR-25). The window-3 crossing can hold a lock point up to
-  11.3 codes beyond the wrap and then step in window 4 (DR-26). A dead band of 1 does not keep the code still
-  at the noisy end of the specified detector noise (DR-27). ``FREQ_LIMIT`` clips the absolute frequency
-  while the trap it guards against is relative to the far end (DR-28). Their figures come from a
-  stand-alone model of the specified equations. None has a fix or a test yet.
+- The fixes of DR-25 to DR-28 (full-duplex tracking with a held frequency, a reference and a dwell, the clip
+  window around the held frequency, the hysteresis of 4) change the timing loop's architecture and have not
+  been reviewed again. They were run in ``test-tr`` and in a stand-alone model of the specified equations.
+  Of the top-level tests only ``drift-wander`` was run on them. It gave 3.47 codes against the new bound of
+  4.06 (ERLE 42.35 dB, 14 code moves), but its bound is still the earlier 3.03, so it fails until the test
+  takes the new one. The top-level cases the findings ask for are not written yet.
+- The slave gets the full-duplex rules only in mode TRACK_FD, and the sequencer still runs the slave's
+  timing loop in TRACK in QUALIFY and LINK_UP. Until it runs TRACK_FD there, the slave's code keeps
+  dithering in full duplex (``leak-slave-len15_con3``).
+- In full-duplex tracking the slave holds its gear-3 frequency, so it does not follow a far-end crystal
+  that drifts after gear 3. Each ppm of drift adds 0.52 code of filter lag and up to 0.52 code of dwell to
+  the phase error, and in a stand-alone model 10 ppm left up to 10 codes. A retrain takes a new estimate.
+- With the dwell of 4,096 the stand-alone model still moved a still code in 1 and 3 of 100 runs of 1e5
+  symbols at 0.3 X of filtered detector noise (Kd 0.75 and 0.85). The NumPy model gives at most 0.097 X on
+  the profiles, where no run moved. After the window-3 crossing, a master at Kd 0.75 whose lock point lies
+  just under 6 codes beyond the wrap enters window 4 with a mean error just inside the band, and the noise
+  can still step its code once.
 - The echo taps, the DFE and the tail gain scale their steps in scalers of their own (in
   ``dfy_echo_canceller``, ``dfy_dfe_adapt`` and ``dfy_ec_tail``), which still round halves up, while the
   shared loop step scaler rounds a tie away from zero. Above the pre-scale (echo shifts 11 and 13, the DFE
@@ -187,7 +197,8 @@ Features and tests not run
   cannot fail there. Only the comparison of g with the model sees a faulty leak of g (design review, DR-32).
 - A slave at -200 ppm with a 20,000-symbol burst in window 1, run by hand outside the suite, linked with
   ``FREQ`` at +228.6 ppm against about +200 expected, 93,794 symbols after the burst (80,879 at +200 ppm).
-  The link met its figures. This is the state that DR-28 describes and is not in the sweep.
+  The link met its figures. This is the state that DR-28 describes and is not in the sweep. It has not been
+  run again since the clip window follows the held frequency.
 - With the slow tracking step, g still moves in tracking (in ``drift-wander`` it ended at -0.111 against a
   best of about -0.149, while the run still met 42.9 dB). Some slow part of the slicer error correlates with the tail state u;
   its source was not found.

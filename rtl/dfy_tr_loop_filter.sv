@@ -54,6 +54,7 @@ module dfy_tr_loop_filter
   logic                              inc_sat;
   logic                              step_en;
   logic signed [         PROP_W-1:0] prop_q;
+  logic        [        SHIFT_W-1:0] kp_q;
   logic signed [         FREQ_W-1:0] inc_q;
   logic                              step_sat_q;
 
@@ -196,14 +197,20 @@ module dfy_tr_loop_filter
     end
   end
 
-  // Full-duplex deviation: leaky filter of the steps, one code out per reference step
+  // Full-duplex deviation: leaky filter of the steps, one code out per reference step. The leak
+  // takes the registered shift, the one prop_q was scaled with, to keep kp_shift off this path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) kp_q <= '0;
+    else kp_q <= kp_shift;
+  end
+
   always_comb begin
     if (step_up) reference_step = PHASE_ACC_W'(1) <<< STEP_FRAC_W;
     else if (step_down) reference_step = -(PHASE_ACC_W'(1) <<< STEP_FRAC_W);
     else reference_step = '0;
   end
 
-  assign dev_sum = DEV_SUM_W'(dev) + DEV_SUM_W'(prop_q) - DEV_SUM_W'(dev >>> kp_shift) -
+  assign dev_sum = DEV_SUM_W'(dev) + DEV_SUM_W'(prop_q) - DEV_SUM_W'(dev >>> kp_q) -
       DEV_SUM_W'(reference_step);
   assign dev_sat = full_duplex && !duplex_first && !cold_start &&
       ((dev_sum > DEV_MAX) || (dev_sum < DEV_MIN));

@@ -257,7 +257,9 @@ is not forced. In a TRACK_FD cycle::
     freq  <- freq
 
 prop is the proportional step of the detector error, zero in a cycle without an update (with ``freeze``,
-for example), and sat31 clips to [-2^30, 2^30 - 1] (+/-64 codes) with a saturation event. The target of the
+for example), and sat31 clips to [-2^30, 2^30 - 1] (+/-64 codes) with a saturation event. The kp of the
+leak is the ``kp_shift`` of the cycle before, the shift that prop was scaled with, so that the port does not
+start a path through the shifter and the adder. The target of the
 slew limiter is the phase code as in every other mode, so the code follows the rounded reference one step
 per clock. Because the leak and the proportional step use the same shift, dev settles at the mean detector
 error in X LSB. For a lock point that lies x codes from the code it settles at Kd x.
@@ -278,8 +280,8 @@ A step is due in the direction of level in two cases:
 - when \|level\| > ``dead_band`` has held on the same side in ``TR_BAND_DWELL`` (4,096) consecutive TRACK_FD
   cycles, counting the cycle of the step.
 
-The dwell count restarts after a step, when level returns into the band or changes side, and in the first
-TRACK_FD cycle. With the default ``dead_band`` of 1, the code moves once the filtered error has stayed at
+The dwell count restarts after a step and when level returns into the band or changes side, and the first
+TRACK_FD cycle is never counted. With the default ``dead_band`` of 1, the code moves once the filtered error has stayed at
 1.5 X or beyond for 4,096 cycles, or at once at 2.5 X. Each step takes exactly one code out of dev, so after
 a step up from 1.5 X dev is at 0.5 X, and a step back needs a swing of 2 X (about 2.7 codes at Kd 0.75).
 
@@ -564,10 +566,13 @@ never steps against the sign of a frequency of 2^16 LSB or more in TRACK_FD.
 Size
 ----
 
-Yosys and ABC map the unit to about 3,800 SG13G2 cells (slow corner), 487 of them flip-flops. The
-detector pipeline and history take about 200 flip-flops and the search energies 64. The longest path runs
-from ``kp_shift`` through the leak shift and the phase adder and meets 14.88 ns with 2 ns of slack when the
-inputs are assumed to arrive 4 ns after the clock.
+Yosys and ABC map the unit to about 5,400 SG13G2 cells (slow corner), 562 of them flip-flops. The
+detector pipeline and history take about 200 flip-flops and the search energies 64. Full-duplex tracking
+adds 74 flip-flops (dev, the clip centre, the dwell count and the registered shift) and about 1,500 cells,
+most of them in the adders and clips of dev and of the clip window. The longest path runs from ``kp_shift``
+through the leak shift of the held code and the phase adder. It meets 14.88 ns with 1.9 ns of slack when
+the inputs arrive 4 ns after the clock, in a synthesis of the unit's layout wrapper with Yosys, ABC and
+OpenSTA at the slow corner without the flow's repair step (the earlier unit gave 1.7 ns the same way).
 
 Verification
 ------------
@@ -613,31 +618,33 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
      - pass
    * - Master on the wrap, hysteresis 0 and 4
      - slips without hysteresis, none with it
-     - not run yet
-   * - Master on the wrap in TRACK_FD, hysteresis 4; lock point 3 codes beyond the wrap held at 127 in
-       TRACK, then HOLD
+     - 158 and 0 slips in 40,000 symbols
+   * - Master on the wrap in TRACK_FD, hysteresis 4; lock point 3 codes from 127 held at 127 in TRACK,
+       then HOLD
      - at most one slip in TRACK_FD; in HOLD one forward slip to a code from 1 to 4
-     - 0 slips in 40,000 symbols; code 4 after one slip
+     - 0 slips in 40,000 symbols; code 3 after one slip
    * - Master with 2 ppm drift, TRACK and TRACK_FD, ``dead_band`` 2
      - TRACK_FD follows the drift in single steps, phase error below 6 codes
-     - not run yet
+     - 398 and 9 code changes (drift 10.2 codes), peak 3.96 codes
    * - Master in TRACK_FD, round trip still 0.3 code off the code for 300,000 symbols
      - frequency unchanged, no code change, no saturation event
-     - not run yet
-   * - Master in TRACK_FD, round trip one code away, 1e5 symbols, with the noise raised so that the filtered
-       error is about 0.1 X
+     - pass; filtered error 0.365 X (model 0.37), sigma 0.073 X
+   * - Master in TRACK_FD, round trip 0.7 code off (0.84 X, what one code gives on the steepest profile),
+       1e5 symbols with three times the noise
      - no code change
-     - not run yet
+     - 0 changes, filtered error 0.877 X, sigma 0.171 X
    * - Slave in TRACK_FD at 0, +200 and -200 ppm after acquisition, 1e5 symbols each
-     - 0 ppm: no code change; +/-200 ppm: 2,560 +/- 8 steps, all in the direction of ``freq``; phase error
-       within the slave's bound
-     - not run yet
-   * - Warm acquisition after a frequency held at +200 ppm, with both shifts at 0
-     - integrator stops at the centre +/- the limit with saturation events; ``clear_int`` re-centres on 0
-     - not run yet
+     - 0 ppm: at most 2 (12.8 \|d\| + 1) code changes for a frequency d ppm off; +/-200 ppm: 2,560 +/- 8
+       steps, all in the direction of ``freq``; worst 5,000-symbol phase error within the slave's bound
+     - 0 changes (d = -0.023); 2,559 steps down and 2,559 up, none the other way; 0.03, 0.12 and 1.29
+       codes
+   * - Window after a frequency held at +200 ppm, integrator alone (``kp_shift`` 31, ``ki_shift`` 12)
+     - frequency reaches the centre +/- the limit and never leaves it, with saturation events; after
+       ``clear_int`` the same around 0
+     - -954,223 to 94,353 LSB around -429,935; -524,288 to 176,128 LSB around 0
    * - Saturation
      - none after gear 0, events with both shifts at 0, the integrator alone stops exactly at the default
        limit and at the full range for ``freq_limit`` 0
-     - 519 events in gear 0 (pull-in at +200 ppm), none later; peaks 524,288 and 8,388,608 LSB
+     - 685 events in gear 0 (the pull-ins at +/-200 ppm), none later; peaks 524,288 and 8,388,608 LSB
 
-The run covers 1.86 million cycles and 1,065 wraps with the slew assertion on, in about 5 s.
+The run covers 2.96 million cycles and 1,263 wraps with the checker bound, in about 7 s of simulation.

@@ -343,6 +343,34 @@ module dfy_timing_recovery_chk
   else
     $error("reference step %0d%0d at level %0d after %0d cycles", step_up, step_down, level, run);
 
+  // Deviation: leak with the shift of the cycle before, one code out per reference step
+  localparam longint DevMax = (64'sd1 <<< (PROP_W - 1)) - 1;
+  localparam longint DevMin = -DevMax - 1;
+  localparam longint OneCode = 64'sd1 <<< STEP_FRAC_W;
+
+  a_dev_update :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run, 2
+  ) && $past(
+      unit_run && full_duplex && !duplex_first && !cold_start
+  ) |-> longint'(dev) == clamp(
+      longint'($past(
+          dev
+      )) + longint'($past(
+          prop
+      )) - (longint'($past(
+          dev
+      )) >>> $past(
+          kp_shift, 2
+      )) - ($past(
+          step_up
+      ) ? OneCode : 0) + ($past(
+          step_down
+      ) ? OneCode : 0),
+      DevMin,
+      DevMax
+  ));
+
   a_duplex_align :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
       unit_run && duplex_first && !cold_start
