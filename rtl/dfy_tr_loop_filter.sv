@@ -28,7 +28,8 @@ module dfy_tr_loop_filter
     input  logic        [           PI_W-1:0] code_next,
     output logic        [           PI_W-1:0] phase_code,
     output logic signed [         FREQ_W-1:0] freq,
-    output logic                              sat_event
+    output logic                              sat_event,
+    output logic                              dev_sat_event
 );
 
   localparam int unsigned STEP_FRAC_W = PHASE_FRAC_W + FREQ_FRAC_W;
@@ -246,7 +247,12 @@ module dfy_tr_loop_filter
 
   always_ff @(posedge clk) begin
     if (!rst_n) sat_event <= 1'b0;
-    else sat_event <= step_sat_q || (freq_sat && !freq_clear && !freq_hold) || dev_sat;
+    else sat_event <= step_sat_q || (freq_sat && !freq_clear && !freq_hold);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dev_sat_event <= 1'b0;
+    else dev_sat_event <= dev_sat;
   end
 
 endmodule

@@ -641,10 +641,12 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
    * - Window after a frequency held at +200 ppm, integrator alone (``kp_shift`` 31, ``ki_shift`` 12)
      - frequency reaches the centre +/- the limit and never leaves it, with saturation events; after
        ``clear_int`` the same around 0
-     - -954,223 to 94,353 LSB around -429,935; -524,288 to 176,128 LSB around 0
+     - -956,546 to 92,030 LSB around -432,258; -524,288 to 372,736 LSB around 0
    * - Saturation
-     - none after gear 0, events with both shifts at 0, the integrator alone stops exactly at the default
-       limit and at the full range for ``freq_limit`` 0
-     - 685 events in gear 0 (the pull-ins at +/-200 ppm), none later; peaks 524,288 and 8,388,608 LSB
+     - none after gear 0, events with both shifts at 0, dev clips with an event in TRACK_FD at
+       ``kp_shift`` 1 under 300 X of noise, the integrator alone stops exactly at the default limit and at
+       the full range for ``freq_limit`` 0
+     - 685 events in gear 0 (the pull-ins at +/-200 ppm), none later; 68 clips of dev; peaks 524,288 and
+       8,388,608 LSB
 
-The run covers 2.96 million cycles and 1,263 wraps with the checker bound, in about 7 s of simulation.
+The run covers 2.97 million cycles and 1,214 wraps with the checker bound, in about 11 s of simulation.

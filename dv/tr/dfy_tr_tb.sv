@@ -975,6 +975,7 @@ module dfy_tr_tb;
     logic [TR_FREQ_LIMIT_W-1:0] limits[2];
     longint freq_peak;
     longint expected;
+    longint dev_clips;
     limits = '{TR_FREQ_LIMIT_DEF, '0};
     $display("-- saturation");
     $display("  %0d saturation events in gear 0, %0d in the later gears",
@@ -992,6 +993,26 @@ module dfy_tr_tb;
     set_gear(0);
     $display("  %0d saturation events with both shifts at 0", sat_events);
     if (sat_events == 0) fail("no sat_event with both shifts at 0");
+
+    // The full-duplex deviation clips at +/-64 codes, with an event, under heavy noise
+    acquire(1000);
+    dev_clips = 0;
+    noise_rms = 300.0;
+    timing_bus.mode <= MODE_TRACK_FD;
+    timing_bus.kp_shift <= SHIFT_W'(1);
+    timing_bus.ki_shift <= SHIFT_W'(31);
+    repeat (200) begin
+      @(posedge clk);
+      if (dut.u_loop_filter.dev_sat_event) begin
+        dev_clips++;
+        if (!timing_bus.sat_event) fail("deviation clipped without sat_event");
+      end
+    end
+    noise_rms = NoiseRms;
+    timing_bus.mode <= MODE_TRACK;
+    set_gear(0);
+    $display("  %0d deviation clips in TRACK_FD at kp_shift 1", dev_clips);
+    if (dev_clips == 0) fail("the deviation never clipped");
 
     // Integrator alone: without a proportional path the loop winds the frequency up to its limit,
     // the programmed one or the full range, and at these shifts neither step can saturate, so
