@@ -258,11 +258,11 @@ is not forced. In a TRACK_FD cycle::
 
 prop is the proportional step of the detector error, zero in a cycle without an update (with ``freeze``,
 for example), and sat31 clips to [-2^30, 2^30 - 1] (+/-64 codes) with a saturation event. The kp of the
-leak is the ``kp_shift`` of the cycle before, the shift that prop was scaled with, so that the port does not
-start a path through the shifter and the adder. The target of the
-slew limiter is the phase code as in every other mode, so the code follows the rounded reference one step
-per clock. Because the leak and the proportional step use the same shift, dev settles at the mean detector
-error in X LSB. For a lock point that lies x codes from the code it settles at Kd x.
+leak is the ``kp_shift`` of the cycle before, the shift that prop was scaled with, so that the port does
+not start a path through the shifter and the adder. The target of the slew limiter is the phase code as in
+every other mode, so the code follows the rounded reference one step per clock. Because the leak and the
+proportional step use the same shift, dev settles at the mean detector error in X LSB. For a lock point
+that lies x codes from the code it settles at Kd x.
 
 The first TRACK_FD cycle after a cycle of any other kind aligns the registers instead. It sets
 phase <- ``pi_code`` * 2^24 and dev <- dev of the old phase, (phase - ``pi_code`` * 2^24) as a signed
@@ -281,17 +281,18 @@ A step is due in the direction of level in two cases:
   cycles, counting the cycle of the step.
 
 The dwell count restarts after a step and when level returns into the band or changes side, and the first
-TRACK_FD cycle is never counted. With the default ``dead_band`` of 1, the code moves once the filtered error has stayed at
-1.5 X or beyond for 4,096 cycles, or at once at 2.5 X. Each step takes exactly one code out of dev, so after
-a step up from 1.5 X dev is at 0.5 X, and a step back needs a swing of 2 X (about 2.7 codes at Kd 0.75).
+TRACK_FD cycle is never counted. With the default ``dead_band`` of 1, the code moves once the filtered error
+has stayed at 1.5 X or beyond for 4,096 cycles, or at once at 2.5 X. Each step takes exactly one code out of
+dev, so after a step up from 1.5 X dev is at 0.5 X, and a step back needs a swing of 2 X (about 2.7 codes at
+Kd 0.75).
 
 The dwell is there for the noise. A far end one code away (the partner's holdover limit) gives 0.75 to 0.85 X,
-only 0.65 to 0.75 X inside the threshold. The filtered detector noise below is at most 0.1 X in the model,
-but we design for 0.3 X, three times the noisiest profile, to cover the echo residue and the equalizer
-adaptation of full duplex that the model run leaves out. At 0.3 X and without the dwell, a stand-alone model
-of these equations (white noise, loop delay of 19 cycles) moved the code within 1e5 symbols in 13 of 20 seeds
-at Kd 0.75 and in 17 of 20 at Kd 0.85. With the dwell of 4,096 it moved in 1 and 3 of 100 seeds at
-0.3 X, and in none of 100 at 0.2 X. A dwell of 2,048 left 5 and 10 of 100 at 0.3 X.
+only 0.65 to 0.75 X inside the threshold. The filtered detector noise below is at most 0.1 X in the model, but
+we design for 0.3 X, three times the noisiest profile, to cover the echo residue and the equalizer adaptation
+of full duplex that the model run leaves out. At 0.3 X and without the dwell, a stand-alone model of these
+equations (white noise, loop delay of 20 cycles) moved the code within 1e5 symbols in 13 of 20 seeds at Kd
+0.75 and in 17 of 20 at Kd 0.85. With the dwell of 4,096 it moved in 1 and 3 of 100 seeds at 0.3 X, and in
+none of 100 at 0.2 X. A dwell of 2,048 left 5 and 10 of 100 at 0.3 X.
 
 Phase error bound
 ~~~~~~~~~~~~~~~~~
@@ -400,11 +401,13 @@ The slave enters TRACK_FD with ``freq`` at its gear-3 estimate, and the referenc
 the far end's rate, one step every 1 / (1.28e-4 \|ppm\|) symbols (39 at 200 ppm). The dead band corrects
 only what the estimate misses. A slave at +/-200 ppm makes 2,560 steps per 1e5 symbols.
 
-The frequency holds because the code cannot show a mean error that is smaller than the band. An
-integrator behind the dead band keeps integrating that residual error, and in a stand-alone model the loop
-then limit-cycles between the band edges. Advancing the phase by ``freq`` with the leak toward the integer
-code does not work either, because the leak then cancels ``freq`` and dev settles 2^kp ``freq`` away (105
-codes at 200 ppm). That is why the leak pulls toward the reference, which carries the frequency.
+The frequency holds because the code cannot show a mean error that is smaller than the band. An integrator
+behind the dead band keeps integrating that residual error, and the loop then limit-cycles between the band
+edges. With the integrator left on at ``ki_shift`` 24, the stand-alone model of a slave at 0 ppm with its lock
+point 0.3 code off swung the frequency by up to 3.6 ppm and moved the code 393 times in 2e6 symbols (0.1 X of
+noise), where the held frequency moved it not at all. Advancing the phase by ``freq`` with the leak toward the
+integer code does not work either, because the leak then cancels ``freq`` and dev settles 2^kp ``freq`` away
+(105 codes at 200 ppm). That is why the leak pulls toward the reference, which carries the frequency.
 
 The price is that the slave does not follow a change of the far end's crystal after gear 3. Each ppm of
 change adds 0.52 code of filter lag and up to 0.52 code of dwell to the bound (5.10 codes after 2 ppm).
