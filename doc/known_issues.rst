@@ -159,13 +159,20 @@ Features and tests not run
   run.
 - The fixes of DR-25 to DR-28 (full-duplex tracking with a held frequency, a reference and a dwell, the clip
   window around the held frequency, the hysteresis of 4) change the timing loop's architecture and have not
-  been reviewed again. They were run in ``test-tr`` and in a stand-alone model of the specified equations.
-  Of the top-level tests only ``drift-wander`` was run on them. It gave 3.47 codes against the new bound of
-  4.06 (ERLE 42.35 dB, 14 code moves), but its bound is still the earlier 3.03, so it fails until the test
-  takes the new one. The top-level cases the findings ask for are not written yet.
+  been reviewed again. They were run in ``test-tr``, in a stand-alone model of the specified equations and
+  in these top-level tests: ``test-top-holdover`` (no code move per 1e5 symbols, ERLE 41.96 and 41.78 dB),
+  ``test-top-disturb``, ``test-top-cold`` and ``test-top-role`` (all passed), and ``test-top-drift``.
+  There ``drift-crossing`` gave 39.87 dB after the forward slip and 40.90 dB after the backward one, and
+  ``drift-wander`` gave 3.47 codes against the new bound of 4.06 (ERLE 42.35 dB, 14 code moves). The test
+  still applies the earlier bound of 3.03, so it fails until it takes the new one. ``test-top-regs`` still
+  expects the earlier ``TR_CFG`` reset value (0x02004108 against 0x02004104) and fails the same way. The
+  top-level cases the findings ask for are not written yet.
 - The slave gets the full-duplex rules only in mode TRACK_FD, and the sequencer still runs the slave's
-  timing loop in TRACK in QUALIFY and LINK_UP. Until it runs TRACK_FD there, the slave's code keeps
-  dithering in full duplex (``leak-slave-len15_con3``).
+  timing loop in TRACK in QUALIFY and LINK_UP, so its code keeps dithering in full duplex. On a copy of this
+  tree with the sequencer driving TRACK_FD in both roles, ``leak-slave-len15_con3`` moved the code 0 times
+  in its record (11,740 before) but still gave 27.45 dB of ERLE, the same as the model's estimate alone, so
+  the dither is not what limits that case. On the same copy ``leak-slave-len01_con2`` gave 36.09 dB with 3
+  code moves, ``leak-master-len15_con3`` passed at 47.78 dB, and ``test-top-ppm`` passed.
 - In full-duplex tracking the slave holds its gear-3 frequency, so it does not follow a far-end crystal
   that drifts after gear 3. Each ppm of drift adds 0.52 code of filter lag and up to 0.52 code of dwell to
   the phase error, and in a stand-alone model 10 ppm left up to 10 codes. A retrain takes a new estimate.

@@ -636,11 +636,13 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
        1e5 symbols with three times the noise
      - no code change
      - 0 changes, filtered error 0.877 X, sigma 0.171 X
-   * - Slave in TRACK_FD at 0, +200 and -200 ppm after acquisition, 1e5 symbols each
+   * - Slave in TRACK_FD at 0, +200 and -200 ppm after acquisition, 1e5 symbols each, then at +/-200 ppm
+       a far end that jumps 3 codes against the frequency, 20,000 symbols
      - 0 ppm: at most 2 (12.8 \|d\| + 1) code changes for a frequency d ppm off; +/-200 ppm: 2,560 +/- 8
-       steps, all in the direction of ``freq``; worst 5,000-symbol phase error within the slave's bound
-     - 0 changes (d = -0.023); 2,559 steps down and 2,559 up, none the other way; 0.03, 0.12 and 1.29
-       codes
+       steps, all in the direction of ``freq``; worst 5,000-symbol phase error within the slave's bound;
+       after the jump no step against ``freq`` and 3 steps fewer (+/- 2)
+     - 0 changes (d = -0.023); 2,559 steps down (d = 0.010) and 2,562 up (d = 0.192), none the other
+       way; 0.03, 0.12 and 1.47 codes; after the jump 510 and 509 steps against 509
    * - Window after a frequency held at +200 ppm, integrator alone (``kp_shift`` 31, ``ki_shift`` 12)
      - frequency reaches the centre +/- the limit and never leaves it, with saturation events; after
        ``clear_int`` the same around 0
@@ -652,4 +654,4 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
      - 685 events in gear 0 (the pull-ins at +/-200 ppm), none later; 68 clips of dev; peaks 524,288 and
        8,388,608 LSB
 
-The run covers 2.97 million cycles and 1,214 wraps with the checker bound, in about 11 s of simulation.
+The run covers 3.01 million cycles and 1,216 wraps with the checker bound, in about 10 s of CPU time.

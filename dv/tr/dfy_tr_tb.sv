@@ -920,6 +920,21 @@ module dfy_tr_tb;
         fail($sformatf("slave at %0.0f ppm: %0d steps", ppm, ups + downs));
       if (timing_bus.freq < 0 ? ups != 0 : downs != 0)
         fail($sformatf("slave at %0.0f ppm: a step against the frequency", ppm));
+
+      // A far end that jumps 3 codes against the frequency drops reference steps instead
+      far_phase += ((ppm > 0.0) ? 3.0 : -3.0) / Steps;
+      ups   = code_ups;
+      downs = code_downs;
+      wait_cycles(20000);
+      ups = code_ups - ups;
+      downs = code_downs - downs;
+      expected = 20000.0 * CodesPerPpm * ((ppm < 0.0) ? -ppm : ppm) - 3.0;
+      $display("  far end 3 codes back: %0d steps up and %0d down in 20000 cycles (%0.0f expected)",
+               ups, downs, expected);
+      if (timing_bus.freq < 0 ? ups != 0 : downs != 0)
+        fail($sformatf("slave at %0.0f ppm: a step against the frequency after a jump", ppm));
+      if (real'(ups + downs) > expected + 2.0 || real'(ups + downs) < expected - 2.0)
+        fail($sformatf("slave at %0.0f ppm: %0d steps after a jump", ppm, ups + downs));
     end
     timing_bus.mode <= MODE_TRACK;
   endtask

@@ -418,6 +418,10 @@ module dfy_timing_recovery_chk
   c_band_step_dwell :
   cover property (@(posedge clk) disable iff (!unit_run) (step_up || step_down) && (level == band + 1 || level == -band - 1));
   c_one_way_hold :
-  cover property (@(posedge clk) disable iff (!unit_run) full_duplex && !role_master && step_down && (longint'(freq) >= longint'(TR_ONE_WAY_FREQ)));
+  cover property (@(posedge clk) disable iff (!unit_run) full_duplex && !role_master && (((longint'(
+      freq
+  ) >= longint'(TR_ONE_WAY_FREQ)) && step_down) || ((longint'(
+      freq
+  ) <= -longint'(TR_ONE_WAY_FREQ)) && step_up)));
 
 endmodule
