@@ -636,6 +636,10 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
        1e5 symbols with three times the noise
      - no code change
      - 0 changes, filtered error 0.877 X, sigma 0.171 X
+   * - Soft reset and block reset in the master's TRACK_FD, then 20,000 and 60,000 symbols
+     - soft reset holds the code and clears ``freq``, the centre and dev, no code change after it; block
+       reset loads 0 and the code walks back to within (``dead_band`` + 1/2) / Kd + 1 codes
+     - 0 changes; code 99, 0.30 codes off after the walk
    * - Slave in TRACK_FD at 0, +200 and -200 ppm after acquisition, 1e5 symbols each, then at +/-200 ppm
        a far end that jumps 3 codes against the frequency, 20,000 symbols
      - 0 ppm: at most 2 (12.8 \|d\| + 1) code changes for a frequency d ppm off; +/-200 ppm: 2,560 +/- 8
@@ -654,4 +658,4 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
      - 685 events in gear 0 (the pull-ins at +/-200 ppm), none later; 68 clips of dev; peaks 524,288 and
        8,388,608 LSB
 
-The run covers 3.01 million cycles and 1,216 wraps with the checker bound, in about 10 s of CPU time.
+The run covers 3.09 million cycles and 1,211 wraps with the checker bound, in about 13 s of CPU time.

@@ -809,6 +809,7 @@ module dfy_tr_tb;
     real dev_square;
     real dev_std;
     longint dev_count;
+    logic [PI_W-1:0] code;
     $display("-- master in TRACK_FD, round trip 0.3 code off the code");
     set_far_end(0.0, 0.3);
     timing_bus.role_master <= 1'b1;
@@ -865,6 +866,37 @@ module dfy_tr_tb;
     noise_rms = NoiseRms;
     if (code_changes != changes) fail("code moved for a still round trip 0.7 code off");
     if (timing_bus.freq != held) fail("frequency moved in the master's TRACK_FD");
+
+    // Soft reset in TRACK_FD holds the code and clears the frequency, its centre and dev
+    dsp_rst_n <= 1'b0;
+    wait_cycles(2);
+    code = timing_bus.pi_code;
+    wait_cycles(20);
+    if (timing_bus.pi_code != code) fail("soft reset moved pi_code in TRACK_FD");
+    dsp_rst_n <= 1'b1;
+    @(posedge clk);
+    if (timing_bus.freq != '0 || dut.u_loop_filter.centre != '0 || dut.u_loop_filter.dev != '0)
+      fail("soft reset left the frequency, its centre or dev");
+    changes = code_changes;
+    wait_cycles(20000);
+    $display("  soft reset: %0d code changes in the 20000 cycles after it", code_changes - changes);
+    if (code_changes != changes) fail("code moved after a soft reset in TRACK_FD");
+
+    // Block reset in TRACK_FD loads code 0, and the dead band walks the code back to the far end
+    rst_n <= 1'b0;
+    dsp_rst_n <= 1'b0;
+    wait_cycles(2);
+    rst_n <= 1'b1;
+    dsp_rst_n <= 1'b1;
+    @(posedge clk);
+    if (timing_bus.pi_code != '0) fail("rst_n did not load the reset code in TRACK_FD");
+    wait_cycles(60000);
+    stats_start();
+    wait_cycles(Block);
+    stats_on = 1'b0;
+    $display("  block reset: code %0d after 60000 cycles, phase error %0.2f codes",
+             timing_bus.pi_code, block_worst);
+    if (block_worst > 1.5 / model_slope() + 1.0) fail("TRACK_FD did not walk back after rst_n");
   endtask
 
   // Slope of the model S-curve at the lock point, X per code
