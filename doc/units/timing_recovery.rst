@@ -569,13 +569,13 @@ never steps against the sign of a frequency of 2^16 LSB or more in TRACK_FD.
 Size
 ----
 
-Yosys and ABC map the unit to about 5,400 SG13G2 cells (slow corner), 562 of them flip-flops. The
-detector pipeline and history take about 200 flip-flops and the search energies 64. Full-duplex tracking
-adds 74 flip-flops (dev, the clip centre, the dwell count and the registered shift) and about 1,500 cells,
-most of them in the adders and clips of dev and of the clip window. The longest path runs from ``kp_shift``
-through the leak shift of the held code and the phase adder. It meets 14.88 ns with 1.9 ns of slack when
-the inputs arrive 4 ns after the clock, in a synthesis of the unit's layout wrapper with Yosys, ABC and
-OpenSTA at the slow corner without the flow's repair step (the earlier unit gave 1.7 ns the same way).
+Yosys and ABC map the unit to about 5,300 SG13G2 cells (slow corner), 563 of them flip-flops. The detector
+pipeline and history take about 200 flip-flops and the search energies 64. Full-duplex tracking adds 75
+flip-flops (dev, the clip centre, the dwell count, the registered shift and the clip event of dev) and about
+1,450 cells, most of them in the adders and clips of dev and of the clip window. The longest path runs from
+``kp_shift`` through the leak shift of the held code and the phase adder. It meets 14.88 ns with 1.9 ns of
+slack when the inputs arrive 4 ns after the clock, in a synthesis of the unit's layout wrapper with Yosys, ABC
+and OpenSTA at the slow corner without the flow's repair step (the earlier unit gave 1.7 ns the same way).
 
 Verification
 ------------
