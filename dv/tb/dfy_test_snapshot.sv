@@ -32,8 +32,11 @@ always @(posedge clk) begin
   snap_cycle++;
 end
 
+// Step of the echo taps, rounded to nearest with ties away from zero
 function automatic longint snap_step(input int error);
-  return (longint'(error) * 1024 + (longint'(1) << (SnapEchoShift - 1))) >>> SnapEchoShift;
+  longint magnitude = (error < 0) ? -longint'(error) * 1024 : longint'(error) * 1024;
+  magnitude = (magnitude + (longint'(1) << (SnapEchoShift - 1))) >>> SnapEchoShift;
+  return (error < 0) ? -magnitude : magnitude;
 endfunction
 
 // Echo update of tap k in cycle c (applied at the edge that ends it), from the ports alone.
