@@ -153,8 +153,8 @@ In the master it moves the far-end symbol grid by one symbol against ``clk`` (a 
 The placeholder goes through a four-entry elastic buffer at the output. A later forward slip drains one entry
 instead of making a bubble at ``rx_valid``. Four net backward slips fill the buffer, which counts as a link
 loss and starts a retrain. Slips are counted in both directions. The master's echo canceller shifts its taps
-by one at every slip and corrects the estimates already in flight, so the echo estimate stays exact. A wrap hysteresis (``TR_CFG.HYSTERESIS``, 8 codes by
-default) keeps phase dither around the wrap from causing repeated slips.
+by one at every slip and corrects the estimates already in flight, so the echo estimate stays exact. A wrap hysteresis (``TR_CFG.HYSTERESIS``, 3 codes by
+default) keeps phase dither around the wrap from causing repeated slips in the master's half-duplex tracking.
 
 Receive stream
 --------------
@@ -222,7 +222,8 @@ of window 1 with the far-end crystal anywhere within +/-200 ppm. The sequencer d
 its exit condition.
 
 A retrain keeps the echo taps, the echo tail gain and the timing integrator and restarts the FFE, DFE, AGC, baseline wander and
-offset loops from their defaults. When ``role_master`` differs from the role of the previous training, the
+offset loops from their defaults. When an acquisition ends in a timeout, the master's timing integrator is
+cleared and the slave's goes back to the frequency it held before that pull-in, 0 after a cold start. When ``role_master`` differs from the role of the previous training, the
 retrain is a cold start for the timing integrator, the phase, the slip state, the echo taps and the tail gain.
 
 Resets
@@ -383,8 +384,8 @@ that has already reached a lowered limit ends at its next comparison. Three writ
   and the tap at the old position keeps its value and adapts as an ordinary tap until a restart clears it.
   The receive latency changes with p at once, so software should change ``MAIN_POS`` only while
   ``CTRL.ENABLE`` = 0, or follow the write with ``CMD.RETRAIN``.
-* A lowered ``TR_CFG.FREQ_LIMIT`` clamps a larger ``FREQ`` at the integrator's next update, which counts as a
-  saturation event of the timing loop.
+* A lowered ``TR_CFG.FREQ_LIMIT`` clamps a ``FREQ`` that lies outside the new window around the held
+  frequency at the integrator's next update, which counts as a saturation event of the timing loop.
 * ``MANUAL_MODE`` and ``CTRL`` reach the loops through the sequencer's output register, so in manual mode the
   new loop modes apply from cycle A + 2. The manual gear applies from cycle A + 1.
 

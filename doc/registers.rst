@@ -152,7 +152,7 @@ Register map
    * - 0x05C
      - ``TR_CFG``
      - RW
-     - 0x02004104
+     - 0x02004103
      - ``HYSTERESIS`` [6:0], ``DEAD_BAND`` [11:8], ``FREQ_LIMIT`` [15:12], ``SEARCH_DWELL`` [31:16]
    * - 0x060
      - ``SEQ_TIMEOUT_ECHO``
@@ -403,7 +403,7 @@ quantities of the unit documents.
      - 1024
      - AGC gain after a loop restart
    * - ``TR_CFG.HYSTERESIS`` [6:0]
-     - 4
+     - 3
      - Master wrap hysteresis in codes, in TRACK only
    * - ``TR_CFG.DEAD_BAND`` [11:8]
      - 1

@@ -404,11 +404,13 @@ package dfy_pkg;
   localparam int unsigned TR_CFG_SEARCH_DWELL_LSB = 16;
   localparam int unsigned TR_SEARCH_DWELL_W = 16;
 
-  // Full-duplex tracking: dead band dwell in cycles, and the frequency (30.5 ppm) above which the
-  // slave's code only steps in the direction of freq
+  // Full-duplex tracking: dead band dwell in cycles, the frequency (30.5 ppm) above which the
+  // slave's code only steps in the direction of freq, and the slave's frequency nudge per step
+  // (0.24 ppm, a time constant of 2^24 / 512 symbols)
   localparam int unsigned TR_BAND_DWELL_W = 12;
   localparam int unsigned TR_BAND_DWELL = 1 << TR_BAND_DWELL_W;
   localparam int unsigned TR_ONE_WAY_FREQ = 1 << 16;
+  localparam int unsigned TR_FREQ_NUDGE = 512;
   localparam int unsigned MSE_SHIFT_W = 4;
 
   // Gear word at REG_GEAR_BASE + GEAR_SCHED_STRIDE * schedule + 4 * gear
@@ -437,7 +439,7 @@ package dfy_pkg;
   localparam logic [ERR_W-2:0] LARGE_ERR_DEF = 13'd192;
   localparam logic [X_W-2:0] AGC_TARGET_DEF = 9'd100;
   localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_INIT_DEF = 14'd1024;
-  localparam logic [PI_W-1:0] TR_HYST_DEF = 7'd4;
+  localparam logic [PI_W-1:0] TR_HYST_DEF = 7'd3;
   localparam logic [3:0] TR_DEAD_BAND_DEF = 4'd1;
   localparam logic [3:0] TR_FREQ_LIMIT_DEF = 4'd4;
   localparam logic [15:0] TR_SEARCH_DWELL_DEF = 16'd512;

@@ -374,17 +374,20 @@ previous training, or no training has run since reset, it is a cold start: ``ec_
 ``timing.cold_start`` pulse in the same cycle as well, clearing the echo taps and the timing integrator,
 phase and slip state.
 
-``timing.clear_int`` is a one-cycle pulse that clears the frequency integrator and leaves the phase alone.
-It is high in two cases:
+``timing.clear_int`` is a one-cycle pulse on the frequency integrator that leaves the phase alone. In the
+master it clears the frequency and its clip centre, and in the slave it reloads the frequency from the clip
+centre, which holds the frequency the loop had before the pull-in (0 after a cold start). It is high in two
+cases:
 
 - in the first cycle of the master's window-3 ECHO_TRAIN, so the master trains its echo on a frequency of 0;
-- in the first WAIT cycle after a slave's acquisition (ACQ_BLIND or ACQ_DD) ends as ACQ_TIMEOUT, the same
-  cycle in which ``fail_event`` reports it, whatever the role sampled for the retrain.
+- in the first WAIT cycle after an acquisition (ACQ_BLIND or ACQ_DD) of either role ends as ACQ_TIMEOUT,
+  the same cycle in which ``fail_event`` reports it, whatever the role sampled for the retrain.
 
-We clear on the slave's timeout because a pull-in that failed may have left the integrator far off, for
-example driven into the ``FREQ_LIMIT`` clip by a burst (design review, DR-28), and a warm retrain would
-otherwise start the next pull-in from there. A master's ACQ_TIMEOUT leaves the integrator as it is. Its
-far end is loop-timed, and its integrator is cleared again at the start of window 3.
+We pulse it on every timeout because a pull-in that failed may have left the integrator far off, for
+example driven into the ``FREQ_LIMIT`` clip by a burst (design review, DR-28), and the retry would
+otherwise start from there. A slave at +200 ppm then starts the retry from +200 ppm after a warm retrain,
+with its window still around the far end, rather than from 0. A master's clipped window-2 frequency would
+otherwise turn the code through WAIT and window 1 and then centre the next window on the clipped value.
 
 A retrain starts on a loss (through LOSS), on a failure, or on ``ctrl.retrain`` in any state except IDLE,
 MANUAL and LOSS. ``ctrl.retrain`` is a one-cycle request, and a cycle with it high in WAIT starts training

@@ -4,8 +4,9 @@ Timing recovery
 The timing unit (``dfy_timing_recovery``) recovers the far-end symbol phase and drives the
 phase-interpolator code ``pi_code``. A Mueller-Muller detector compares the front-end output with the final
 decisions, a proportional-integral loop filter turns its error into a modular phase, and a slew limiter
-moves ``pi_code`` toward that phase by at most one step per clock. In full-duplex tracking both roles hold
-their frequency and move the code only when a filtered detector error leaves a dead band. In the master the
+moves ``pi_code`` toward that phase by at most one step per clock. In full-duplex tracking both roles move the code only
+when a filtered detector error leaves a dead band. The master's frequency holds there, and the slave's moves
+by a small nudge at each of those steps. In the master the
 unit also runs the coarse phase search and the wrap hysteresis, and reports slips.
 
 We run the detector on the FFE input rather than the slicer input. The FFE and the DFE would otherwise null
@@ -14,7 +15,7 @@ quantity. The decisions still come from the slicer, delayed so that each one mee
 the FFE main tap when it was made.
 
 The unit is split into ``dfy_tr_detector`` (alignment and detector), ``dfy_tr_loop_filter`` (gain shifts,
-frequency integrator and its clip window, phase register, full-duplex deviation and dead band),
+frequency integrator and its clip window, phase register, full-duplex filtered error and dead band),
 ``dfy_tr_slew`` (slew limiter, hysteresis, slip pulses) and ``dfy_tr_search`` (coarse search). The top
 module only decodes the mode and picks the code target.
 
@@ -58,8 +59,8 @@ Ports
 Modes
 -----
 
-The mode, the role and the force select what drives the code. ``freeze`` acts like HOLD on the loop and
-pauses the search.
+The mode, the role and the force select what drives the code. ``freeze`` acts like HOLD on the loop,
+pauses the search and, in TRACK_FD, holds the dead band as well.
 
 .. list-table::
    :header-rows: 1
@@ -75,8 +76,8 @@ pauses the search.
    * - TRACK, and TRAIN in the slave
      - Mueller-Muller tracking; the slave's TRAIN is its acquisition on tentative decisions
    * - TRACK_FD
-     - full-duplex tracking in both roles (below): the frequency holds and the code moves only when the
-       filtered detector error leaves the dead band
+     - full-duplex tracking in both roles (below). The code moves only when the filtered detector error
+       leaves the dead band. The master's frequency holds, and the slave's is nudged at each such step
    * - HOLD, or ``freeze``
      - holdover; no loop updates, the frequency holds and still advances the phase
 
@@ -135,15 +136,17 @@ In the next cycle the frequency and the phase take their new values. Let held be
 the slew limiter (below), and dev the signed 31-bit value of (phase - pi_code * 2^24) mod 2^31. Outside
 TRACK_FD::
 
-    freq  <- 0                                 on clear_int or cold_start
+    freq  <- 0                                 on cold_start, or clear_int in the master
+    freq  <- centre                            on clear_int in the slave
     freq  <- freq                              on force, search or held
     freq  <- clip(freq + inc)                  otherwise
     phase <- code_next * 2^24                  on force, search or cold_start
     phase <- phase + prop - floor(dev / 2^kp)  when held
     phase <- phase + freq + prop               otherwise (mod 2^31)
 
-code_next is the value ``pi_code`` takes at the same edge. TRACK_FD has rules of its own (full-duplex
-tracking, below), in which the frequency holds unless ``clear_int`` or ``cold_start`` clears it. The phase
+code_next is the value ``pi_code`` takes at the same edge, and centre is the centre of the clip window
+(below). TRACK_FD has rules of its own (full-duplex tracking, below), with the same two rules for
+``clear_int`` and ``cold_start``. The phase
 code, phase / 2^24 rounded to the nearest code (a fraction of one half rounds up), is the target of the slew
 limiter when the loop owns the code. We round rather than truncate so that the dead band below is equally
 wide on both sides.
@@ -156,14 +159,28 @@ L = ``freq_limit`` x 2^17 LSB. For a ``freq_limit`` of 0 only the full range app
 is 61.0 ppm and the default of 4 gives +/-244 ppm (524,288 LSB), a little above the specification's pull-in
 range of +/-200 ppm.
 
-The centre is a signed 24-bit register. It is cleared by either reset, ``clear_int`` and ``cold_start``. At
-every other edge it takes the value ``freq`` had during the cycle before that edge if the frequency could
-not integrate in that cycle (HOLD, ``freeze``, force, the master's TRAIN, and TRACK_FD), and it holds in
-every other cycle, including a TRACK cycle with held. Because ``freq`` does not change in such a cycle, the
-window of the first update after HOLD is centred exactly on the frequency of that cycle. After a warm retrain
-that is the frequency the loop held from the last link. After a cold start, or after ``clear_int``, the
-window is centred on 0. The sequencer pulses ``clear_int`` in the cycle in which the slave's acquisition ends
-in ACQ_TIMEOUT, so a pull-in that failed does not hand a clipped integrator to the next one.
+The centre is a signed 24-bit register. It is cleared by either reset, by ``cold_start`` and by
+``clear_int`` in the master, and it holds on ``clear_int`` in the slave. At every other edge it takes the
+value ``freq`` had during the cycle before that edge if that cycle was one of these:
+
+- a cycle with ``force_en``;
+- a cycle of the master's TRAIN (the search);
+- a HOLD cycle;
+- a cycle with ``freeze``;
+- a TRACK_FD cycle.
+
+It holds in every other cycle, that is in TRACK and in the slave's TRAIN without ``freeze`` or a force,
+whether or not that cycle has ``det_valid`` (a master's forward-slip bubble, the 6 cycles after a DSP reset)
+and whether or not held is set. The frequency does not integrate in a cycle of the list, so the window of
+the first update after HOLD is centred exactly on the frequency of that cycle. After a warm retrain that is
+the frequency the loop held from the last link. After a cold start, or after the master's ``clear_int``,
+the window is centred on 0.
+
+The sequencer pulses ``clear_int`` when an acquisition ends in ACQ_TIMEOUT, in both roles. In the slave it
+reloads ``freq`` from the centre, so a retry after a warm retrain starts from the frequency the link held,
+and one after a cold start from 0. A pull-in that failed therefore never hands a clipped integrator to the
+next one, and the window of the retry stays where it was. In the master it clears ``freq`` and the centre,
+and that is also how the master starts window 3 on a frequency of 0.
 
 The limit guards against a trap that is relative to the far end. While the FFE and the DFE adapt along with
 a turning code, gears 1 to 3 can hold the frequency near 240 ppm away from the far end (the code turns by
@@ -239,37 +256,59 @@ Full-duplex tracking
 --------------------
 
 In full duplex every code step moves the sampled echo by about -30 dB of the echo, and the echo canceller
-needs several thousand symbols to follow it. So in TRACK_FD both roles hold their frequency, and the code
-moves only as the far end needs: not at all for a far end that stands still, in single steps for a slow
-drift, and in the slave at the rate of the frequency offset.
+needs several thousand symbols to follow it. So in TRACK_FD the code moves only as the far end needs: not
+at all for a far end that stands still, in single steps for a slow drift, and in the slave at the rate of
+the frequency offset. The master holds its frequency, and the slave corrects its own by a nudge at each
+step of the dead band.
 
-In TRACK_FD the phase register becomes a reference that the code follows, and a second register, dev
-(signed 31 bits in phase LSBs, so 2^-24 code), holds the detector error filtered over 2^kp symbols. The
-reference advances by the held frequency in the slave and stands still in the master, and it moves by one
-code whenever dev leaves the dead band. A cycle is a TRACK_FD cycle when the mode is TRACK_FD and the code
-is not forced. In a TRACK_FD cycle::
+In TRACK_FD the phase register becomes a reference that the code follows, and a second register, the
+filtered error (``filtered``, signed 31 bits), holds the detector error filtered over 2^kp symbols. The
+reference advances by ``freq`` in the slave and stands still in the master, and it moves by one code
+whenever the filtered error leaves the dead band. A cycle is a TRACK_FD cycle when the mode is TRACK_FD
+and the code is not forced. In a TRACK_FD cycle without ``freeze``::
 
-    adv   = freq in the slave, 0 in the master
-    level = round(dev / 2^24)                                  a half rounds up
-    s     = +1 or -1 when a step is due (below), otherwise 0
-    phase <- phase + adv + s * 2^24                            (mod 2^31)
-    dev   <- sat31(dev + prop - floor(dev / 2^kp) - s * 2^24)
-    freq  <- freq
+    adv      = freq in the slave, 0 in the master
+    level    = round(filtered / 2^24)                                    a half rounds up
+    s        = +1 or -1 when a step is due (below), otherwise 0
+    phase    <- phase + adv + s * 2^24                                   (mod 2^31)
+    filtered <- sat31(filtered + prop - floor(filtered / 2^kp) - s * 2^24)
+    freq     <- clip(freq + nudge)                                       in the slave
+    freq     <- freq                                                     in the master
 
-prop is the proportional step of the detector error, zero in a cycle without an update (with ``freeze``,
-for example), and sat31 clips to [-2^30, 2^30 - 1] (+/-64 codes) with a saturation event. The kp of the
-leak is the ``kp_shift`` of the cycle before, the shift that prop was scaled with, so that the port does
-not start a path through the shifter and the adder. The target of the slew limiter is the phase code as in
-every other mode, so the code follows the rounded reference one step per clock. Because the leak and the
-proportional step use the same shift, dev settles at the mean detector error in X LSB. For a lock point
-that lies x codes from the code it settles at Kd x.
+prop is the proportional step of the detector error, zero in a cycle without ``det_valid``, and sat31
+clips to [-2^30, 2^30 - 1] (+/-64 codes) with a saturation event. The kp of the leak is the ``kp_shift`` of
+the cycle before, the shift that prop was scaled with, so that the port does not start a path through the
+shifter and the adder. The target of the slew limiter is the phase code as in every other mode, so the code
+follows the rounded reference one step per clock.
+
+The filtered error counts in units of 2^-24. The proportional step turns one X LSB of detector error into
+2^-kp code, and the leak has the same shift, so the register settles at the mean detector error with one X
+LSB as 2^24 and a step takes one code out of it as 2^24 as well. For a lock point that lies x codes from the
+code it settles at Kd x.
+
+nudge is ``TR_FREQ_NUDGE`` (512 LSB, 0.24 ppm) times the s of the cycle before, and 0 when the cycle before
+was not a TRACK_FD cycle. We register it so that the step decision does not start a path into the frequency
+adder and its clip. Because the centre follows the frequency in TRACK_FD, only the full range can clip a
+nudge in practice. A step that comes in the last TRACK_FD cycle loses its nudge.
+
+With ``freeze`` a TRACK_FD cycle makes no step and holds the filtered error and the dwell count::
+
+    phase    <- phase + adv                                              (mod 2^31)
+    filtered <- filtered
+    freq     <- clip(freq + nudge)                                       in the slave
+
+So the master's code stands, and the slave's reference keeps turning the code at ``freq``. A step in the
+cycle before the freeze still gets its nudge.
 
 The first TRACK_FD cycle after a cycle of any other kind aligns the registers instead. It sets
-phase <- ``pi_code`` * 2^24 and dev <- dev of the old phase, (phase - ``pi_code`` * 2^24) as a signed
-value, so the code stays and the fraction of the phase carries over into dev. No step is due in that cycle,
-and the frequency holds. Leaving TRACK_FD clears dev and the dwell count, and the phase goes on from the
-reference under the rules of the next mode. ``cold_start`` in a TRACK_FD cycle sets phase <-
-code_next * 2^24 and clears dev and the dwell count.
+phase <- code_next * 2^24 and filtered <- (phase - code_next * 2^24) as a signed 31-bit value, where
+code_next is the code that the slew limiter moves to at that edge. The code takes at most that one step,
+which TRACK had already asked for, and then stays, and the rest of the phase carries over into the filtered
+error. That value is in codes rather than X, but it is below half a code and decays with the leak. No step is
+due in that cycle, and the frequency holds. Leaving TRACK_FD clears the filtered error and the dwell count,
+and the phase goes on from the reference under the rules of the next mode. ``cold_start`` in a TRACK_FD
+cycle sets phase <- code_next * 2^24, clears the filtered error, the dwell count and the nudge, and clears
+the frequency. ``clear_int`` acts as in every other mode.
 
 Dead band and dwell
 ~~~~~~~~~~~~~~~~~~~
@@ -282,8 +321,8 @@ A step is due in the direction of level in two cases:
 
 The dwell count restarts after a step and when level returns into the band or changes side, and the first
 TRACK_FD cycle is never counted. With the default ``dead_band`` of 1, the code moves once the filtered error
-has stayed at 1.5 X or beyond for 4,096 cycles, or at once at 2.5 X. Each step takes exactly one code out of
-dev, so after a step up from 1.5 X dev is at 0.5 X, and a step back needs a swing of 2 X (about 2.7 codes at
+has stayed at 1.5 X or beyond for 4,096 cycles, or at once at 2.5 X. Each step takes one code out of the
+filtered error, so after a step up from 1.5 X it is at 0.5 X, and a step back needs a swing of 2 X (about 2.7 codes at
 Kd 0.75).
 
 The dwell is there for the noise. A far end one code away (the partner's holdover limit) gives 0.75 to 0.85 X,
@@ -300,13 +339,19 @@ Phase error bound
 For a lock point that moves at r codes per symbol relative to the reference, the sampling phase stays
 within::
 
-    (dead_band + 1/2) / Kd + r 2^kp + min(r TR_BAND_DWELL, 1 / Kd)        codes
+    (dead_band + 1/2) / Kd + r 2^kp + min(r TR_BAND_DWELL, 1 / Kd) + 2 sigma / Kd        codes
 
 of the lock point, in the mean over every block of 5,000 symbols. The first term is the band, the second the
 lag of the filter and the third the dwell, which never costs more than the one code of the immediate
-threshold. For the master r is the rate of the round trip. For the slave it is the far-end frequency minus
-``freq`` (1 ppm is 1.28e-4 code per symbol), and the slave's bound is one code larger, because its reference
-moves the code in whole steps of its own. For verification the bound is taken with Kd = 0.75 and kp = 12:
+threshold. The last term is the noise, with sigma the profile's filtered noise from the table below. A step
+needs 4,096 cycles in a row beyond the band, and noise that is correlated over about that time delays it
+until the mean is up to about 2 sigma past the threshold. For the master r is the rate of the round trip.
+For the slave it is the far-end frequency minus ``freq`` (1 ppm is 1.28e-4 code per symbol), and the
+slave's bound is one code larger, because its reference moves the code in whole steps of its own.
+
+This is the one statement of the bound, and the drift tests take it from here with Kd = 0.75, kp = 12 and
+the sigma of the profile they run on. On ``len07_con4`` (sigma 0.097 X, so 0.26 code of noise term) it
+gives:
 
 .. list-table::
    :header-rows: 1
@@ -317,19 +362,23 @@ moves the code in whole steps of its own. For verification the bound is taken wi
      - Bound (codes)
    * - master, wander of 4 codes over 1e5 symbols (``drift-wander``)
      - 2.51e-4
-     - 4.06
-   * - master, drift of 0.05 ppm
+     - 4.32
+   * - master, drift of 0.05 ppm (``drift-slow``)
      - 6.4e-6
-     - 2.05
-   * - slave, ``freq`` 0.2 ppm off the far end
-     - 2.56e-5
-     - 3.21
-   * - slave, far end drifted 2 ppm after gear 3
+     - 2.31
+   * - slave, ``freq`` within one nudge (0.24 ppm) of the far end
+     - 3.05e-5
+     - 3.51
+   * - slave, far end changed by 2 ppm after gear 3, until the nudges take it up
      - 2.56e-4
-     - 5.10
+     - 5.36
 
-At Kd 0.75 the model gave 3.63, 2.03, 2.00 (1.88 at 200 ppm) and 4.25 codes for these cases, with filtered
-noise of 0.1 X.
+In a stand-alone model of these equations (linear detector, white noise scaled to the filtered noise, loop
+delay of 16 cycles) ``drift-wander`` gave 3.41 to 3.58 codes at Kd 0.77 and 3.33 to 3.56 at Kd 0.79 with
+0.097 X, and 3.53 to 3.64 at Kd 0.75 with 0.1 X (4 seeds each). The drift of 0.05 ppm gave 2.03 to 2.22 codes at Kd 0.75 with 0.1 X and 1.98 to
+2.10 at Kd 0.79 with 0.097 X (6 seeds of 1e6 symbols each), where the bound without the noise term was 2.05.
+For the slave at Kd 0.75 and 0.1 X, 0.24 ppm off
+gave 2.00 to 2.71 codes at 0 and +200 ppm, and 2 ppm after gear 3 gave 3.51 to 3.81 (3 seeds each).
 
 The rule a test checks for a far end that stands still is this. A master whose round trip stands one code
 from its code makes no code change in 1e5 symbols of window 4 with the default settings, on every profile.
@@ -401,19 +450,34 @@ The slave enters TRACK_FD with ``freq`` at its gear-3 estimate, and the referenc
 the far end's rate, one step every 1 / (1.28e-4 \|ppm\|) symbols (39 at 200 ppm). The dead band corrects
 only what the estimate misses. A slave at +/-200 ppm makes 2,560 steps per 1e5 symbols.
 
-The frequency holds because the code cannot show a mean error that is smaller than the band. An integrator
-behind the dead band keeps integrating that residual error, and the loop then limit-cycles between the band
-edges. With the integrator left on at ``ki_shift`` 24, the stand-alone model of a slave at 0 ppm with its lock
-point 0.3 code off swung the frequency by up to 3.6 ppm and moved the code 393 times in 2e6 symbols (0.1 X of
-noise), where the held frequency moved it not at all. Advancing the phase by ``freq`` with the leak toward the
-integer code does not work either, because the leak then cancels ``freq`` and dev settles 2^kp ``freq`` away
-(105 codes at 200 ppm). That is why the leak pulls toward the reference, which carries the frequency.
+The frequency does not integrate the detector error in TRACK_FD, because the code cannot show a mean error
+that is smaller than the band. An integrator behind the dead band keeps integrating that residual error, and
+the loop then limit-cycles between the band edges. With the integrator left on at ``ki_shift`` 24, the
+stand-alone model of a slave at 0 ppm with its lock point 0.3 code off swung the frequency by up to 3.6 ppm
+and moved the code 393 times in 2e6 symbols (0.1 X of noise), where the held frequency moved it not at all.
+Advancing the phase by ``freq`` with the leak toward the integer code does not work either, because the leak
+then cancels ``freq`` and the filtered error settles 2^kp ``freq`` away (105 codes at 200 ppm). That is why
+the leak pulls toward the reference, which carries the frequency.
 
-The price is that the slave does not follow a change of the far end's crystal after gear 3. Each ppm of
-change adds 0.52 code of filter lag and up to 0.52 code of dwell to the bound (5.10 codes after 2 ppm).
-Beyond about 2.5 ppm (r above 1 / (Kd ``TR_BAND_DWELL``)) every correction comes at the immediate threshold
-and only the lag grows, by 0.52 code per ppm. The model tracked 10 ppm with at most 10 codes of error. A
-retrain takes a new estimate.
+The gear-3 estimate can still be off, by far more than the 0.2 ppm that gear 3 is meant to leave when a
+burst disturbed the pull-in (a slave at -200 ppm once linked 28.6 ppm off), and the far end's crystal can
+change after gear 3. So every step of the dead band also nudges ``freq`` by ``TR_FREQ_NUDGE`` in the step's
+direction, one cycle later. A step is one code of phase that the reference missed, so the nudges move
+``freq`` toward the far end at 512 / 2^24 of the error per symbol, a time constant of 2^24 /
+``TR_FREQ_NUDGE`` = 32,768 symbols. A frequency within one nudge of the far end makes steps so rarely that
+it stays there, and an exact estimate makes none, so a still far end sees no code change. A far end within
+0.01 ppm of ``freq`` moves the lock point by 0.13 code in 1e5 symbols.
+
+In the stand-alone model (Kd 0.75, 0.1 X) the nudges took the 28.6 ppm error below 1 ppm in 94,000 symbols
+and below 0.2 ppm in 131,000, with 120 steps. A far end that changed by 2 ppm after gear 3 was followed to
+within 0.15 ppm with 9 or 10 steps, and the worst block mean was 3.51 to 3.81 codes (2.05 to 2.25 after the
+first 1e5 symbols). With 256 the same cases needed 300,000 symbols and 17 steps. A slave whose ``freq`` was
+0.01 ppm off a still far end made no step in 1e5 symbols at 0.3 X (4 seeds).
+While the 28.6 ppm error settled, the worst block mean was 18.3 to 18.6 codes (the bound with r = 3.66e-3 is
+19.6), and after 150,000 symbols it was 1.2 to 1.4 codes.
+
+The master's frequency holds in TRACK_FD. Its round trip has no frequency of its own, and a nudge there
+would only turn the code away from the trained echo.
 
 A correction against the frequency would step the code back between two steps of the reference. The one-way
 rule of the slew limiter holds the code instead until the reference catches up, which drops one step of the
@@ -446,24 +510,31 @@ Wrap hysteresis
 
 In TRACK the code follows the phase without a dead band, so a lock point on the wrap would dither across
 it and slip every few hundred symbols. There the hysteresis holds the code at 127 or 0 until the phase is
-more than ``hysteresis`` codes beyond (default 4). It is off in every other mode:
+more than ``hysteresis`` codes beyond (default 3). It is off in every other mode:
 
 - In TRACK_FD the dead band already guards the wrap, and a crossing is one step like any other. The
   hysteresis used to hold the code at the wrap there and then let it walk 8 codes at once, about -12 dB of
   the echo, which cost the canceller about 16,000 symbols.
 - In HOLD and ``freeze`` the loop makes no updates, so nothing can dither.
 
-The price is one slip when the master leaves window 2. While the code is held, dev settles at Kd x for a lock
-point x codes beyond the wrap, so the code is held for every lock point up to (``hysteresis`` + 1/2) / Kd
-codes beyond. With the default that is 6.0 codes at Kd 0.75 and 5.3 codes at Kd 0.85. At the start of
-window 3 (HOLD) the code walks to the phase code, k = round(Kd x) <= ``hysteresis`` codes in as many clocks,
-and slips once. The master then trains its echo at the new code in window 3. In window 4 the rest of the
-offset, x - k codes, gives a filtered error Kd x - Kd k, which lies within (1 - Kd) k +/- 1/2 X. With a
-hysteresis of 4 that stays below the 1.5 X of the default dead band for every Kd from 0.75 to 1.2, so the
-code does not step away from the trained echo. Only at Kd 0.75 and a lock point just under 6 codes beyond
-is the mean error just inside the band, where the dwell keeps short noise excursions from stepping. The
-earlier default of 8 held lock points up to 11.3 codes beyond at Kd 0.75 and left up to 2.5 X, and the code
-then stepped once or twice in window 4 away from the trained echo.
+The price is one slip when the master leaves window 2. While the code is held, the phase settles at Kd x
+codes beyond the code for a lock point x codes beyond the wrap, so the code is held for every lock point up
+to (``hysteresis`` + 1/2) / Kd codes beyond. With the default of 3 that is 4.67 codes at Kd 0.75, 4.12 codes
+at Kd 0.85 and 2.92 codes at Kd 1.2. A lock point further out crosses in window 2 itself and slips there. At
+the start of window 3 (HOLD) a held code walks to the phase code, k = round(Kd x) <= ``hysteresis`` codes in
+as many clocks, and slips once. The master then trains its echo at the new code in window 3. In window 4 the
+rest of the offset, x - k codes, gives a filtered error Kd x - Kd k, which lies within (1 - Kd) k +/- 1/2 X.
+With a hysteresis of 3 the worst case is 1.25 X at Kd 0.75, 0.25 X inside the 1.5 X of the default dead
+band, and for Kd above 1 the error only shrinks, so the code does not step away from the trained echo.
+
+The earlier default of 4 left up to 1.5 X. Take Kd 0.75 and a lock point 5.9 codes beyond with 0.1 X of
+filtered noise: the phase settled at 4.43 codes, the code was held at 127, window 3 walked 4 codes to code
+3, and in window 4 the mean error of 1.43 X stayed above the band for 4,096 cycles and stepped the code to
+4. With the default of 3 the same lock point is not held, because 4.43 rounds beyond 3, so the code crosses
+in window 2 and settles at code 5, and window 3 has nothing to walk. In the stand-alone model this case
+made no step in window 4 in 3 of 3 runs at 0.1 X and 3 of 3 at 0.3 X, and neither did lock points 5.7,
+4.6, 4.4 and 4.0 codes beyond (30 runs, 10 of them held at 127 and walked 3 codes in window 3). A
+default of 8 held lock points up to 11.3 codes beyond at Kd 0.75 and left up to 2.5 X.
 
 We prefer this to the other choices. Keeping the hysteresis in TRACK_FD would bring back the multi-code walk
 at every crossing, and keeping it in HOLD would carry the offset into window 4. Values of ``hysteresis``
@@ -482,11 +553,11 @@ Holdover
 --------
 
 In HOLD, or with ``freeze`` outside TRACK_FD, the loop makes no updates and the frequency holds, but the
-phase keeps advancing by it every clock, so the code keeps ramping. In TRACK_FD with ``freeze`` the
-full-duplex rules run without updates, so the slave's reference keeps turning the code at ``freq`` and the
-master's code stands. ``clear_int`` clears the frequency. ``cold_start``
-clears the frequency and aligns the phase with the code (fraction zero), which also drops any pending move
-against a held code. Neither touches ``pi_code``.
+phase keeps advancing by it every clock, so the code keeps ramping. In TRACK_FD with ``freeze`` the filtered
+error and the dwell count hold and no step is made, so the master's code stands and the slave's reference
+keeps turning the code at ``freq``. ``clear_int`` clears the master's frequency and reloads the slave's
+from the centre. ``cold_start`` clears the frequency and aligns the phase with the code (fraction zero),
+which also drops any pending move against a held code. Neither touches ``pi_code``.
 
 At gear 3 the unit test measures the frequency within 0.01 ppm of the far-end offset, and 20,000 symbols of
 holdover at +200 ppm drift by less than one code.
@@ -533,18 +604,23 @@ Reset
      - moves on
      - code_next * 2^24
      - 0
-     - centre 0, dev and dwell count 0, pending move against a held code dropped
-   * - ``clear_int``
+     - centre 0, filtered error, dwell count and nudge 0, pending move against a held code dropped
+   * - ``clear_int``, master
      - moves on
      - moves on
      - 0
      - centre 0
+   * - ``clear_int``, slave
+     - moves on
+     - moves on
+     - centre
+     - centre holds
 
 ``pi_code`` is never loaded in a soft reset, so the PHY clock generation only sees the jump from the block
 reset. The unit accepts a sample and a decision in the first cycle after either reset. ``sat_event`` is high
-for one cycle for every clock in which a step, the frequency (at its window or its full range), dev or the
-search energy saturated. For a step it comes two cycles after the detector error, for the frequency and the
-energy and dev in the cycle that shows the clipped value.
+for one cycle for every clock in which a step, the frequency (at its window or its full range), the
+filtered error or the search energy saturated. For a step it comes two cycles after the detector error, and
+for the others in the cycle that shows the clipped value.
 
 ``force_en`` itself never raises ``sat_event``, because every 7-bit ``force_code`` is a valid target and
 nothing is clamped. While the code is forced the loop makes no steps, the frequency holds and the search is
@@ -560,11 +636,14 @@ and never together; that ``err.valid`` follows the FE valid by ``LAT_FFE_PIPE`` 
 the cursor equals the sample ``main_pos`` valid samples behind it; that the steps equal the saturated shift
 of the detector error; that the frequency stays inside its window around the centre (or its full range) and
 the search energy saturates instead of wrapping; and that ``sat_event`` stays low from the third cycle of a
-force. For full-duplex tracking it asserts that the frequency does not move in a TRACK_FD cycle of either
-role without ``clear_int`` or ``cold_start``, that the centre follows the frequency exactly in the cycles
-listed above, that a step of the reference comes only with level beyond the band (at once only beyond
-``dead_band`` + 1), that the master's reference keeps a zero fraction in TRACK_FD, and that the slave's code
-never steps against the sign of a frequency of 2^16 LSB or more in TRACK_FD.
+force. For full-duplex tracking it asserts that the master's frequency does not move in a TRACK_FD cycle
+without ``clear_int`` or ``cold_start``, and that the slave's moves there only by ``TR_FREQ_NUDGE`` in the
+direction of the step of the cycle before; that with ``freeze`` the filtered error and the dwell count hold
+and no step is made; that the centre follows the frequency exactly in the cycles listed above and that
+``clear_int`` reloads the slave's frequency from it; that a step of the reference comes only with level
+beyond the band (at once only beyond ``dead_band`` + 1); that the first TRACK_FD cycle loads the reference
+with the code of the same edge; that the master's reference keeps a zero fraction in TRACK_FD; and that the
+slave's code never steps against the sign of a frequency of 2^16 LSB or more in TRACK_FD.
 
 Size
 ----
@@ -622,9 +701,10 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
    * - Master on the wrap, hysteresis 0 and 4
      - slips without hysteresis, none with it
      - 158 and 0 slips in 40,000 symbols
-   * - Master on the wrap in TRACK_FD, hysteresis 4; lock point 3 codes from 127 held at 127 in TRACK,
-       then HOLD
-     - at most one slip in TRACK_FD; in HOLD one forward slip to a code from 1 to 4
+   * - Master on the wrap in TRACK_FD; lock point 3 codes from 127 held at 127 in TRACK with hysteresis
+       4, then HOLD with ``clear_int``
+     - at most one slip in TRACK_FD; in HOLD one forward slip, a frequency of 0 and code 3 (a walk of
+       round(3 Kd) = 4 codes, within the 0 to 3 that the hysteresis allows)
      - 0 slips in 40,000 symbols; code 3 after one slip
    * - Master with 2 ppm drift, TRACK and TRACK_FD, ``dead_band`` 2
      - TRACK_FD follows the drift in single steps, phase error below 6 codes

@@ -28,7 +28,7 @@ function automatic void regs_rw_table(ref regs_rw_t entries[$]);
   entries.push_back('{REG_DFE_CFG, 32'h00C0_0200, 32'h1FFF_0FFF});
   entries.push_back('{REG_DFE_LEAK, 32'h0100_0000, 32'hFFFF_001F});
   entries.push_back('{REG_AGC_CFG, 32'h0400_0064, 32'h3FFF_01FF});
-  entries.push_back('{REG_TR_CFG, 32'h0200_4108, 32'hFFFF_FF7F});
+  entries.push_back('{REG_TR_CFG, 32'h0200_4103, 32'hFFFF_FF7F});
   entries.push_back('{REG_SEQ_TIMEOUT_ECHO, 32'd2500, 32'h0000_FFFF});
   entries.push_back('{REG_SEQ_TIMEOUT_ACQ, 32'd2500, 32'h0000_FFFF});
   entries.push_back('{REG_SEQ_TIMEOUT_QUALIFY, 32'd2500, 32'h0000_FFFF});
