@@ -466,8 +466,9 @@ module dfy_seq_fsm
   end
 
   // Registered outputs
-  // clear_int also pulses when the slave's acquisition times out, so that a frequency pulled off by a
-  // burst or clipped at the limit does not carry into the next pull-in.
+  // clear_int also pulses on every acquisition timeout, so that a frequency pulled off by a burst or
+  // clipped at the limit does not carry into the retry. The timing unit reloads the slave's from the
+  // clip centre and clears the master's.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       modes <= {NUM_LOOPS{MODE_HOLD}};
@@ -485,7 +486,7 @@ module dfy_seq_fsm
       loop_restart <= training_start ? (cold ? MASK_ALL : MASK_WARM) & ~MASK_TR : '0;
       cold_start <= training_start && cold;
       clear_int <= (state_change && (state_next == SEQ_ECHO_TRAIN) && phase_found_next) ||
-          (fail_next[FAIL_ACQ_TIMEOUT] && !role_q);
+          fail_next[FAIL_ACQ_TIMEOUT];
       link_ok <= (state_next == SEQ_LINK_UP) || manual_link_next;
       fail_event <= fail_next;
       link_up_event <= (state_change && (state_next == SEQ_LINK_UP)) ||

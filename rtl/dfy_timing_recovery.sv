@@ -42,7 +42,7 @@ module dfy_timing_recovery
   logic                      det_valid;
   logic signed [ERROR_W-1:0] det_error;
   logic                      loop_sat;
-  logic                      dev_sat;
+  logic                      filtered_sat;
   logic                      search_sat;
 
   assign unit_rst_n = rst_n && dsp_rst_n;
@@ -84,27 +84,28 @@ module dfy_timing_recovery
   dfy_tr_loop_filter #(
       .ERROR_W(ERROR_W)
   ) u_loop_filter (
-      .clk          (clk),
-      .rst_n        (unit_rst_n),
-      .det_valid    (det_valid),
-      .det_error    (det_error),
-      .update_en    (update_en),
-      .full_duplex  (full_duplex),
-      .role_master  (master),
-      .kp_shift     (timing.kp_shift),
-      .ki_shift     (timing.ki_shift),
-      .freq_limit   (cfg.tr.freq_limit),
-      .dead_band    (cfg.tr.dead_band),
-      .clear_int    (timing.clear_int),
-      .cold_start   (timing.cold_start),
-      .phase_load   (phase_load),
-      .code_held    (code_held),
-      .pi_code      (pi_code),
-      .code_next    (code_next),
-      .phase_code   (phase_code),
-      .freq         (freq),
-      .sat_event    (loop_sat),
-      .dev_sat_event(dev_sat)
+      .clk               (clk),
+      .rst_n             (unit_rst_n),
+      .det_valid         (det_valid),
+      .det_error         (det_error),
+      .update_en         (update_en),
+      .full_duplex       (full_duplex),
+      .role_master       (master),
+      .freeze            (timing.freeze),
+      .kp_shift          (timing.kp_shift),
+      .ki_shift          (timing.ki_shift),
+      .freq_limit        (cfg.tr.freq_limit),
+      .dead_band         (cfg.tr.dead_band),
+      .clear_int         (timing.clear_int),
+      .cold_start        (timing.cold_start),
+      .phase_load        (phase_load),
+      .code_held         (code_held),
+      .pi_code           (pi_code),
+      .code_next         (code_next),
+      .phase_code        (phase_code),
+      .freq              (freq),
+      .sat_event         (loop_sat),
+      .filtered_sat_event(filtered_sat)
   );
 
   dfy_tr_search u_search (
@@ -141,6 +142,6 @@ module dfy_timing_recovery
 
   assign timing.pi_code   = pi_code;
   assign timing.freq      = freq;
-  assign timing.sat_event = loop_sat || dev_sat || search_sat;
+  assign timing.sat_event = loop_sat || filtered_sat || search_sat;
 
 endmodule

@@ -1,9 +1,10 @@
 // Proportional-integral loop filter and modular phase register of the timing loop.
 // The first stage scales the detector error by 2^-kp_shift and 2^-ki_shift, the second adds
 // them to the phase and the frequency, which is clipped to a window around the frequency held
-// before the loop last started to integrate. In full-duplex tracking the frequency holds, the
-// phase becomes a reference that moves by the slave's frequency, and a filtered deviation moves
-// the reference by one code when it leaves the dead band, at once or after a dwell.
+// before the loop last started to integrate. In full-duplex tracking the phase becomes a
+// reference that moves by the slave's frequency, and a filtered error moves the reference by one
+// code when it leaves the dead band, at once or after a dwell. Each such step nudges the slave's
+// frequency one clock later, and the master's frequency holds.
 module dfy_tr_loop_filter
   import dfy_pkg::*;
 #(
@@ -16,6 +17,7 @@ module dfy_tr_loop_filter
     input  logic                              update_en,
     input  logic                              full_duplex,
     input  logic                              role_master,
+    input  logic                              freeze,
     input  logic        [        SHIFT_W-1:0] kp_shift,
     input  logic        [        SHIFT_W-1:0] ki_shift,
     input  logic        [TR_FREQ_LIMIT_W-1:0] freq_limit,
@@ -29,14 +31,14 @@ module dfy_tr_loop_filter
     output logic        [           PI_W-1:0] phase_code,
     output logic signed [         FREQ_W-1:0] freq,
     output logic                              sat_event,
-    output logic                              dev_sat_event
+    output logic                              filtered_sat_event
 );
 
   localparam int unsigned STEP_FRAC_W = PHASE_FRAC_W + FREQ_FRAC_W;
   localparam int unsigned PHASE_ACC_W = PI_W + STEP_FRAC_W;
   localparam int unsigned SCALED_W = ERROR_W + STEP_FRAC_W;
   localparam int unsigned PROP_W = PHASE_ACC_W;
-  localparam int unsigned DEV_SUM_W = PHASE_ACC_W + 2;
+  localparam int unsigned FILTERED_SUM_W = PHASE_ACC_W + 2;
   localparam int unsigned ROUNDED_W = PI_W + 1;
   localparam logic signed [SCALED_W-1:0] PROP_MAX = SCALED_W'((64'sd1 <<< (PROP_W - 1)) - 1);
   localparam logic signed [SCALED_W-1:0] PROP_MIN = -SCALED_W'(64'sd1 <<< (PROP_W - 1));
@@ -44,8 +46,11 @@ module dfy_tr_loop_filter
   localparam logic signed [SCALED_W-1:0] INC_MIN = -SCALED_W'(64'sd1 <<< (FREQ_W - 1));
   localparam logic signed [FREQ_W+1:0] FREQ_MAX = (FREQ_W + 2)'((64'sd1 <<< (FREQ_W - 1)) - 1);
   localparam logic signed [FREQ_W+1:0] FREQ_MIN = -(FREQ_W + 2)'(64'sd1 <<< (FREQ_W - 1));
-  localparam logic signed [DEV_SUM_W-1:0] DEV_MAX = DEV_SUM_W'((64'sd1 <<< (PHASE_ACC_W - 1)) - 1);
-  localparam logic signed [DEV_SUM_W-1:0] DEV_MIN = -DEV_SUM_W'(64'sd1 <<< (PHASE_ACC_W - 1));
+  localparam logic signed [FILTERED_SUM_W-1:0] FILTERED_MAX =
+      FILTERED_SUM_W'((64'sd1 <<< (PHASE_ACC_W - 1)) - 1);
+  localparam logic signed [FILTERED_SUM_W-1:0] FILTERED_MIN =
+      -FILTERED_SUM_W'(64'sd1 <<< (PHASE_ACC_W - 1));
+  localparam logic signed [FREQ_W-1:0] NUDGE = FREQ_W'(TR_FREQ_NUDGE);
   localparam logic [TR_BAND_DWELL_W-1:0] DWELL_LAST = TR_BAND_DWELL_W'(TR_BAND_DWELL - 1);
 
   logic signed [       SCALED_W-1:0] scaled;
@@ -61,7 +66,9 @@ module dfy_tr_loop_filter
 
   logic        [    PHASE_ACC_W-1:0] phase;
   logic                              freq_clear;
+  logic                              freq_reload;
   logic                              freq_hold;
+  logic signed [         FREQ_W-1:0] freq_step;
   logic                              centre_follow;
   logic signed [         FREQ_W-1:0] centre;
   logic signed [         FREQ_W+1:0] limit;
@@ -78,9 +85,11 @@ module dfy_tr_loop_filter
 
   logic                              duplex_q;
   logic                              duplex_first;
-  logic signed [    PHASE_ACC_W-1:0] dev;
-  logic signed [      DEV_SUM_W-1:0] dev_sum;
-  logic                              dev_sat;
+  logic                              duplex_run;
+  logic signed [    PHASE_ACC_W-1:0] entry_error;
+  logic signed [    PHASE_ACC_W-1:0] filtered_error;
+  logic signed [ FILTERED_SUM_W-1:0] filtered_sum;
+  logic                              filtered_sat;
   logic signed [      ROUNDED_W-1:0] level;
   logic signed [        ROUNDED_W:0] level_wide;
   logic signed [        ROUNDED_W:0] band;
@@ -96,6 +105,9 @@ module dfy_tr_loop_filter
   logic signed [    PHASE_ACC_W-1:0] reference_step;
   logic        [TR_BAND_DWELL_W-1:0] dwell_count;
   logic                              dwell_up;
+  logic                              nudge_up;
+  logic                              nudge_down;
+  logic                              nudge_due;
 
   // Stage 1: gain shifts
   assign step_en   = det_valid && update_en;
@@ -126,16 +138,28 @@ module dfy_tr_loop_filter
   end
 
   // Stage 2: frequency integrator
-  assign freq_clear = clear_int || cold_start;
-  assign freq_hold = phase_load || code_held || full_duplex;
-  assign freq_sum = (FREQ_W + 2)'(freq) + (FREQ_W + 2)'(inc_q);
+  // clear_int takes the slave back to the frequency it held before the pull-in, which the centre
+  // still holds, and clears the master's.
+  assign freq_clear  = cold_start || (clear_int && role_master);
+  assign freq_reload = clear_int && !role_master;
+  assign nudge_due   = full_duplex && !role_master && (nudge_up || nudge_down);
+  assign freq_hold   = phase_load || freq_reload || (full_duplex ? !nudge_due : code_held);
+
+  always_comb begin
+    if (!full_duplex) freq_step = inc_q;
+    else if (nudge_up) freq_step = NUDGE;
+    else if (nudge_down) freq_step = -NUDGE;
+    else freq_step = '0;
+  end
+
+  assign freq_sum = (FREQ_W + 2)'(freq) + (FREQ_W + 2)'(freq_step);
 
   // Clip window around the held frequency
   assign centre_follow = !update_en || full_duplex;
 
   always_ff @(posedge clk) begin
     if (!rst_n || freq_clear) centre <= '0;
-    else if (centre_follow) centre <= freq;
+    else if (centre_follow && !freq_reload) centre <= freq;
   end
 
   assign limit = (FREQ_W + 2)'({freq_limit, TR_FREQ_LIMIT_SHIFT'(0)});
@@ -156,6 +180,8 @@ module dfy_tr_loop_filter
       freq <= '0;
     end else if (freq_clear) begin
       freq <= '0;
+    end else if (freq_reload) begin
+      freq <= centre;
     end else if (!freq_hold) begin
       if (freq_sum > freq_high) freq <= FREQ_W'(freq_high);
       else if (freq_sum < freq_low) freq <= FREQ_W'(freq_low);
@@ -163,16 +189,17 @@ module dfy_tr_loop_filter
     end
   end
 
-  // Full-duplex dead band: rounded deviation against the band, with the dwell count
+  // Full-duplex dead band: rounded filtered error against the band
   always_ff @(posedge clk) begin
     if (!rst_n) duplex_q <= 1'b0;
     else duplex_q <= full_duplex;
   end
 
   assign duplex_first = full_duplex && !duplex_q;
+  assign duplex_run = full_duplex && !duplex_first && !freeze;
   assign level = ROUNDED_W'($signed(
-      dev[PHASE_ACC_W-1-:PI_W]
-  )) + ROUNDED_W'({1'b0, dev[STEP_FRAC_W-1]});
+      filtered_error[PHASE_ACC_W-1-:PI_W]
+  )) + ROUNDED_W'({1'b0, filtered_error[STEP_FRAC_W-1]});
   assign level_wide = (ROUNDED_W + 1)'(level);
   assign band = $signed((ROUNDED_W + 1)'(dead_band));
   assign band_far = band + (ROUNDED_W + 1)'(1);
@@ -182,13 +209,17 @@ module dfy_tr_loop_filter
   assign far_down = level_wide < -band_far;
   assign same_side = (dwell_count != '0) && (dwell_up ? over_up : over_down);
   assign dwell_done = same_side && (dwell_count == DWELL_LAST);
-  assign step_up = full_duplex && !duplex_first && over_up && (far_up || dwell_done);
-  assign step_down = full_duplex && !duplex_first && over_down && (far_down || dwell_done);
+  assign step_up = duplex_run && over_up && (far_up || dwell_done);
+  assign step_down = duplex_run && over_down && (far_down || dwell_done);
 
+  // Dwell count, held with the filtered error while frozen
   always_ff @(posedge clk) begin
     if (!rst_n || cold_start || !full_duplex || duplex_first || step_up || step_down) begin
       dwell_count <= '0;
       dwell_up    <= 1'b0;
+    end else if (freeze) begin
+      dwell_count <= dwell_count;
+      dwell_up    <= dwell_up;
     end else if (over_up || over_down) begin
       dwell_count <= same_side ? dwell_count + 1'b1 : TR_BAND_DWELL_W'(1);
       dwell_up    <= over_up;
@@ -198,8 +229,19 @@ module dfy_tr_loop_filter
     end
   end
 
-  // Full-duplex deviation: leaky filter of the steps, one code out per reference step. The leak
-  // takes the registered shift, the one prop_q was scaled with, to keep kp_shift off this path.
+  // Slave frequency nudge, registered to keep the step decision off the frequency adder
+  always_ff @(posedge clk) begin
+    if (!rst_n || cold_start) begin
+      nudge_up   <= 1'b0;
+      nudge_down <= 1'b0;
+    end else begin
+      nudge_up   <= step_up;
+      nudge_down <= step_down;
+    end
+  end
+
+  // Full-duplex filtered error: leaky filter of the steps, one code out per reference step. The
+  // leak takes the registered shift, the one prop_q was scaled with, to keep kp_shift off this path.
   always_ff @(posedge clk) begin
     if (!rst_n) kp_q <= '0;
     else kp_q <= kp_shift;
@@ -211,17 +253,21 @@ module dfy_tr_loop_filter
     else reference_step = '0;
   end
 
-  assign dev_sum = DEV_SUM_W'(dev) + DEV_SUM_W'(prop_q) - DEV_SUM_W'(dev >>> kp_q) -
-      DEV_SUM_W'(reference_step);
-  assign dev_sat = full_duplex && !duplex_first && !cold_start &&
-      ((dev_sum > DEV_MAX) || (dev_sum < DEV_MIN));
+  assign filtered_sum = FILTERED_SUM_W'(filtered_error) + FILTERED_SUM_W'(prop_q) -
+      FILTERED_SUM_W'(filtered_error >>> kp_q) - FILTERED_SUM_W'(reference_step);
+  assign filtered_sat = duplex_run && !cold_start &&
+      ((filtered_sum > FILTERED_MAX) || (filtered_sum < FILTERED_MIN));
+
+  // Entry carries the rest of the phase over, against the code of the same edge
+  assign entry_error = {phase[PHASE_ACC_W-1-:PI_W] - code_next, phase[STEP_FRAC_W-1:0]};
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cold_start || !full_duplex) dev <= '0;
-    else if (duplex_first) dev <= deviation;
-    else if (dev_sum > DEV_MAX) dev <= PHASE_ACC_W'(DEV_MAX);
-    else if (dev_sum < DEV_MIN) dev <= PHASE_ACC_W'(DEV_MIN);
-    else dev <= PHASE_ACC_W'(dev_sum);
+    if (!rst_n || cold_start || !full_duplex) filtered_error <= '0;
+    else if (duplex_first) filtered_error <= entry_error;
+    else if (freeze) filtered_error <= filtered_error;
+    else if (filtered_sum > FILTERED_MAX) filtered_error <= PHASE_ACC_W'(FILTERED_MAX);
+    else if (filtered_sum < FILTERED_MIN) filtered_error <= PHASE_ACC_W'(FILTERED_MIN);
+    else filtered_error <= PHASE_ACC_W'(filtered_sum);
   end
 
   // Stage 2: modular phase, with the leak toward a held code outside full duplex
@@ -231,10 +277,8 @@ module dfy_tr_loop_filter
   assign advance = code_held ? '0 : PHASE_ACC_W'(freq);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || phase_load || cold_start) begin
+    if (!rst_n || phase_load || cold_start || duplex_first) begin
       phase <= {code_next, STEP_FRAC_W'(0)};
-    end else if (duplex_first) begin
-      phase <= {pi_code, STEP_FRAC_W'(0)};
     end else if (full_duplex) begin
       phase <= phase + (role_master ? '0 : PHASE_ACC_W'(freq)) + reference_step;
     end else begin
@@ -251,8 +295,8 @@ module dfy_tr_loop_filter
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) dev_sat_event <= 1'b0;
-    else dev_sat_event <= dev_sat;
+    if (!rst_n) filtered_sat_event <= 1'b0;
+    else filtered_sat_event <= filtered_sat;
   end
 
 endmodule

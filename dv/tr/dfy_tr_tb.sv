@@ -830,8 +830,8 @@ module dfy_tr_tb;
       @(posedge clk);
       if (timing_bus.freq != held) moved++;
       if (k >= 20000) begin
-        dev_sum += real'(dut.u_loop_filter.dev) / FreqScale;
-        dev_square += (real'(dut.u_loop_filter.dev) / FreqScale) ** 2;
+        dev_sum += real'(dut.u_loop_filter.filtered_error) / FreqScale;
+        dev_square += (real'(dut.u_loop_filter.filtered_error) / FreqScale) ** 2;
         dev_count++;
       end
     end
@@ -855,8 +855,8 @@ module dfy_tr_tb;
     dev_count = 0;
     for (int k = 0; k < DuplexSymbols; k++) begin
       @(posedge clk);
-      dev_sum += real'(dut.u_loop_filter.dev) / FreqScale;
-      dev_square += (real'(dut.u_loop_filter.dev) / FreqScale) ** 2;
+      dev_sum += real'(dut.u_loop_filter.filtered_error) / FreqScale;
+      dev_square += (real'(dut.u_loop_filter.filtered_error) / FreqScale) ** 2;
       dev_count++;
     end
     dev_std = $sqrt(dev_square / real'(dev_count) - (dev_sum / real'(dev_count)) ** 2);
@@ -875,7 +875,7 @@ module dfy_tr_tb;
     if (timing_bus.pi_code != code) fail("soft reset moved pi_code in TRACK_FD");
     dsp_rst_n <= 1'b1;
     @(posedge clk);
-    if (timing_bus.freq != '0 || dut.u_loop_filter.centre != '0 || dut.u_loop_filter.dev != '0)
+    if (timing_bus.freq != '0 || dut.u_loop_filter.centre != '0 || dut.u_loop_filter.filtered_error != '0)
       fail("soft reset left the frequency, its centre or dev");
     changes = code_changes;
     wait_cycles(20000);
@@ -1050,7 +1050,7 @@ module dfy_tr_tb;
     timing_bus.ki_shift <= SHIFT_W'(31);
     repeat (200) begin
       @(posedge clk);
-      if (dut.u_loop_filter.dev_sat_event) begin
+      if (dut.u_loop_filter.filtered_sat_event) begin
         dev_clips++;
         if (!timing_bus.sat_event) fail("deviation clipped without sat_event");
       end

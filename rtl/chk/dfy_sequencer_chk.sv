@@ -207,38 +207,31 @@ module dfy_sequencer_chk
 
   // Frequency integrator clears
   // clear_int pulses in the first cycle of the master's window-3 ECHO_TRAIN, the only way into
-  // ECHO_TRAIN from ACQ_DD, and with every ACQ_TIMEOUT of a slave, in the cycle that reports it. The
-  // role is that of the failed training, sampled before the retrain samples it again.
+  // ECHO_TRAIN from ACQ_DD, and with every ACQ_TIMEOUT of either role, in the cycle that reports it
   seq_state_e state_before;
-  logic       role_before;
   logic       state_was_acq_dd;
-  logic       slave_acq_timeout;
+  logic       acq_timeout;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state_before <= SEQ_IDLE;
-      role_before  <= 1'b0;
-    end else begin
-      state_before <= state;
-      role_before  <= role_q;
-    end
+    if (!rst_n) state_before <= SEQ_IDLE;
+    else state_before <= state;
   end
 
-  assign state_was_acq_dd  = state_before == SEQ_ACQ_DD;
-  assign slave_acq_timeout = fail_event[FAIL_ACQ_TIMEOUT] && !role_before;
+  assign state_was_acq_dd = state_before == SEQ_ACQ_DD;
+  assign acq_timeout = fail_event[FAIL_ACQ_TIMEOUT];
 
   a_clear_int_window3 :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == SEQ_ECHO_TRAIN && state_was_acq_dd |-> clear_int);
 
   a_clear_int_acq_timeout :
-  assert property (@(posedge clk) disable iff (!rst_n) slave_acq_timeout |-> clear_int);
+  assert property (@(posedge clk) disable iff (!rst_n) acq_timeout |-> clear_int);
 
   a_clear_int_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      clear_int |-> (state == SEQ_ECHO_TRAIN && state_was_acq_dd) || slave_acq_timeout);
+      clear_int |-> (state == SEQ_ECHO_TRAIN && state_was_acq_dd) || acq_timeout);
 
   c_clear_int_acq_timeout :
-  cover property (@(posedge clk) disable iff (!rst_n) slave_acq_timeout && clear_int);
+  cover property (@(posedge clk) disable iff (!rst_n) acq_timeout && clear_int);
 
 endmodule

@@ -29,15 +29,15 @@ module dfy_timing_recovery_chk
     input logic signed [         FREQ_W-1:0] freq,
     input logic        [TR_FREQ_LIMIT_W-1:0] freq_limit,
     input logic                              freq_hold,
-    input logic                              freq_clear,
     input logic signed [         FREQ_W-1:0] centre,
     input logic                              update_en,
     input logic                              full_duplex,
     input loop_mode_e                        mode,
+    input logic                              freeze,
     input logic                              clear_int,
     input logic                              cold_start,
     input logic        [ TR_DEAD_BAND_W-1:0] dead_band,
-    input logic signed [         PROP_W-1:0] dev,
+    input logic signed [         PROP_W-1:0] filtered,
     input logic        [         PROP_W-1:0] phase,
     input logic                              step_up,
     input logic                              step_down,
@@ -219,13 +219,15 @@ module dfy_timing_recovery_chk
       longint'(centre) - window, FreqMin, FreqMax
   );
 
+  // Clear and reload, decoded here from the ports
+  logic cleared;
+  logic reloaded;
+  assign cleared  = cold_start || (clear_int && role_master);
+  assign reloaded = clear_int && !role_master && !cold_start;
+
   a_freq_no_wrap :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
-      unit_run
-  ) && !$past(
-      freq_clear
-  ) && !$past(
-      freq_hold
+      unit_run && !cleared && !reloaded && !full_duplex && !freq_hold
   ) |-> longint'(freq) == clamp(
       longint'($past(freq)) + longint'($past(inc)), $past(freq_low), $past(freq_high)
   ));
@@ -234,21 +236,21 @@ module dfy_timing_recovery_chk
   assert property (@(posedge clk) disable iff (!unit_run) $past(
       unit_run
   ) |-> centre == ($past(
-      freq_clear
+      cleared
   ) ? '0 : ($past(
-      !update_en || full_duplex
+      !reloaded && (!update_en || full_duplex)
   ) ? $past(
       freq
   ) : $past(
       centre
   ))));
 
-  // Full-duplex tracking: the frequency holds in either role, by the mode alone
+  // Full-duplex tracking: the master's frequency holds, by the mode alone
   a_freq_hold_track_fd :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
       unit_run
   ) && $past(
-      mode == MODE_TRACK_FD && !force_en && !clear_int && !cold_start
+      mode == MODE_TRACK_FD && role_master && !force_en && !clear_int && !cold_start
   ) |-> freq == $past(
       freq
   ))
@@ -256,21 +258,23 @@ module dfy_timing_recovery_chk
 
   a_freq_hold :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
-      unit_run
-  ) && !$past(
-      freq_clear
-  ) && $past(
-      freq_hold
+      unit_run && !cleared && !reloaded && freq_hold
   ) |-> freq == $past(
       freq
   ));
 
   a_freq_clear :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
-      unit_run
-  ) && $past(
-      freq_clear
+      unit_run && cleared
   ) |-> freq == '0);
+
+  a_freq_reload :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run && reloaded
+  ) |-> freq == $past(
+      centre
+  ))
+  else $error("clear_int loaded %0d, centre %0d", freq, $past(centre));
 
   // Search energy saturates instead of wrapping
   a_energy_no_wrap :
@@ -310,13 +314,13 @@ module dfy_timing_recovery_chk
   logic   run_up;
 
   assign duplex_first = full_duplex && !duplex_q;
-  assign level = (longint'(dev) + HalfCode) >>> STEP_FRAC_W;
+  assign level = (longint'(filtered) + HalfCode) >>> STEP_FRAC_W;
   assign band = longint'(dead_band);
   assign over_up = level > band;
   assign over_down = level < -band;
-  assign due_up = full_duplex && !duplex_first && over_up &&
+  assign due_up = full_duplex && !duplex_first && !freeze && over_up &&
       (level > band + 1 || (run_up && run == int'(TR_BAND_DWELL) - 1));
-  assign due_down = full_duplex && !duplex_first && over_down &&
+  assign due_down = full_duplex && !duplex_first && !freeze && over_down &&
       (level < -band - 1 || (!run_up && run == int'(TR_BAND_DWELL) - 1));
 
   always_ff @(posedge clk) begin
@@ -326,8 +330,11 @@ module dfy_timing_recovery_chk
       run_up   <= 1'b0;
     end else begin
       duplex_q <= full_duplex;
-      if (!full_duplex || duplex_first || cold_start || due_up || due_down ||
-          !(over_up || over_down)) begin
+      if (!full_duplex || duplex_first || cold_start || due_up || due_down) begin
+        run <= 0;
+      end else if (freeze) begin
+        run <= run;
+      end else if (!(over_up || over_down)) begin
         run <= 0;
       end else if (run != 0 && run_up == over_up) begin
         run <= run + 1;
@@ -343,23 +350,23 @@ module dfy_timing_recovery_chk
   else
     $error("reference step %0d%0d at level %0d after %0d cycles", step_up, step_down, level, run);
 
-  // Deviation: leak with the shift of the cycle before, one code out per reference step
-  localparam longint DevMax = (64'sd1 <<< (PROP_W - 1)) - 1;
-  localparam longint DevMin = -DevMax - 1;
+  // Filtered error: leak with the shift of the cycle before, one code out per reference step
+  localparam longint FilteredMax = (64'sd1 <<< (PROP_W - 1)) - 1;
+  localparam longint FilteredMin = -FilteredMax - 1;
   localparam longint OneCode = 64'sd1 <<< STEP_FRAC_W;
 
-  a_dev_update :
+  a_filtered_update :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
       unit_run, 2
   ) && $past(
-      unit_run && full_duplex && !duplex_first && !cold_start
-  ) |-> longint'(dev) == clamp(
+      unit_run && full_duplex && !duplex_first && !freeze && !cold_start
+  ) |-> longint'(filtered) == clamp(
       longint'($past(
-          dev
+          filtered
       )) + longint'($past(
           prop
       )) - (longint'($past(
-          dev
+          filtered
       )) >>> $past(
           kp_shift, 2
       )) - ($past(
@@ -367,16 +374,50 @@ module dfy_timing_recovery_chk
       ) ? OneCode : 0) + ($past(
           step_down
       ) ? OneCode : 0),
-      DevMin,
-      DevMax
+      FilteredMin,
+      FilteredMax
   ));
 
+  // Freeze in TRACK_FD: no step, the filtered error and the dwell count stand
+  a_duplex_freeze :
+  assert property (@(posedge clk) disable iff (!unit_run) full_duplex && freeze |->
+      !step_up && !step_down);
+
+  a_duplex_freeze_hold :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run && full_duplex && !duplex_first && freeze && !cold_start
+  ) && full_duplex |-> filtered == $past(
+      filtered
+  ));
+
+  // Entry: reference on the code of the same edge, the rest of the phase in the filtered error
   a_duplex_align :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
       unit_run && duplex_first && !cold_start
-  ) |-> phase == {$past(
-      pi_code
-  ), STEP_FRAC_W'(0)});
+  ) |-> phase == {pi_code, STEP_FRAC_W'(0)} && filtered == PROP_W'($past(
+      phase
+  ) - {pi_code, STEP_FRAC_W'(0)}));
+
+  // Slave frequency nudge, one clock after each step of the reference
+  localparam longint Nudge = longint'(TR_FREQ_NUDGE);
+  longint nudge;
+  always_ff @(posedge clk) begin
+    if (!unit_run || cold_start) nudge <= 0;
+    else if (due_up) nudge <= Nudge;
+    else if (due_down) nudge <= -Nudge;
+    else nudge <= 0;
+  end
+
+  a_slave_nudge :
+  assert property (@(posedge clk) disable iff (!unit_run) $past(
+      unit_run && full_duplex && !role_master && !clear_int && !cold_start
+  ) |-> longint'(freq) == clamp(
+      longint'($past(freq)) + $past(nudge), $past(freq_low), $past(freq_high)
+  ))
+  else
+    $error(
+        "slave frequency %0d in TRACK_FD, from %0d with nudge %0d", freq, $past(freq), $past(nudge)
+    );
 
   a_master_reference_still :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
@@ -417,6 +458,13 @@ module dfy_timing_recovery_chk
   cover property (@(posedge clk) disable iff (!unit_run) (step_up || step_down) && (level > band + 1 || level < -band - 1));
   c_band_step_dwell :
   cover property (@(posedge clk) disable iff (!unit_run) (step_up || step_down) && (level == band + 1 || level == -band - 1));
+  c_slave_nudge :
+  cover property (@(posedge clk) disable iff (!unit_run) full_duplex && !role_master && nudge != 0);
+  c_duplex_freeze_due :
+  cover property (@(posedge clk) disable iff (!unit_run) full_duplex && !duplex_first && freeze &&
+      (level > band + 1 || level < -band - 1));
+  c_clear_int_reload :
+  cover property (@(posedge clk) disable iff (!unit_run) reloaded && centre != 0);
   c_one_way_hold :
   cover property (@(posedge clk) disable iff (!unit_run) full_duplex && !role_master && (((longint'(
       freq
