@@ -13,7 +13,9 @@ gear rows, and the sequencer's WAIT rule after a retrain with the delayed ``tx_s
 the timing rules DR-22 to DR-24, which came from measurements on the channel profiles, were made after that
 review. They were reviewed later, together with the leakage rule of the tail gain (DR-20) and the symmetric
 rounding of the shared loop step, by one reviewer with the requirements and the specification (DR-25 to
-DR-34). Each fix is part of the specification. The last column names the
+DR-34). The full-duplex tracking and warm-start rules that fixed DR-25 to DR-28 were then reviewed the same
+way, by one reviewer with the requirements and the specification and a cycle model of the timing equations
+(DR-35 to DR-44). Each fix is part of the specification. The last column names the
 test or run that covers the case, and says so plainly where that test is not written yet.
 
 .. list-table::
@@ -241,8 +243,9 @@ test or run that covers the case, and says so plainly where that test is not wri
      - medium
      - The phase code is rounded, so the code moves once the filtered error reaches ``DEAD_BAND`` + 1/2 in
        either direction, and the default of 1 is set for the flattest profile (0.75 X per code, 2.0 codes).
-     - ``test-top-drift`` (``drift-wander``: phase within (``DEAD_BAND`` + 1/2) / 0.75 + r 4096 codes).
-       ``test-top-holdover`` (no code change for a far end one code away). ``drift-slow`` in ``make accept``.
+     - ``test-top-drift`` (``drift-wander``: phase within the bound of the timing recovery document, see
+       DR-37). ``test-top-holdover`` (no code change for a far end one code away). ``drift-slow`` in
+       ``make accept``.
    * - DR-23
      - In full duplex the wrap hysteresis held the code at 127 or 0 until the phase was 8 codes beyond and
        then walked 8 codes at once, about -12 dB of the echo, about 16,000 symbols of canceller recovery.
@@ -250,8 +253,8 @@ test or run that covers the case, and says so plainly where that test is not wri
      - The hysteresis acts only in TRACK without freeze. In TRACK_FD the dead band guards the wrap, and a code
        held at the wrap at the end of window 2 crosses in HOLD, before the master retrains its echo in
        window 3.
-     - ``test-tr`` (no slip on the wrap in TRACK with hysteresis 8 or in TRACK_FD, one crossing in HOLD
-       from a code held at 127). ``test-top-drift``
+     - ``test-tr`` (no slip on the wrap in TRACK with the default hysteresis or in TRACK_FD, one crossing in
+       HOLD from a code held at 127). ``test-top-drift``
        (``drift-crossing``) and ``drift-revolutions`` in ``make accept`` (slips as planned, ERLE after each
        slip).
    * - DR-24
@@ -274,13 +277,15 @@ test or run that covers the case, and says so plainly where that test is not wri
        phase error was 6.63 codes against the DR-22 bound of 3.03 (2.82 from FREQ = 0). A warm retrain keeps
        that FREQ through LOSS, WAIT and window 1, so the code ramps during window-1 echo training.
      - medium
-     - In TRACK_FD both roles hold the frequency. The phase register becomes a reference that the code
-       follows (still in the master, advancing by the held frequency in the slave), and a register of its
-       own filters the detector error with the leak in every cycle (dev + prop - dev / 2^kp). The reference
-       moves by one code when that filter leaves the dead band, which is the filter the DR-22 bound assumes.
+     - Fixed. In TRACK_FD the frequency does not integrate the detector error. The phase register becomes
+       a reference that the code follows (still in the master, advancing by ``freq`` in the slave), and a
+       register of its own, the filtered error, filters the detector error with the leak in every cycle.
+       The reference moves by one code when that filter leaves the dead band, which is the filter the
+       DR-22 bound assumes. The master's frequency holds, and the slave's moves only by the nudge of
+       DR-39.
      - ``test-tr`` (master round trip 0.3 code off for 300,000 symbols: frequency unchanged, no code change,
-       no saturation event). ``dfy_timing_recovery_chk`` (``a_freq_hold_track_fd``). The top-level case of
-       2e7 symbols with FREQ and ``CNT_SAT_TR`` read over APB is not written yet.
+       no saturation event). ``dfy_timing_recovery_chk`` (``a_freq_hold_track_fd``). ``drift-hold`` and
+       ``drift-hold-long`` in ``test-top-drift`` (FREQ and ``CNT_SAT_TR`` read over APB).
    * - DR-26
      - In window 2 (TRACK, hysteresis 8) the code is held at 127 while round(dev) <= 8, and dev settles at
        Kd times the offset, so at Kd 0.75 a lock point up to (8 + 1/2) / 0.75 = 11.3 codes beyond the wrap
@@ -290,13 +295,13 @@ test or run that covers the case, and says so plainly where that test is not wri
        echo). At 11 codes beyond it steps twice. Every lock point 8 to 11.3 codes beyond the wrap does this,
        about 2.6 % of master starts.
      - medium
-     - The default ``HYSTERESIS`` is 4. The timing recovery document states the held range,
-       (``hysteresis`` + 1/2) / Kd (6.0 codes at Kd 0.75), and the filtered error left after the window-3
-       crossing, below 1.5 X for Kd 0.75 to 1.2. The walk rule round(dev + dev / 4) was not taken, because
-       at Kd 1.2 it overshoots by half the offset.
-     - ``test-tr`` (master on the wrap with hysteresis 0 and 4, lock point 3 codes from 127 held in TRACK
-       and crossing once in HOLD). A ``drift-crossing`` case with the lock point 10 codes beyond the wrap
-       is not written yet.
+     - Fixed. The default ``HYSTERESIS`` was lowered, first to 4 and then to 3 (DR-35). The timing recovery
+       document states the held range, (``hysteresis`` + 1/2) / Kd, and the filtered error left after the
+       window-3 crossing. The walk rule round(dev + dev / 4) was not taken, because at Kd 1.2 it overshoots
+       by half the offset.
+     - ``test-tr`` (master on the wrap with hysteresis 0 and the default, lock point 3 codes from 127 held in
+       TRACK and crossing once in HOLD). ``drift-crossing-lock10`` in ``test-top-drift`` (lock point 10
+       codes beyond the wrap).
    * - DR-27
      - With the far end one code away, the partner's holdover limit, a dead band of 1 leaves a margin of
        1.5 - Kd, that is 0.65 X at Kd 0.85 and 0.75 X at Kd 0.75. The filtered detector noise may be up to
@@ -306,14 +311,14 @@ test or run that covers the case, and says so plainly where that test is not wri
        ``len07_con4``, therefore holds only below about 0.15 X, and each step costs about -30 dB of the echo
        in window 4. A noisier profile can miss the figure.
      - medium
-     - A step at the first level beyond the dead band waits until that level has held on one side for
-       4,096 cycles (``TR_BAND_DWELL``), and a level beyond that steps at once. The bound becomes
-       (``DEAD_BAND`` + 1/2) / 0.75 + r 4096 + min(r 4096, 1 / 0.75) codes (4.06 for ``drift-wander``). The
-       timing recovery document gives each profile's filtered noise (0.029 to 0.097 X in the model,
-       noisiest ``len07_con4``). In a stand-alone model at 0.3 X the code moved in 1 and 3 of 100 seeds
-       (Kd 0.75 and 0.85), and in none of 100 at 0.2 X.
+     - Fixed. A step at the first level beyond the dead band waits until that level has held on one side
+       for 4,096 cycles (``TR_BAND_DWELL``), and a level beyond that steps at once. The timing recovery
+       document gives each profile's filtered noise (0.029 to 0.097 X in the model, noisiest
+       ``len07_con4``) and the phase error bound with the dwell and a noise term (DR-37). In a stand-alone
+       model at 0.3 X the code moved in 1 and 3 of 100 seeds (Kd 0.75 and 0.85), and in none of 100 at
+       0.2 X.
      - ``test-tr`` (lock point 0.7 code off with three times the noise, 0.17 X filtered: no code change in
-       1e5 symbols). ``holdover_master`` runs on ``len07_con4``.
+       1e5 symbols). The ``holdover-*`` cases of ``test-top-holdover``.
    * - DR-28
      - ``FREQ_LIMIT`` clips the absolute frequency, but the trapped state it guards against (the code turning
        against the far end at about 0.03 code per symbol) is an offset relative to the far end. For a slave at
@@ -322,14 +327,16 @@ test or run that covers the case, and says so plainly where that test is not wri
        ``loss_burst`` burst (known issues). A warm retrain keeps the timing integrator, so a clipped value
        also carries into the next acquisition. ``loss_burst`` runs only at 0 ppm.
      - medium
-     - The clip window is centred on a register that takes the frequency in every cycle in which the
-       frequency cannot integrate (HOLD, freeze, force, search, TRACK_FD) and is cleared by ``clear_int``,
-       ``cold_start`` and reset. Acquisition after a warm retrain therefore clips at +/-``FREQ_LIMIT``
-       around the frequency held before it. The sequencer pulses ``clear_int`` when the slave's
-       acquisition ends in ACQ_TIMEOUT.
-     - ``test-tr`` (window around a frequency held at +200 ppm, then around 0 after ``clear_int``).
-       ``dfy_timing_recovery_chk`` (``a_centre_follow``, ``a_freq_no_wrap``). ``loss_burst`` at +200 and
-       -200 ppm in ``test-top-disturb`` is not written yet.
+     - Fixed. The clip window is centred on a register that takes the frequency in the cycles listed in
+       the timing recovery document (force, search, HOLD, freeze, TRACK_FD) and is cleared by
+       ``cold_start``, reset and the master's ``clear_int``. Acquisition after a warm retrain therefore
+       clips at +/-``FREQ_LIMIT`` around the frequency held before it. On every ACQ_TIMEOUT the sequencer
+       pulses ``clear_int``, which reloads the slave's frequency from that centre and clears the master's
+       (DR-40).
+     - ``test-tr`` (window around a frequency held at +200 ppm, then around 0 after the master's
+       ``clear_int``). ``dfy_timing_recovery_chk`` (``a_centre_follow``, ``a_freq_no_wrap``,
+       ``a_freq_reload``). ``loss-burst-p200``, ``loss-burst-m200`` and the sweep's
+       ``sweep-burst-w1-20000-slave-m200`` in ``test-top-disturb``.
    * - DR-29
      - The leak amount was read again in every cycle and cleared after a force or a slip shift, while freeze
        and HOLD were said to keep it. With ``INTERVAL`` 256 and ℓ = 8, a freeze that starts at a zero count
@@ -393,6 +400,116 @@ test or run that covers the case, and says so plainly where that test is not wri
      - The echo canceller document now gives 2^28 + 4096 at K1 = 15, below 2^29 and inside the 30-bit
        register, with R inside its 22 bits.
      - Documentation only. ``a_tail_state_bounded`` already allows 2^28 + 4096.
+   * - DR-35
+     - A master held at the wrap still stepped away from its window-3 echo. At Kd 0.75 with the lock point
+       5.9 codes beyond 127 and 0.1 X of filtered noise, the phase settled 4.43 codes beyond in window 2,
+       the code was held at 127 by the hysteresis of 4, and window 3 walked 4 codes to code 3. In window 4
+       the mean error of 1.43 X lay 0.7 sigma under the 1.5 X threshold, stayed above it for 4,096 cycles
+       within 1e5 symbols and stepped the code to 4, the DR-26 failure.
+     - medium
+     - The default ``HYSTERESIS`` is 3. A held code then walks at most 3 codes and leaves at most
+       (1 - Kd) 3 + 1/2 = 1.25 X at Kd 0.75. The 5.9-code lock point is no longer held, crosses in window 2
+       and settles at code 5, so window 3 does not walk. In the stand-alone model none of 30 runs with lock
+       points 4.0 to 5.9 codes beyond (0.1 and 0.3 X) stepped in window 4.
+     - ``test-tr`` (master on the wrap with the default hysteresis). ``drift-crossing-lock6`` in
+       ``test-top-drift`` (lock point 5.9 codes beyond the wrap, no code step away from the window-3 echo in
+       window 4, ERLE).
+   * - DR-36
+     - With ``freeze`` in TRACK_FD the filtered error still leaked and the dwell still counted, so a master
+       could step while frozen. With Kd 0.75 and the lock point 2.2 codes from the code, the level first
+       passed 1 in cycle 5,678, freeze came in cycle 9,678, and the code stepped from 64 to 65 in cycle
+       9,774. The filtered state also decayed with a time constant of 4,096 cycles.
+     - medium
+     - With ``freeze`` a TRACK_FD cycle holds the filtered error and the dwell count and makes no step. The
+       slave's reference keeps advancing by ``freq``.
+     - ``test-tr`` (freeze in TRACK_FD: master with the level beyond the band, no code change in 20,000
+       frozen cycles and the step 2,096 cycles after it; slave at +200 ppm turning at ``freq``).
+       ``dfy_timing_recovery_chk`` (``a_duplex_freeze``, ``a_duplex_freeze_hold``).
+   * - DR-37
+     - The drift bound was given twice with different values. The timing recovery document gave 4.06
+       codes for ``drift-wander`` and 2.05 for 0.05 ppm, while the test plan and DR-22 checked 3.03 and
+       2.03, which a design that meets the timing document can miss (3.33 to 3.58 codes in the model on
+       ``len07_con4``).
+     - medium
+     - The bound is stated once, in the timing recovery document, and the test plan takes it from there.
+       It now has the noise term of DR-38: 4.32 codes for ``drift-wander`` and 2.31 for ``drift-slow`` on
+       ``len07_con4``.
+     - ``drift-wander`` and ``drift-slow`` in ``test-top-drift`` with the bound of the timing recovery
+       document.
+   * - DR-38
+     - The bound left out noise. A step needs 4,096 cycles in a row above the band, so noise correlated
+       over about that time delays it until the mean is about 1.5 sigma past the threshold. At 0.05 ppm
+       and Kd 0.75 the worst 5,000-symbol mean was 2.09 to 2.22 codes at 0.1 X against 2.05, and at Kd
+       0.79 with 0.097 X it passed 2.05 in 2 of 6 seeds.
+     - medium
+     - The bound has a term 2 sigma / Kd with sigma the profile's filtered noise (0.26 code on
+       ``len07_con4``). The decaying dwell count was not taken. In the stand-alone model the drift of
+       0.05 ppm gave 2.03 to 2.22 codes at Kd 0.75 and 0.1 X and 1.98 to 2.10 at Kd 0.79 and 0.097 X,
+       inside 2.31.
+     - ``drift-slow`` in ``test-top-drift``. The stand-alone model runs are not part of the suite.
+   * - DR-39
+     - The slave kept its gear-3 estimate for the whole link. A slave at -200 ppm that linked with
+       ``FREQ`` 28.6 ppm off kept that error, made 526 corrections per 1e5 symbols, each at the immediate
+       threshold behind 15 codes of filter lag, and had a mean phase error of 22.7 codes against the
+       slave's bound of 5.10. No rule raised a loss or a retrain.
+     - medium
+     - Each step of the dead band in the slave's TRACK_FD nudges ``freq`` by ``TR_FREQ_NUDGE`` (512 LSB,
+       0.24 ppm) in the step's direction one clock later, clipped like every frequency update. The time
+       constant is 32,768 symbols. In the model the 28.6 ppm error fell below 0.2 ppm within 131,000
+       symbols, a 2 ppm change was followed to within 0.15 ppm with 10 steps, and a ``freq`` 0.01 ppm off
+       a still far end made no step. The slave's bound is 3.51 codes once settled. The master's frequency
+       still holds.
+     - ``test-tr`` (slave 28.6 ppm off at -200 ppm, then a far end 2 ppm faster).
+       ``dfy_timing_recovery_chk`` (``a_slave_nudge``, ``a_freq_hold_track_fd`` for the master).
+   * - DR-40
+     - The ACQ_TIMEOUT rule was half specified and wrong for both roles. The sequencer pulsed
+       ``clear_int`` only on the slave's timeout, and ``clear_int`` set the slave's ``freq`` and centre to 0,
+       so a warm retry at +200 ppm ran in the window that DR-28 rejected (-444 to +44 ppm from the far
+       end). The master's timeout cleared nothing, so a clipped window-2 frequency of -244 ppm turned the
+       code through WAIT and window 1 and then centred the next window on -244 ppm.
+     - medium
+     - The sequencer pulses ``clear_int`` on every ACQ_TIMEOUT. In the slave ``clear_int`` reloads ``freq``
+       from the centre and keeps the centre, which holds the frequency from before the pull-in (0 after a
+       cold start). In the master it clears both, as at the start of window 3. The sequencer's retrain
+       section gives the rule.
+     - ``test-tr`` (slave reload of the held frequency, master clear to 0). ``dfy_sequencer_chk``
+       (``a_clear_int_acq_timeout``, ``a_clear_int_cause``). ``dfy_timing_recovery_chk``
+       (``a_freq_reload``). ``loss-burst-p200`` and ``loss-burst-m200`` in ``test-top-disturb``.
+   * - DR-41
+     - The first TRACK_FD cycle set the reference to ``pi_code`` while the slew limiter moved the code at
+       the same edge. A slave at +20 ppm that entered in the cycle before a TRACK step went +1 at entry,
+       -1 one clock later and +1 again 197 clocks later (1 of 392 entry offsets in the model).
+     - low
+     - The first TRACK_FD cycle aligns the reference to code_next, the code of the same edge, and puts the
+       rest of the phase into the filtered error, as ``cold_start`` does.
+     - ``test-tr`` (400 entries at +20 ppm at every offset to the TRACK steps, none stepping back).
+       ``dfy_timing_recovery_chk`` (``a_duplex_align``).
+   * - DR-42
+     - A ``test-tr`` row accepted a code from 1 to 4 after the HOLD walk and recorded code 4. From 127 a
+       walk of k <= ``hysteresis`` = 4 codes ends at code k - 1, so 0 to 3, and code 4 needs a nonzero
+       ``freq`` in HOLD.
+     - low
+     - The test pulses the master's ``clear_int`` at the HOLD entry as window 3 does and expects exactly
+       code 3 (round(3 x 1.2) = 4 codes) and a frequency of 0.
+     - ``test-tr`` (master on the wrap in TRACK_FD and HOLD).
+   * - DR-43
+     - Numbers and status disagreed between documents. The interface document gave ``HYSTERESIS`` 8 by
+       default against the ``TR_CFG`` reset, DR-25 to DR-28 still read as open, the known issues said the
+       slave had no dead band, and a lowered ``FREQ_LIMIT`` was said to clamp a larger ``FREQ``.
+     - low
+     - Every copy follows the timing recovery document and the register table. A lowered ``FREQ_LIMIT``
+       clamps a ``FREQ`` outside the window around the centre. DR-25 to DR-28 are marked fixed. The
+       reference model's wording is left to its own document.
+     - Documentation only.
+   * - DR-44
+     - Two rules could be read two ways. The centre's list left out a TRACK cycle without ``det_valid``
+       (a master's forward-slip bubble, the 6 cycles after a DSP reset), and "dev" named both a computed
+       value outside TRACK_FD and a register inside it, loaded in codes at entry and in X elsewhere.
+     - low
+     - The timing recovery document lists the cycles that latch the centre, and states that a TRACK cycle
+       without ``det_valid`` holds it. The register is the filtered error (``filtered_error`` in the RTL),
+       and the document says how its units relate to X and codes.
+     - Documentation only. ``dfy_timing_recovery_chk`` (``a_centre_follow``) checks the list.
    * - R2-1
      - The master trains at code 3 and the round trip then shrinks by 12 codes. The code wraps from 0 to 127,
        one far-end symbol is never sampled and the PCS loses its alignment with nothing marked at the ports.

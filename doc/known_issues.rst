@@ -11,8 +11,8 @@ Failing tests
 
 - ``test:leak-slave-len15_con3`` ERLE at the echo subtraction 27.3 dB in full-duplex tracking against 40 dB,
   with leakage on at the specified setting and with leakage off alike, and the model's own estimate on the
-  same samples gives the same figure. The slave has no dead band on this tree and its code moved 13,448 times
-  in 1e5 symbols with a net of 0, and the best fixed fit of 80 taps and the tail to the recorded echo reaches
+  same samples gives the same figure. On the tree where this figure was taken the slave had no dead band, and
+  its code moved 13,448 times in 1e5 symbols with a net of 0, and the best fixed fit of 80 taps and the tail to the recorded echo reaches
   only 41.3 dB (76.3 dB for the master). The code is not what limits the figure, though. A build with the
   full-duplex rules of the timing recovery document, in which the slave's code did not move over the record,
   gave 27.5 dB, and the best fixed fit to its echo reached 74.0 dB. The canceller had not converged: g went
@@ -176,24 +176,19 @@ Features and tests not run
   were run and passed (all but ``slave-len15_con3`` and ``slave-len15_con4``, RTL within -0.02 to +0.05 dB
   of the model, symbol error rate below 1e-5). The 16 ``restart_steady`` runs at 1e6 symbols have not been
   run.
-- The fixes of DR-25 to DR-28 (full-duplex tracking with a held frequency, a reference and a dwell, the clip
-  window around the held frequency, the hysteresis of 4) change the timing loop's architecture and have not
-  been reviewed again. They were run in ``test-tr``, in a stand-alone model of the specified equations and
-  in these top-level tests: ``test-top-holdover`` (no code move per 1e5 symbols, ERLE 41.96 and 41.78 dB),
-  ``test-top-disturb``, ``test-top-cold`` and ``test-top-role`` (all passed), and ``test-top-drift``.
-  There ``drift-crossing`` gave 39.87 dB after the forward slip and 40.90 dB after the backward one, and
-  ``drift-wander`` gave 3.47 codes against the new bound of 4.06 (ERLE 42.35 dB, 14 code moves). The test
-  still applies the earlier bound of 3.03, so it fails until it takes the new one. ``test-top-regs`` still
-  expects the earlier ``TR_CFG`` reset value (0x02004108 against 0x02004104) and fails the same way. The
-  top-level cases the findings ask for are not written yet.
-- In full-duplex tracking the slave holds its gear-3 frequency, so it does not follow a far-end crystal
-  that drifts after gear 3. Each ppm of drift adds 0.52 code of filter lag and up to 0.52 code of dwell to
-  the phase error, and in a stand-alone model 10 ppm left up to 10 codes. A retrain takes a new estimate.
+- The fixes of DR-25 to DR-28 were reviewed again (DR-35 to DR-44), and the timing rules changed once more:
+  the hysteresis of 3, the held dead band under ``freeze``, the slave's frequency nudge, the reload of the
+  slave's frequency on ``clear_int`` with ``clear_int`` on every ACQ_TIMEOUT, and the entry on the code of
+  the same edge. These were run in ``test-tr``, in a stand-alone model of the specified equations and in
+  TOPRUNS. The top-level cases of those findings (``drift-crossing-lock6``, ``drift-wander`` and
+  ``drift-slow`` with the bound of the timing recovery document, ``loss-burst-p200`` and
+  ``loss-burst-m200``) were not run with these rules.
+- A phase jump of the far end now also moves the slave's frequency, because every step of the dead band
+  nudges it by 0.24 ppm. A jump of 3 codes against the frequency leaves up to 0.7 ppm that the later steps
+  take back over about 32,768 symbols, with a few extra steps of the code on the way.
 - With the dwell of 4,096 the stand-alone model still moved a still code in 1 and 3 of 100 runs of 1e5
   symbols at 0.3 X of filtered detector noise (Kd 0.75 and 0.85). The NumPy model gives at most 0.097 X on
-  the profiles, where no run moved. After the window-3 crossing, a master at Kd 0.75 whose lock point lies
-  just under 6 codes beyond the wrap enters window 4 with a mean error just inside the band, and the noise
-  can still step its code once.
+  the profiles, where no run moved.
 - The gate-level datapath test (``dv/gls/datapath.sh``, run by ``make gls`` and ``make pnr``) runs one master
   scenario with fixed coefficients and then tracking, 3,000 symbols in all. The sequencer's automatic
   training, the slave's rotating clock and the slips are not run on a netlist.
@@ -201,8 +196,9 @@ Features and tests not run
   cannot fail there. Only the comparison of g with the model sees a faulty leak of g (design review, DR-32).
 - A slave at -200 ppm with a 20,000-symbol burst in window 1, run by hand outside the suite, linked with
   ``FREQ`` at +228.6 ppm against about +200 expected, 93,794 symbols after the burst (80,879 at +200 ppm).
-  The link met its figures. This is the state that DR-28 describes and is not in the sweep. It has not been
-  run again since the clip window follows the held frequency.
+  The link met its figures. This is the state that DR-28 and DR-39 describe. It has not been run again
+  since the clip window follows the held frequency and the slave's frequency is nudged in full-duplex
+  tracking, where the stand-alone model takes such an error below 0.2 ppm within about 131,000 symbols.
 - With the slow tracking step, g still moves in tracking (in ``drift-wander`` it ended at -0.111 against a
   best of about -0.149, while the run still met 42.9 dB). Some slow part of the slicer error correlates with the tail state u;
   its source was not found.

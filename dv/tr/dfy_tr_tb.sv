@@ -323,6 +323,14 @@ module dfy_tr_tb;
     far_phase  = phase;
   endtask
 
+  // New far-end frequency without a phase jump at the current cycle
+  task automatic retune_far_end(input real ppm);
+    real symbols;
+    symbols = (real'(cycle) - far_phase) / far_period;
+    far_period = 1.0 / (1.0 + ppm * 1.0e-6);
+    far_phase = real'(cycle) - symbols * far_period;
+  endtask
+
   task automatic block_reset();
     rst_n     <= 1'b0;
     dsp_rst_n <= 1'b0;
@@ -523,9 +531,13 @@ module dfy_tr_tb;
     timing_bus.mode <= MODE_TRACK;
     wait_cycles(2000);
 
+    // The slave's clear_int goes back to the frequency held in HOLD, which the centre keeps
+    if (dut.u_loop_filter.centre != frozen) fail("centre left the frequency held in HOLD");
     pulse_clear(1'b0);
     @(posedge clk);
-    if (timing_bus.freq != '0) fail("clear_int left the frequency");
+    $display("  clear_int: frequency %0d LSB, held %0d LSB", timing_bus.freq, frozen);
+    if (timing_bus.freq != frozen || dut.u_loop_filter.centre != frozen)
+      fail("slave clear_int did not reload the held frequency");
     acquire(2000);
     pulse_clear(1'b1);
     @(posedge clk);
@@ -737,8 +749,10 @@ module dfy_tr_tb;
     if (slips > 1) fail($sformatf("%0d slips on the wrap in TRACK_FD", slips));
 
     // Lock point at code 2, 3 codes from 127, approached from below and held at 127 in TRACK
-    // (3 Kd = 3.6 X rounds to 4, inside the hysteresis)
+    // with a hysteresis of 4 (3 Kd = 3.6 X rounds to 4). HOLD then walks 4 codes to code 3 on a
+    // frequency cleared as in window 3.
     set_far_end(0.0, $ceil(lock_offset) - lock_offset + 2.0 / Steps);
+    cfg_bus.tr.hysteresis <= PI_W'(4);
     timing_bus.mode <= MODE_TRACK;
     force_code(7'd118, 10);
     set_gear(3);
@@ -749,11 +763,15 @@ module dfy_tr_tb;
     if (timing_bus.pi_code != CodeMax || slips_fwd != forward)
       fail("TRACK: code not held at 127 by the hysteresis");
     timing_bus.mode <= MODE_HOLD;
+    pulse_clear(1'b0);
     wait_cycles(100);
-    $display("  HOLD: code %0d, %0d forward slips", timing_bus.pi_code, slips_fwd - forward);
+    $display("  HOLD: code %0d, %0d forward slips, frequency %0d", timing_bus.pi_code,
+             slips_fwd - forward, timing_bus.freq);
     if (slips_fwd != forward + 1) fail("HOLD: held code did not cross the wrap once");
-    if (timing_bus.pi_code == '0 || timing_bus.pi_code > TR_HYST_DEF)
-      fail($sformatf("HOLD: code %0d after the crossing", timing_bus.pi_code));
+    if (timing_bus.freq != '0) fail("HOLD: master clear_int left the frequency");
+    if (timing_bus.pi_code != 7'd3)
+      fail($sformatf("HOLD: code %0d after the crossing, expected 3", timing_bus.pi_code));
+    cfg_bus.tr.hysteresis <= TR_HYST_DEF;
     timing_bus.mode <= MODE_TRACK;
   endtask
 
@@ -971,7 +989,177 @@ module dfy_tr_tb;
     timing_bus.mode <= MODE_TRACK;
   endtask
 
-  // Clip window: centred on the frequency held in HOLD, and on 0 after clear_int
+  // Freeze in TRACK_FD: the master's code stands with the filtered error and the dwell count
+  // held, and the slave's reference keeps turning the code at its frequency
+  task automatic test_duplex_freeze();
+    logic signed [FREQ_W-1:0] held;
+    logic signed [PHASE_FRAC_W+FREQ_FRAC_W+PI_W-1:0] filtered;
+    logic [TR_BAND_DWELL_W-1:0] dwell;
+    longint changes;
+    longint ups;
+    longint downs;
+    longint waited;
+    real expected;
+    $display("-- freeze in TRACK_FD");
+    set_far_end(0.0, 0.3);
+    timing_bus.role_master <= 1'b1;
+    timing_bus.mode <= MODE_TRACK;
+    block_reset();
+    acquire(8192);
+    timing_bus.mode <= MODE_TRACK_FD;
+    wait_cycles(2);
+    place_lock_point(2.2 / (model_slope() / 0.75));
+    changes = code_changes;
+    waited  = 0;
+    while (dut.u_loop_filter.level <= $signed(
+        {1'b0, TR_DEAD_BAND_DEF}
+    ) && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 40000) fail("freeze: filtered error never left the band");
+    wait_cycles(2000);
+    if (code_changes != changes) fail("freeze: code moved before the freeze");
+    timing_bus.freeze <= 1'b1;
+    wait_cycles(2);
+    held = timing_bus.freq;
+    filtered = dut.u_loop_filter.filtered_error;
+    dwell = dut.u_loop_filter.dwell_count;
+    wait_cycles(20000);
+    $display("  master: level %0d, dwell %0d, %0d code changes in 20000 frozen cycles",
+             dut.u_loop_filter.level, dwell, code_changes - changes);
+    if (code_changes != changes) fail("freeze: master code moved in TRACK_FD");
+    if (dut.u_loop_filter.filtered_error != filtered || dut.u_loop_filter.dwell_count != dwell)
+      fail("freeze: filtered error or dwell count moved");
+    if (timing_bus.freq != held) fail("freeze: master frequency moved");
+    timing_bus.freeze <= 1'b0;
+    waited = 0;
+    while (code_changes == changes && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("  master: first step %0d cycles after the freeze", waited);
+    if (code_changes == changes) fail("freeze: no step after the freeze");
+
+    // Slave at +200 ppm: the reference turns the code while frozen, and nothing else moves
+    set_far_end(200.0, 0.62);
+    timing_bus.role_master <= 1'b0;
+    timing_bus.mode <= MODE_TRACK;
+    block_reset();
+    acquire(40000);
+    timing_bus.mode <= MODE_TRACK_FD;
+    wait_cycles(1000);
+    timing_bus.freeze <= 1'b1;
+    wait_cycles(2);
+    held = timing_bus.freq;
+    filtered = dut.u_loop_filter.filtered_error;
+    ups = code_ups;
+    downs = code_downs;
+    wait_cycles(20000);
+    ups = code_ups - ups;
+    downs = code_downs - downs;
+    expected = 20000.0 * real'(held) / FreqScale;
+    $display("  slave: %0d steps up and %0d down in 20000 frozen cycles (%0.1f from freq)", ups,
+             downs, expected);
+    if (timing_bus.freq != held || dut.u_loop_filter.filtered_error != filtered)
+      fail("freeze: slave frequency or filtered error moved");
+    if (real'(downs - ups) > -expected + 1.0 || real'(downs - ups) < -expected - 1.0)
+      fail("freeze: slave reference did not turn the code at freq");
+    timing_bus.freeze <= 1'b0;
+    timing_bus.mode   <= MODE_TRACK;
+  endtask
+
+  // Slave frequency nudge: a gear-3 estimate 28.6 ppm off settles, and a far end that moves by
+  // 2 ppm is followed
+  task automatic test_duplex_nudge();
+    real error_ppm;
+    longint settled;
+    longint ups;
+    longint downs;
+    real rate;
+    real bound;
+    $display("-- slave frequency nudge in TRACK_FD");
+    set_far_end(-228.6, 0.62);
+    timing_bus.role_master <= 1'b0;
+    timing_bus.mode <= MODE_TRACK;
+    block_reset();
+    acquire(40000);
+    retune_far_end(-200.0);
+    timing_bus.mode <= MODE_TRACK_FD;
+    ups = code_ups;
+    downs = code_downs;
+    settled = -1;
+    for (int k = 0; k < 250000; k++) begin
+      @(posedge clk);
+      error_ppm = (real'(timing_bus.freq) - model_freq()) / (FreqScale * CodesPerPpm);
+      if (error_ppm > 0.2 || error_ppm < -0.2) settled = -1;
+      else if (settled < 0) settled = k;
+      if (k == 150000) stats_start();
+    end
+    stats_on = 1'b0;
+    rate = CodesPerPpm * ((error_ppm < 0.0) ? -error_ppm : error_ppm);
+    bound = (real'(TR_DEAD_BAND_DEF) + 0.5) / model_slope() + rate * 4096.0 +
+        ((rate * real'(TR_BAND_DWELL) < 1.0 / model_slope()) ?
+         rate * real'(TR_BAND_DWELL) : 1.0 / model_slope()) + 1.0;
+    $display("  28.6 ppm off: within 0.2 ppm from cycle %0d, %0.3f ppm off after 250000 cycles",
+             settled, error_ppm);
+    $display(
+        "  %0d steps up and %0d down, worst block after 150000 cycles %0.2f codes (bound %0.2f)",
+        code_ups - ups, code_downs - downs, block_worst, bound);
+    if (settled < 0 || settled > 200000) fail("nudge: 28.6 ppm error did not settle");
+    if (block_worst > bound) fail("nudge: phase error after settling");
+
+    retune_far_end(-198.0);
+    settled = -1;
+    for (int k = 0; k < 200000; k++) begin
+      @(posedge clk);
+      error_ppm = (real'(timing_bus.freq) - model_freq()) / (FreqScale * CodesPerPpm);
+      if (error_ppm > 0.3 || error_ppm < -0.3) settled = -1;
+      else if (settled < 0) settled = k;
+    end
+    $display("  far end 2 ppm up: within 0.3 ppm from cycle %0d, %0.3f ppm off after 200000",
+             settled, error_ppm);
+    if (settled < 0 || settled > 150000) fail("nudge: 2 ppm change not followed");
+    timing_bus.mode <= MODE_TRACK;
+  endtask
+
+  // Entry into TRACK_FD at every offset to the slave's TRACK steps at +20 ppm: the code takes at
+  // most the step TRACK asked for and never steps back
+  task automatic test_duplex_entry();
+    logic [PI_W-1:0] previous;
+    longint entries_back;
+    logic back;
+    $display("-- slave entries into TRACK_FD at +20 ppm");
+    set_far_end(20.0, 0.62);
+    timing_bus.role_master <= 1'b0;
+    timing_bus.mode <= MODE_TRACK;
+    block_reset();
+    acquire(20000);
+    entries_back = 0;
+    @(posedge clk);
+    #1;
+    for (int entry = 0; entry < 400; entry++) begin
+      timing_bus.mode <= MODE_TRACK_FD;
+      @(posedge clk);
+      #1;
+      previous = timing_bus.pi_code;
+      back = 1'b0;
+      repeat (60) begin
+        @(posedge clk);
+        #1;
+        if (circular_step(timing_bus.pi_code, previous) < 0) back = 1'b1;
+        previous = timing_bus.pi_code;
+      end
+      if (back) entries_back++;
+      timing_bus.mode <= MODE_TRACK;
+      repeat (37) @(posedge clk);
+      #1;
+    end
+    $display("  %0d of 400 entries stepped back", entries_back);
+    if (entries_back != 0) fail("entry into TRACK_FD stepped the code back");
+  endtask
+
+  // Clip window: centred on the frequency held in HOLD, and on 0 after the master's clear_int
   task automatic test_freq_window();
     logic signed [FREQ_W-1:0] centre;
     longint high;
@@ -989,7 +1177,11 @@ module dfy_tr_tb;
     for (int round = 0; round < 2; round++) begin
       timing_bus.mode <= MODE_HOLD;
       wait_cycles(4);
-      if (round == 1) pulse_clear(1'b0);
+      if (round == 1) begin
+        timing_bus.role_master <= 1'b1;
+        pulse_clear(1'b0);
+        timing_bus.role_master <= 1'b0;
+      end
       @(posedge clk);
       centre = timing_bus.freq;
       if (dut.u_loop_filter.centre != centre)
@@ -1171,6 +1363,9 @@ module dfy_tr_tb;
     test_duplex_slave(-200.0);
     test_saturation();
     test_freq_window();
+    test_duplex_freeze();
+    test_duplex_nudge();
+    test_duplex_entry();
 
     $display("total: %0d wraps, %0d forward and %0d backward slips, %0d cycles", wraps, slips_fwd,
              slips_bwd, cycle);
