@@ -482,6 +482,6 @@ meeting a loss, a far end during echo training, an echo timeout, disable, manual
 elastic buffer against a queue model under random slips and bubbles, with the checker bound. It is not
 part of the committed test suite. The window-1 far-end rule is covered at the top level by ``test-top-far``
 (``far_retrain_gap`` and ``far_silent_window2``). ``cover_sequencer`` in ``test-top-cover`` reaches a disable
-and a manual entry from every training state, the slave's ACQ_TIMEOUT with ``clear_int``, and a loss on a
+and a manual entry from every training state, an ACQ_TIMEOUT with ``clear_int``, and a loss on a
 full output buffer, on one-cycle gears and thresholds set by the test. The thresholds and dwells have not
 been run against the real loops.

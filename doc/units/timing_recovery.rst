@@ -262,7 +262,7 @@ the frequency offset. The master holds its frequency, and the slave corrects its
 step of the dead band.
 
 In TRACK_FD the phase register becomes a reference that the code follows, and a second register, the
-filtered error (``filtered``, signed 31 bits), holds the detector error filtered over 2^kp symbols. The
+filtered error (``filtered_error`` in the RTL, signed 31 bits), holds the detector error filtered over 2^kp symbols. The
 reference advances by ``freq`` in the slave and stands still in the master, and it moves by one code
 whenever the filtered error leaves the dead band. A cycle is a TRACK_FD cycle when the mode is TRACK_FD
 and the code is not forced. In a TRACK_FD cycle without ``freeze``::
@@ -304,7 +304,7 @@ The first TRACK_FD cycle after a cycle of any other kind aligns the registers in
 phase <- code_next * 2^24 and filtered <- (phase - code_next * 2^24) as a signed 31-bit value, where
 code_next is the code that the slew limiter moves to at that edge. The code takes at most that one step,
 which TRACK had already asked for, and then stays, and the rest of the phase carries over into the filtered
-error. That value is in codes rather than X, but it is below half a code and decays with the leak. No step is
+error. That value is in codes rather than X, but it is normally below half a code and decays with the leak. No step is
 due in that cycle, and the frequency holds. Leaving TRACK_FD clears the filtered error and the dwell count,
 and the phase goes on from the reference under the rules of the next mode. ``cold_start`` in a TRACK_FD
 cycle sets phase <- code_next * 2^24, clears the filtered error, the dwell count and the nudge, and clears
@@ -686,9 +686,10 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
    * - Freeze and HOLD, 20,000 symbols each
      - frequency unchanged, phase error below 8 codes
      - peak 0.82 and 1.07 codes
-   * - ``clear_int``, ``cold_start``
-     - frequency and phase fraction cleared, lock regained
-     - pass
+   * - ``clear_int`` in the slave, ``cold_start``
+     - ``clear_int`` reloads the frequency held in HOLD from the centre; ``cold_start`` clears the
+       frequency and the phase fraction; lock regained
+     - -429,620 LSB reloaded, pass
    * - Soft reset, forces at 1, 40, 64, 100, soft reset within a forced walk, block reset, at +200 ppm
      - code held in soft reset, forces reached and held, lock regained
      - peak 0.79 codes after lock
@@ -698,7 +699,7 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
    * - Forced crossings
      - master two forward and one backward slip, slave none
      - pass
-   * - Master on the wrap, hysteresis 0 and 4
+   * - Master on the wrap, hysteresis 0 and the default of 3
      - slips without hysteresis, none with it
      - 158 and 0 slips in 40,000 symbols
    * - Master on the wrap in TRACK_FD; lock point 3 codes from 127 held at 127 in TRACK with hysteresis
@@ -717,7 +718,8 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
      - no code change
      - 0 changes, filtered error 0.877 X, sigma 0.171 X
    * - Soft reset and block reset in the master's TRACK_FD, then 20,000 and 60,000 symbols
-     - soft reset holds the code and clears ``freq``, the centre and dev, no code change after it; block
+     - soft reset holds the code and clears ``freq``, the centre and the filtered error, no code change
+       after it; block
        reset loads 0 and the code walks back to within (``dead_band`` + 1/2) / Kd + 1 codes
      - 0 changes; code 99, 0.30 codes off after the walk
    * - Slave in TRACK_FD at 0, +200 and -200 ppm after acquisition, 1e5 symbols each, then at +/-200 ppm
@@ -725,17 +727,32 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
      - 0 ppm: at most 2 (12.8 \|d\| + 1) code changes for a frequency d ppm off; +/-200 ppm: 2,560 +/- 8
        steps, all in the direction of ``freq``; worst 5,000-symbol phase error within the slave's bound;
        after the jump no step against ``freq`` and 3 steps fewer (+/- 2)
-     - 0 changes (d = -0.023); 2,559 steps down (d = 0.010) and 2,562 up (d = 0.192), none the other
-       way; 0.03, 0.12 and 1.47 codes; after the jump 510 and 509 steps against 509
+     - 3 changes (d = 0.245); 2,559 steps down (d = -0.100) and 2,560 up (d = 0.094), none the other
+       way; 1.54, 1.37 and 1.27 codes; after the jump 509 and 509 steps against 509
    * - Window after a frequency held at +200 ppm, integrator alone (``kp_shift`` 31, ``ki_shift`` 12)
      - frequency reaches the centre +/- the limit and never leaves it, with saturation events; after
-       ``clear_int`` the same around 0
-     - -956,546 to 92,030 LSB around -432,258; -524,288 to 372,736 LSB around 0
+       the master's ``clear_int`` the same around 0
+     - -951,458 to 97,118 LSB around -427,170; -524,288 to 118,784 LSB around 0
    * - Saturation
-     - none after gear 0, events with both shifts at 0, dev clips with an event in TRACK_FD at
+     - none after gear 0, events with both shifts at 0, the filtered error clips with an event in TRACK_FD
+       at
        ``kp_shift`` 1 under 300 X of noise, the integrator alone stops exactly at the default limit and at
        the full range for ``freq_limit`` 0
-     - 685 events in gear 0 (the pull-ins at +/-200 ppm), none later; 68 clips of dev; peaks 524,288 and
+     - 647 events in gear 0 (the pull-ins at +/-200 ppm), none later; 63 clips; peaks 524,288 and
        8,388,608 LSB
+   * - Freeze in TRACK_FD: master with its lock point 1.4 codes off (level 2), frozen 2,000 cycles after
+       the level left the band, 20,000 cycles; slave at +200 ppm, 20,000 cycles
+     - master: no code change, filtered error, dwell count and frequency unchanged, a step after the
+       freeze; slave: frequency and filtered error unchanged, the code turns at ``freq`` (+/- 1)
+     - 0 changes, first step 6,181 cycles after the freeze; 512 steps down against 512.7
+   * - Slave acquired at -228.6 ppm, far end then at -200 ppm in TRACK_FD for 250,000 symbols, then
+       2 ppm faster for 200,000
+     - frequency within 0.2 ppm of the far end by 200,000 symbols, worst block mean over the last 100,000
+       within the slave's bound; after the change within 0.3 ppm by 150,000 symbols
+     - within 0.2 ppm from symbol 131,539 (-0.077 ppm at the end); 2 ppm followed from symbol 54,681
+       (0.017 ppm at the end)
+   * - Slave at +20 ppm entering TRACK_FD 400 times, at every offset to its TRACK steps
+     - no step back within 60 cycles of an entry
+     - 0 of 400
 
-The run covers 3.09 million cycles and 1,211 wraps with the checker bound, in about 13 s of CPU time.
+The run covers 3.79 million cycles and 1,348 wraps with the checker bound, in about 16 s of CPU time.
