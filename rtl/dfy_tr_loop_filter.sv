@@ -126,7 +126,8 @@ module dfy_tr_loop_filter
       if (prop_full > PROP_MAX) prop_q <= PROP_W'(PROP_MAX);
       else if (prop_full < PROP_MIN) prop_q <= PROP_W'(PROP_MIN);
       else prop_q <= PROP_W'(prop_full);
-      if (inc_full > INC_MAX) inc_q <= FREQ_W'(INC_MAX);
+      if (full_duplex) inc_q <= '0;
+      else if (inc_full > INC_MAX) inc_q <= FREQ_W'(INC_MAX);
       else if (inc_full < INC_MIN) inc_q <= FREQ_W'(INC_MIN);
       else inc_q <= FREQ_W'(inc_full);
       step_sat_q <= prop_sat || inc_sat;
@@ -139,17 +140,17 @@ module dfy_tr_loop_filter
 
   // Stage 2: frequency integrator
   // clear_int takes the slave back to the frequency it held before the pull-in, which the centre
-  // still holds, and clears the master's.
+  // still holds, and clears the master's. The integral step is zero after a full-duplex cycle,
+  // so the nudge takes its place without the mode on the adder input.
   assign freq_clear  = cold_start || (clear_int && role_master);
   assign freq_reload = clear_int && !role_master;
   assign nudge_due   = full_duplex && !role_master && (nudge_up || nudge_down);
   assign freq_hold   = phase_load || freq_reload || (full_duplex ? !nudge_due : code_held);
 
   always_comb begin
-    if (!full_duplex) freq_step = inc_q;
-    else if (nudge_up) freq_step = NUDGE;
+    if (nudge_up) freq_step = NUDGE;
     else if (nudge_down) freq_step = -NUDGE;
-    else freq_step = '0;
+    else freq_step = inc_q;
   end
 
   assign freq_sum = (FREQ_W + 2)'(freq) + (FREQ_W + 2)'(freq_step);
@@ -235,8 +236,8 @@ module dfy_tr_loop_filter
       nudge_up   <= 1'b0;
       nudge_down <= 1'b0;
     end else begin
-      nudge_up   <= step_up;
-      nudge_down <= step_down;
+      nudge_up   <= step_up && !role_master;
+      nudge_down <= step_down && !role_master;
     end
   end
 

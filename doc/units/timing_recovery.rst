@@ -129,7 +129,8 @@ per clock (+/-3906 ppm). With kp = ``kp_shift`` and ki = ``ki_shift`` (0 to 31) 
     inc  = sat24(floor(e * 2^24 / 2^ki))      the integral step, 2^-ki code per clock per X LSB
 
 where sat31 clips to [-2^30, 2^30 - 1] (+/-64 codes) and sat24 to [-2^23, 2^23 - 1]. The floor is an
-arithmetic right shift. Both are registered and are zero in a cycle without an update. An update happens
+arithmetic right shift. Both are registered and are zero in a cycle without an update, and inc is also
+zero in the cycle after a TRACK_FD cycle. An update happens
 when ``det_valid`` is high and the mode table allows one.
 
 In the next cycle the frequency and the phase take their new values. Let held be the registered flag from
@@ -139,13 +140,14 @@ TRACK_FD::
     freq  <- 0                                 on cold_start, or clear_int in the master
     freq  <- centre                            on clear_int in the slave
     freq  <- freq                              on force, search or held
-    freq  <- clip(freq + inc)                  otherwise
+    freq  <- clip(freq + inc + nudge)          otherwise
     phase <- code_next * 2^24                  on force, search or cold_start
     phase <- phase + prop - floor(dev / 2^kp)  when held
     phase <- phase + freq + prop               otherwise (mod 2^31)
 
-code_next is the value ``pi_code`` takes at the same edge, and centre is the centre of the clip window
-(below). TRACK_FD has rules of its own (full-duplex tracking, below), with the same two rules for
+code_next is the value ``pi_code`` takes at the same edge, centre is the centre of the clip window
+(below), and nudge is the slave's frequency nudge of full-duplex tracking, which is zero here unless the
+cycle before was a TRACK_FD cycle with a step. TRACK_FD has rules of its own (full-duplex tracking, below), with the same two rules for
 ``clear_int`` and ``cold_start``. The phase
 code, phase / 2^24 rounded to the nearest code (a fraction of one half rounds up), is the target of the slew
 limiter when the loop owns the code. We round rather than truncate so that the dead band below is equally
@@ -286,10 +288,12 @@ The filtered error counts in units of 2^-24. The proportional step turns one X L
 LSB as 2^24 and a step takes one code out of it as 2^24 as well. For a lock point that lies x codes from the
 code it settles at Kd x.
 
-nudge is ``TR_FREQ_NUDGE`` (512 LSB, 0.24 ppm) times the s of the cycle before, and 0 when the cycle before
-was not a TRACK_FD cycle. We register it so that the step decision does not start a path into the frequency
-adder and its clip. Because the centre follows the frequency in TRACK_FD, only the full range can clip a
-nudge in practice. A step that comes in the last TRACK_FD cycle loses its nudge.
+In the slave, nudge is ``TR_FREQ_NUDGE`` (512 LSB, 0.24 ppm) times the s of the cycle before, and 0 when
+the cycle before was not a TRACK_FD cycle. In the master it is always 0. We register it so that the step
+decision does not start a path into the frequency adder and its clip, and we zero inc after a TRACK_FD
+cycle so that the adder takes one or the other without the mode in its path. Because the centre follows
+the frequency in TRACK_FD, only the full range can clip a nudge in practice. A step in the last TRACK_FD
+cycle gets its nudge in the next cycle if the frequency integrates there (TRACK), and loses it otherwise.
 
 With ``freeze`` a TRACK_FD cycle makes no step and holds the filtered error and the dwell count::
 
@@ -648,13 +652,16 @@ slave's code never steps against the sign of a frequency of 2^16 LSB or more in 
 Size
 ----
 
-Yosys and ABC map the unit to about 5,300 SG13G2 cells (slow corner), 563 of them flip-flops. The detector
-pipeline and history take about 200 flip-flops and the search energies 64. Full-duplex tracking adds 75
-flip-flops (dev, the clip centre, the dwell count, the registered shift and the clip event of dev) and about
-1,450 cells, most of them in the adders and clips of dev and of the clip window. The longest path runs from
-``kp_shift`` through the leak shift of the held code and the phase adder. It meets 14.88 ns with 1.9 ns of
-slack when the inputs arrive 4 ns after the clock, in a synthesis of the unit's layout wrapper with Yosys, ABC
-and OpenSTA at the slow corner without the flow's repair step (the earlier unit gave 1.7 ns the same way).
+Yosys and ABC map the unit to about 5,470 SG13G2 cells (slow corner), 565 of them flip-flops. The detector
+pipeline and history take about 200 flip-flops and the search energies 64. Full-duplex tracking adds 77
+flip-flops (the filtered error, the clip centre, the dwell count, the registered shift, the clip event of
+the filtered error and the two nudge flags) and about 1,600 cells, most of them in the adders and clips of
+the filtered error and of the clip window. The longest path runs from ``kp_shift`` through the leak shift of
+the held code and the phase adder. It meets 14.88 ns with 1.96 ns of slack when the inputs arrive 4 ns after
+the clock, and the longest path between flip-flops has 3.0 ns, in a synthesis of the unit's layout wrapper
+with Yosys, ABC and OpenSTA at the slow corner without the flow's repair step. A first version that put the
+mode on the input of the frequency adder left only 0.28 ns from ``force_en``, which is why the nudge
+replaces inc rather than being selected by the mode.
 
 Verification
 ------------

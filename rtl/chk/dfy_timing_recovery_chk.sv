@@ -205,7 +205,7 @@ module dfy_timing_recovery_chk
   assert property (@(posedge clk) disable iff (!unit_run) $past(
       unit_run
   ) |-> longint'(inc) == ($past(
-      step_en
+      step_en && !full_duplex
   ) ? clamp(
       scaled_step($past(det_error), $past(ki_shift)), FreqMin, FreqMax
   ) : 0));
@@ -219,9 +219,10 @@ module dfy_timing_recovery_chk
       longint'(centre) - window, FreqMin, FreqMax
   );
 
-  // Clear and reload, decoded here from the ports
-  logic cleared;
-  logic reloaded;
+  // Clear and reload, decoded here from the ports, and the slave's nudge of the cycle before
+  logic   cleared;
+  logic   reloaded;
+  longint nudge;
   assign cleared  = cold_start || (clear_int && role_master);
   assign reloaded = clear_int && !role_master && !cold_start;
 
@@ -229,7 +230,7 @@ module dfy_timing_recovery_chk
   assert property (@(posedge clk) disable iff (!unit_run) $past(
       unit_run && !cleared && !reloaded && !full_duplex && !freq_hold
   ) |-> longint'(freq) == clamp(
-      longint'($past(freq)) + longint'($past(inc)), $past(freq_low), $past(freq_high)
+      longint'($past(freq)) + longint'($past(inc)) + $past(nudge), $past(freq_low), $past(freq_high)
   ));
 
   a_centre_follow :
@@ -400,9 +401,8 @@ module dfy_timing_recovery_chk
 
   // Slave frequency nudge, one clock after each step of the reference
   localparam longint Nudge = longint'(TR_FREQ_NUDGE);
-  longint nudge;
   always_ff @(posedge clk) begin
-    if (!unit_run || cold_start) nudge <= 0;
+    if (!unit_run || cold_start || role_master) nudge <= 0;
     else if (due_up) nudge <= Nudge;
     else if (due_down) nudge <= -Nudge;
     else nudge <= 0;
