@@ -180,7 +180,10 @@ Features and tests not run
   the hysteresis of 3, the held dead band under ``freeze``, the slave's frequency nudge, the reload of the
   slave's frequency on ``clear_int`` with ``clear_int`` on every ACQ_TIMEOUT, and the entry on the code of
   the same edge. These were run in ``test-tr``, in a stand-alone model of the specified equations and in
-  TOPRUNS. The top-level cases of those findings (``drift-crossing-lock6``, ``drift-wander`` and
+  ``test-top-regs`` (register map passed), ``test-top-holdover`` (no code move per 1e5 symbols, ERLE 42.01
+  and 41.90 dB), ``test-top-ppm``, ``test-top-cold`` and ``test-top-disturb``, all of which passed. The
+  ``snapshot`` step of ``test-top-regs`` fails with an echo tap 1 LSB off its expected value after a freeze
+  (206,606 against 206,607), the same on the tree before these changes. The top-level cases of those findings (``drift-crossing-lock6``, ``drift-wander`` and
   ``drift-slow`` with the bound of the timing recovery document, ``loss-burst-p200`` and
   ``loss-burst-m200``) were not run with these rules.
 - A phase jump of the far end now also moves the slave's frequency, because every step of the dead band
