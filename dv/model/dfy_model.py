@@ -13,7 +13,24 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from dfy_chain import SAMPLE_LIMIT, OffsetLoop, gear_rows, run_fixed, slicer_snr_db  # noqa: E402
 from dfy_channel import TICKS_PER_UI, Profile, simulate_line  # noqa: E402
 from dfy_loops import TailPole, ec_tail_word, synthetic_echo, train_echo, wander_train_shift  # noqa: E402
-from dfy_timing import DEAD_BAND, TR_BAND_DWELL, TR_ONE_WAY_FREQ, circular_mean, run_timing, sampling_phase  # noqa: E402
+from dfy_timing import (  # noqa: E402
+    CODE_ONE,
+    CODES,
+    DEAD_BAND,
+    HOLD,
+    TR_BAND_DWELL,
+    TR_FREQ_NUDGE,
+    TR_ONE_WAY_FREQ,
+    TRACK,
+    TRACK_FD,
+    TimingLoop,
+    circular_mean,
+    frequency_limit,
+    phase_code,
+    run_timing,
+    sampling_phase,
+    timing_gears,
+)
 from dfy_receiver import (  # noqa: E402
     ReceiverConfig,
     equalizer_optimum,
@@ -65,6 +82,20 @@ BOUND_KP = 12
 PHASE_BLOCK = 5000
 # A slave whose freq is this close to the far end makes no code change at 0 ppm
 STILL_PPM = 0.01
+# Filtered detector noise of each profile in X, for the noise term of the bound
+FILTERED_NOISE = {
+    "len01_con2": 0.029,
+    "len03_con3": 0.047,
+    "len05_con2": 0.046,
+    "len07_con4": 0.097,
+    "len10_con3": 0.061,
+    "len12_con2": 0.070,
+    "len15_con3": 0.091,
+    "len15_con4": 0.096,
+}
+# One ppm of freq in LSBs, and one code per symbol in ppm
+FREQ_PER_PPM = 1e-6 * 2**31
+PPM_PER_RATE = 1e6 / TICKS_PER_UI
 
 
 class Report:
@@ -794,63 +825,252 @@ def command_corrections(args):
     return report.finish()
 
 
+def phase_bound(rate, sigma, master):
+    """Phase error bound of full-duplex tracking in codes for a lock point moving at rate codes per symbol."""
+    lag = rate * 2**BOUND_KP
+    bound = (DEAD_BAND + 0.5) / BOUND_SLOPE + lag + min(rate * TR_BAND_DWELL, 1 / BOUND_SLOPE)
+    return bound + 2 * sigma / BOUND_SLOPE + (0 if master else 1)
+
+
 def command_timing(args):
     """Timing loop on the model's own line, gears 0 to 3 in TRACK and then TRACK_FD, against the rules of
     the timing recovery document for full-duplex tracking."""
     report = Report("timing")
     profile = Profile(args.profile)
+    if profile.name not in FILTERED_NOISE:
+        report.fail(f"no filtered detector noise for {profile.name}")
+        return report.finish()
+    sigma = FILTERED_NOISE[profile.name]
     master = args.role == "master"
     ppm = 0.0 if master else args.ppm
     design = solve_ideal(profile, "slave", ppm, phase_rule="mm")
     scenario = design.scenario
     first_launch = scenario.fe_offset_ui * TICKS_PER_UI
     start_code = int(round(scenario.lock_phase + first_launch + args.code_offset)) % TICKS_PER_UI if master else 0
-    count = args.full_duplex_start + args.symbols
-    freq_error = int(round(args.freq_error * 1e-6 * 2**31))
-    run = run_timing(profile, scenario, count, ppm, args.full_duplex_start, master, start_code, args.seed,
-                     freq_error)
+    start = args.full_duplex_start
+    count = start + args.symbols
+    freq_error = int(round(args.freq_error * FREQ_PER_PPM))
+    run = run_timing(profile, scenario, count, ppm, start, master, start_code, args.seed, freq_error,
+                     args.freeze_count, args.freeze_length)
 
-    full_duplex = slice(args.full_duplex_start, count)
+    full_duplex = slice(start, count)
     phase = sampling_phase(run, ppm, scenario)
-    before = run.codes[args.full_duplex_start - 1] if args.full_duplex_start else start_code
+    before = run.codes[start - 1] if start else start_code
     codes = np.concatenate([[before], run.codes[full_duplex]])
     steps = (np.diff(codes) + TICKS_PER_UI // 2) % TICKS_PER_UI - TICKS_PER_UI // 2
     ups = int(np.sum(steps > 0))
     downs = int(np.sum(steps < 0))
-    held_ppm = run.frequency[args.full_duplex_start] * 2.0**-24 / TICKS_PER_UI * 1e6
-    offset_ppm = ppm + held_ppm if not master else 0.0
-    rate = abs(offset_ppm) * 1e-6 * TICKS_PER_UI
-    bound = (DEAD_BAND + 0.5) / BOUND_SLOPE + rate * 2**BOUND_KP + min(rate * TR_BAND_DWELL, 1 / BOUND_SLOPE)
-    bound += 0 if master else 1
-    worst = 0.0
-    for block in range(args.full_duplex_start, count - PHASE_BLOCK + 1, PHASE_BLOCK):
-        mean = circular_mean(phase[block : block + PHASE_BLOCK])
-        worst = max(worst, abs((mean - scenario.lock_phase + 64) % 128 - 64))
+    held_ppm = run.frequency[start] / FREQ_PER_PPM
+    miss_ppm = np.zeros(args.symbols) if master else ppm + run.frequency[full_duplex] / FREQ_PER_PPM
+    nudge_ppm = TR_FREQ_NUDGE / FREQ_PER_PPM
+
+    # Block means against the bound at the largest rate of the run
+    errors = [abs((circular_mean(phase[block : block + PHASE_BLOCK]) - scenario.lock_phase + 64) % 128 - 64)
+              for block in range(start, count - PHASE_BLOCK + 1, PHASE_BLOCK)]
+    worst = max(errors)
+    worst_bound = phase_bound(np.max(np.abs(miss_ppm)) / PPM_PER_RATE, sigma, master)
     snr = slicer_snr_db(run.decisions[full_duplex], run.errors[full_duplex], scenario.slicer_level)
     needed = -ppm * 1e-6 * TICKS_PER_UI * args.symbols
 
     print(f"timing {profile.name} {args.role}" + ("" if master else f" at {ppm:.0f} ppm") +
-          f": TRACK after the gears for {args.full_duplex_start} cycles, then {args.symbols} symbols of TRACK_FD")
+          f": TRACK after the gears for {start} cycles, then {args.symbols} symbols of TRACK_FD")
     report.info("predicted lock point (tick)", f"{scenario.lock_phase:.2f}")
     if master:
         report.info("master code at TRACK_FD", f"{start_code}, {args.code_offset:+.0f} code from the lock point")
     else:
-        report.info("freq against the far end", f"{offset_ppm:+.4f} ppm ({held_ppm:+.3f} ppm held)")
-    report.figure("worst 5,000-symbol phase error", worst, f"<= {bound:.2f} code", worst <= bound, "code")
+        report.info("freq against the far end", f"{miss_ppm[0]:+.4f} ppm at entry ({held_ppm:+.3f} ppm held), "
+                    f"{miss_ppm[-1]:+.4f} ppm at the end")
+    if master and abs(args.code_offset) > 1:
+        report.info("worst 5,000-symbol phase error", f"{worst:.2f} code, not judged from a start beyond the band")
+    else:
+        report.figure("worst 5,000-symbol phase error", worst, f"<= {worst_bound:.2f} code", worst <= worst_bound,
+                      "code")
     report.figure("model slicer SNR", snr, f">= {SNR_TARGET_DB:.1f} dB", snr >= SNR_TARGET_DB)
-    frequency_moves = int(np.sum(np.diff(run.frequency[full_duplex]) != 0))
-    report.figure("freq changes in TRACK_FD", frequency_moves, "0", frequency_moves == 0, "")
+
+    # Frequency moves only by the nudge of the step one cycle before, and never in the master
+    change = np.diff(run.frequency[full_duplex])
+    expected = np.zeros_like(change) if master else TR_FREQ_NUDGE * run.steps[start : count - 1].astype(float)
+    wrong = int(np.sum(change != expected))
+    report.figure("freq changes off the nudge rule", wrong, "0", wrong == 0, "")
     report.info("code steps in TRACK_FD", f"{ups} up, {downs} down, {run.steps_due} from the dead band")
-    if master or (ppm == 0 and abs(offset_ppm) <= STILL_PPM):
+    if not master:
+        report.info("freq changes in TRACK_FD", f"{int(np.sum(change != 0))}")
+
+    # Nudges take a held frequency that misses by more than one nudge up to the far end
+    if not master and abs(miss_ppm[0]) > nudge_ppm:
+        inside = np.abs(miss_ppm) <= nudge_ppm
+        for limit in (1.0, nudge_ppm):
+            reached = np.flatnonzero(np.abs(miss_ppm) <= limit)
+            report.info(f"symbols to within {limit:.2f} ppm", f"{reached[0] if len(reached) else 'never'}")
+        settled = inside[-1] and bool(np.all(inside[np.argmax(inside):]))
+        report.figure("freq miss at the end", abs(miss_ppm[-1]), f"<= {nudge_ppm:.2f} ppm, and stays", settled, "ppm")
+        if settled:
+            first = int(np.argmax(inside)) // PHASE_BLOCK + 1
+            late_worst = max(errors[first:], default=np.inf)
+            bound = phase_bound(nudge_ppm / PPM_PER_RATE, sigma, master)
+            report.figure("phase error once within a nudge", late_worst, f"<= {bound:.2f} code", late_worst <= bound,
+                          "code")
+
+    # Freeze holds the filtered error and the dwell count and makes no step
+    if args.freeze_count:
+        frozen = np.flatnonzero(run.frozen)
+        if len(frozen) == 0:
+            report.fail(f"dwell count never reached {args.freeze_count}, so freeze was never set")
+        else:
+            held = slice(frozen[0] - 1, frozen[-1] + 1)
+            moved = int(np.sum(np.diff(run.codes[held]) != 0))
+            drift = int(np.ptp(run.filtered[held])) + int(np.ptp(run.counts[held]))
+            report.info("freeze", f"cycles {frozen[0]} to {frozen[-1]}, dwell count {run.counts[frozen[0]]}, "
+                        f"filtered error {run.filtered[frozen[0]] / CODE_ONE:.3f} X")
+            report.figure("code changes under freeze", moved, "0", moved == 0, "")
+            report.figure("filtered error and count moves", drift, "0", drift == 0, "")
+            later = np.flatnonzero(run.steps[frozen[-1] + 1 :])
+            if len(later):
+                report.info("first step after freeze", f"{later[0] + 1} cycles after it ends "
+                            f"({TR_BAND_DWELL - run.counts[frozen[0]]} left of the dwell)")
+
+    if master and abs(args.code_offset) <= 1 or not master and ppm == 0 and abs(miss_ppm[0]) <= STILL_PPM:
         report.figure("code changes for a far end that stands", ups + downs, "0", ups + downs == 0, "")
-    elif abs(run.frequency[args.full_duplex_start]) >= TR_ONE_WAY_FREQ:
+    elif master:
+        toward = downs if args.code_offset > 0 else ups
+        report.figure("steps toward the lock point", toward, "1, and none back", toward == 1 and ups + downs == 1, "")
+    elif abs(run.frequency[start]) >= TR_ONE_WAY_FREQ:
         against = downs if held_ppm > 0 else ups
         report.figure("steps against freq", against, "0", against == 0, "")
         net = ups - downs
-        report.figure("net steps - offset's need", net - needed, f"within +/-{2 * bound:.1f}",
-                      abs(net - needed) <= 2 * bound, "")
+        limit = 2 * phase_bound(abs(miss_ppm[0]) / PPM_PER_RATE, sigma, master)
+        report.figure("net steps - offset's need", net - needed, f"within +/-{limit:.1f}", abs(net - needed) <= limit,
+                      "")
     else:
         report.info("net steps", f"{ups - downs} (the far end needs {needed:.0f})")
+    return report.finish()
+
+
+RULE_GEARS = timing_gears()
+# Cycles watched after the entry to TRACK_FD, longer than the 20 that a reference behind the code once lasted
+ENTRY_WATCH = 48
+
+
+def rule_loop(master, freq=0):
+    loop = TimingLoop(master, frequency_limit())
+    loop.freq = freq
+    loop.centre = freq
+    return loop
+
+
+def run_cycles(loop, cycles, mode, error=None, **flags):
+    kp, ki, _ = RULE_GEARS[0 if mode == TRACK else 3]
+    for _ in range(cycles):
+        loop.clock(mode, kp, ki, error, **flags)
+
+
+def check_clear_int(report):
+    """Frequency after clear_int in each role, after a pull-in that ran into its clip."""
+    limit = frequency_limit()
+    held = int(round(200 * FREQ_PER_PPM))
+    for master in (False, True):
+        role = "master" if master else "slave"
+        loop = rule_loop(master, held)
+        run_cycles(loop, 100, HOLD)
+        run_cycles(loop, 3000, TRACK, error=-40)
+        clipped = loop.freq
+        run_cycles(loop, 1, HOLD, clear_int=True)
+        expected = 0 if master else held
+        report.info(f"{role} pull-in clipped at", f"{(clipped - held) / FREQ_PER_PPM:+.1f} ppm from the held freq")
+        report.figure(f"{role} freq after clear_int", (loop.freq - expected) / FREQ_PER_PPM,
+                      f"{expected / FREQ_PER_PPM:.0f} ppm", loop.freq == expected and clipped == held - limit, "ppm")
+        run_cycles(loop, 3000, TRACK, error=40)
+        top = expected + limit
+        report.figure(f"{role} retry clip - freq after it", (loop.freq - top) / FREQ_PER_PPM,
+                      f"0 (window {top / FREQ_PER_PPM:+.0f} ppm)", loop.freq == top, "ppm")
+
+        # In TRACK_FD the slave keeps its freq and drops the pending nudge
+        loop = rule_loop(master, held)
+        run_cycles(loop, 10, TRACK_FD)
+        loop.nudge = TR_FREQ_NUDGE
+        run_cycles(loop, 1, TRACK_FD, clear_int=True)
+        run_cycles(loop, 1, TRACK_FD)
+        report.figure(f"{role} freq after clear_int in TRACK_FD", (loop.freq - expected) / FREQ_PER_PPM,
+                      f"{expected / FREQ_PER_PPM:.0f} ppm", loop.freq == expected and loop.centre == expected, "ppm")
+
+
+def check_freeze(report):
+    """Freeze in TRACK_FD: the master's dwell resumes where it stopped, the slave keeps turning at freq."""
+    loop = rule_loop(True)
+    run_cycles(loop, 1, TRACK_FD)
+    while loop.count < 3000:
+        run_cycles(loop, 1, TRACK_FD, error=2)
+    state = (loop.filtered, loop.count, loop.phase, loop.code, loop.freq)
+    run_cycles(loop, 5000, TRACK_FD, error=2, freeze=True)
+    held = state == (loop.filtered, loop.count, loop.phase, loop.code, loop.freq)
+    report.figure("master state moves under freeze", 0 if held else 1, "0", held, "")
+    cycles = 0
+    while loop.step == 0 and cycles < TR_BAND_DWELL:
+        run_cycles(loop, 1, TRACK_FD, error=2)
+        cycles += 1
+    report.figure("master cycles to the step after", cycles, f"{TR_BAND_DWELL - 3000}", cycles == TR_BAND_DWELL - 3000,
+                  "")
+
+    freq = int(round(20 * FREQ_PER_PPM))
+    loop = rule_loop(False, freq)
+    run_cycles(loop, 1, TRACK_FD)
+    while loop.step == 0:
+        run_cycles(loop, 1, TRACK_FD, error=3)
+    step = loop.step
+    filtered, dwell, phase = loop.filtered, loop.count, loop.phase
+    run_cycles(loop, 1000, TRACK_FD, error=3, freeze=True)
+    nudged = freq + TR_FREQ_NUDGE * step
+    advance = (phase + 1000 * freq + 999 * TR_FREQ_NUDGE * step) & ((1 << 31) - 1)
+    kept = loop.freq == nudged and loop.phase == advance and (loop.filtered, loop.count) == (filtered, dwell)
+    report.figure("slave under freeze off the rules", 0 if kept else 1, "0", kept, "")
+
+
+def check_exit(report):
+    """A step in the last TRACK_FD cycle nudges freq in a TRACK cycle after it, with inc zero there."""
+    freq = int(round(20 * FREQ_PER_PPM))
+    for mode, gets in ((TRACK, True), (HOLD, False)):
+        loop = rule_loop(False, freq)
+        run_cycles(loop, 1, TRACK_FD)
+        while loop.step == 0:
+            run_cycles(loop, 1, TRACK_FD, error=3)
+        step = loop.step
+        before = loop.freq
+        run_cycles(loop, 1, mode, error=1000)
+        expected = before + (TR_FREQ_NUDGE * step if gets else 0)
+        report.figure(f"freq change in {mode} after the step", loop.freq - before, f"{expected - before} LSB",
+                      loop.freq == expected, "")
+
+
+def check_entry(report):
+    """First TRACK_FD cycle: the code takes at most the step TRACK asked for, and the reference is on it."""
+    for ppm in (20, -20, 200, -200):
+        freq = int(round(ppm * FREQ_PER_PPM))
+        period = int(np.ceil(CODE_ONE / abs(freq)))
+        bad = 0
+        for offset in range(period + 2):
+            loop = rule_loop(False, freq)
+            run_cycles(loop, 10 + offset, TRACK)
+            before = loop.code
+            run_cycles(loop, 1, TRACK_FD)
+            entry = (loop.code - before + 64) % CODES - 64
+            ok = entry in (0, int(np.sign(freq))) and loop.phase == loop.code * CODE_ONE
+            for _ in range(ENTRY_WATCH):
+                code = loop.code
+                run_cycles(loop, 1, TRACK_FD)
+                move = (loop.code - code + 64) % CODES - 64
+                behind = ((phase_code(loop.phase) - loop.code + 64) % CODES - 64) * np.sign(freq)
+                ok = ok and move in (0, int(np.sign(freq))) and behind >= 0
+            bad += not ok
+        report.figure(f"entry offsets off the rule at {ppm:+d} ppm", bad, f"0 of {period + 2}", bad == 0, "")
+
+
+def command_timing_rules(args):
+    """Directed cases of the timing loop's rules for holdover, freeze, clear_int and the entry to TRACK_FD."""
+    report = Report("timing-rules")
+    check_clear_int(report)
+    check_freeze(report)
+    check_exit(report)
+    check_entry(report)
     return report.finish()
 
 
@@ -942,8 +1162,14 @@ def main():
     timing.add_argument("--code-offset", type=float, default=1.0, help="master's code from the lock point")
     timing.add_argument("--freq-error", type=float, default=0.0,
                         help="ppm added to the size of the slave's freq as TRACK_FD starts")
+    timing.add_argument("--freeze-count", type=int, default=0,
+                        help="set freeze once the dwell count reaches this in TRACK_FD")
+    timing.add_argument("--freeze-length", type=int, default=4000, help="cycles of freeze")
     timing.add_argument("--seed", type=int, default=1)
     timing.set_defaults(run=command_timing)
+
+    rules = commands.add_parser("timing-rules", help="directed cases of the timing loop's rules")
+    rules.set_defaults(run=command_timing_rules)
 
     corrections = commands.add_parser("corrections",
                                       help="ERLE of a full-duplex record with a finer or slower offset correction")

@@ -1,5 +1,6 @@
 """Timing loop on the model's own line: Mueller-Muller detector, loop filter and slew limiter."""
 
+import math
 import re
 from dataclasses import dataclass
 
@@ -24,13 +25,15 @@ PHASE_MASK = (1 << PHASE_BITS) - 1
 DEAD_BAND = 1
 TR_BAND_DWELL = 4096
 TR_ONE_WAY_FREQ = 1 << 16
-HYSTERESIS = 4
+TR_FREQ_NUDGE = 512
+HYSTERESIS = 3
 
 # Sample of cycle t: decision on the error bus in t + 13 + p, phase in t + 15 + p, code in t + 16 + p
 PHASE_LATENCY = 15
 
 TRACK = "track"
 TRACK_FD = "track_fd"
+HOLD = "hold"
 
 
 def timing_gears(package=PACKAGE):
@@ -71,9 +74,11 @@ class TimingLoop:
     """Loop filter and slew limiter of the timing unit in its integer formats, one call per clock.
 
     Outside TRACK_FD the phase integrates freq + prop and freq integrates inc inside its window. In
-    TRACK_FD the phase is a reference that advances by the held freq in the slave and stands in the master,
-    dev filters the detector error over 2^kp symbols, and a code step of the reference is due when the
-    rounded dev leaves the dead band at once or for TR_BAND_DWELL cycles on one side.
+    TRACK_FD the phase is a reference that advances by freq in the slave and stands in the master, the
+    filtered error follows the detector error over 2^kp symbols, and a code step of the reference is due when
+    its rounded level leaves the dead band at once or for TR_BAND_DWELL cycles on one side. Each such step
+    nudges the slave's freq by TR_FREQ_NUDGE one cycle later, also in a TRACK cycle right after TRACK_FD,
+    where inc is zero instead.
     """
 
     def __init__(self, master, limit, dead_band=DEAD_BAND, dwell=TR_BAND_DWELL, hysteresis=HYSTERESIS, code=0):
@@ -86,9 +91,12 @@ class TimingLoop:
         self.phase = code * CODE_ONE
         self.freq = 0
         self.centre = 0
-        self.dev = 0
+        self.filtered = 0
         self.count = 0
         self.side = 0
+        self.nudge = 0
+        self.step = 0
+        self.kp = 0
         self.held = False
         self.full_duplex = False
         self.steps_due = 0
@@ -113,8 +121,10 @@ class TimingLoop:
             return side
         return 0
 
-    def clock(self, mode, kp, ki, error):
+    def clock(self, mode, kp, ki, error, freeze=False, clear_int=False, cold_start=False):
         """One edge: error is the detector error whose registered steps reach the loop now, None for none."""
+        if mode == HOLD or freeze:
+            error = None
         prop = saturate((error << PHASE_FRAC) >> kp, PHASE_BITS) if error is not None else 0
         inc = saturate((error << PHASE_FRAC) >> ki, FREQUENCY_BITS) if error is not None else 0
 
@@ -124,38 +134,65 @@ class TimingLoop:
         move = 0 if distance == 0 else (1 if distance <= CODES // 2 else -1)
         magnitude = min(distance, CODES - distance)
         kept = False
-        if self.master and mode == TRACK and move and magnitude <= self.hysteresis:
+        if self.master and mode == TRACK and not freeze and move and magnitude <= self.hysteresis:
             kept = (self.code == CODES - 1 and move > 0) or (self.code == 0 and move < 0)
         if not self.master and mode == TRACK_FD and abs(self.freq) >= TR_ONE_WAY_FREQ and move:
             kept = (move > 0) != (self.freq > 0)
         code_next = self.code if kept else (self.code + move) % CODES
         held = self.held
+        freq = self.freq
+        step = 0
 
-        # Loop filter and the window centre
+        # Loop filter
         if mode == TRACK_FD:
-            if not self.full_duplex:
-                self.dev = signed_phase(self.phase - self.code * CODE_ONE)
-                self.phase = self.code * CODE_ONE
+            if cold_start:
+                self.phase = code_next * CODE_ONE
+                self.filtered = 0
+                self.count = 0
+            elif not self.full_duplex:
+                self.filtered = signed_phase(self.phase - code_next * CODE_ONE)
+                self.phase = code_next * CODE_ONE
                 self.count = 0
                 self.side = 0
             else:
-                level = (self.dev + (CODE_ONE >> 1)) >> PHASE_FRAC
-                step = self.step_due(level)
-                self.steps_due += step != 0
-                advance = 0 if self.master else self.freq
+                advance = 0 if self.master else freq
+                if not freeze:
+                    level = (self.filtered + (CODE_ONE >> 1)) >> PHASE_FRAC
+                    step = self.step_due(level)
+                    self.steps_due += step != 0
+                    leak = self.filtered >> self.kp
+                    self.filtered = saturate(self.filtered + prop - leak - step * CODE_ONE, PHASE_BITS)
                 self.phase = (self.phase + advance + step * CODE_ONE) & PHASE_MASK
-                self.dev = saturate(self.dev + prop - (self.dev >> kp) - step * CODE_ONE, PHASE_BITS)
-            self.centre = self.freq
+                if not self.master:
+                    self.freq = self.clip(freq + self.nudge)
             self.full_duplex = True
         else:
-            self.dev = 0
+            if self.full_duplex:
+                inc = 0
+            self.filtered = 0
             self.count = 0
             self.full_duplex = False
-            if held:
-                self.phase = (self.phase + prop - (signed_phase(self.phase - self.code * CODE_ONE) >> kp)) & PHASE_MASK
+            if cold_start:
+                self.phase = code_next * CODE_ONE
+            elif held:
+                leak = signed_phase(self.phase - self.code * CODE_ONE) >> kp
+                self.phase = (self.phase + prop - leak) & PHASE_MASK
             else:
-                self.phase = (self.phase + self.freq + prop) & PHASE_MASK
-                self.freq = self.clip(self.freq + inc)
+                self.phase = (self.phase + freq + prop) & PHASE_MASK
+            if not (held or mode == HOLD or freeze):
+                self.freq = self.clip(freq + inc + self.nudge)
+
+        # Integrator clear and the window centre
+        if cold_start or (clear_int and self.master):
+            self.freq = 0
+            self.centre = 0
+        elif clear_int:
+            self.freq = self.centre
+        elif mode in (HOLD, TRACK_FD) or freeze:
+            self.centre = freq
+        self.nudge = TR_FREQ_NUDGE * step if mode == TRACK_FD and not (cold_start or self.master) else 0
+        self.step = step
+        self.kp = kp
         self.held = kept
         self.code = code_next
         return code_next
@@ -168,6 +205,10 @@ class TimingRun:
     frequency: np.ndarray
     decisions: np.ndarray
     errors: np.ndarray
+    steps: np.ndarray
+    filtered: np.ndarray
+    counts: np.ndarray
+    frozen: np.ndarray
     full_duplex_start: int
     steps_due: int
 
@@ -188,14 +229,15 @@ def gear_schedule(count, full_duplex_start):
 
 
 def run_timing(profile, scenario, count, ppm, full_duplex_start, master=False, start_code=0, seed=1,
-               freq_error=0):
+               freq_error=0, freeze_count=0, freeze_length=0):
     """Timing loop on fixed equalizer coefficients and the model's own line, far end only.
 
     The gears step from 0 to 3 at their default dwells in TRACK, and TRACK_FD starts at full_duplex_start.
     The slave's clock phase is its code, so its sample of cycle t is taken 128 t + (sum of code steps)
     ticks after the start. The master samples pi_code ticks after its edge, and its far end runs on its
     own clock (ppm is 0). freq_error LSBs are added to the magnitude of freq as TRACK_FD starts, as if
-    gear 3 had overestimated the far end's rate.
+    gear 3 had overestimated the far end's rate. With freeze_count, freeze is set for freeze_length cycles
+    from the first TRACK_FD cycle whose dwell count has reached freeze_count.
     """
     rng = np.random.default_rng(seed)
     schedule = gear_schedule(count, full_duplex_start)
@@ -207,6 +249,11 @@ def run_timing(profile, scenario, count, ppm, full_duplex_start, master=False, s
     ffe = np.floor(np.array(scenario.ffe, float) / 256)
     dfe = np.floor(np.array(scenario.dfe, float) / 64)
     taps = len(ffe)
+    dfe_taps = len(dfe)
+
+    # Every product below is of whole numbers, so the reversed coefficients change no result
+    ffe_reversed = ffe[::-1].copy()
+    dfe_reversed = dfe[::-1].copy()
     alpha = profile.hp_alpha
     offset_codes = profile.adc_offset * ADC_SCALE
 
@@ -230,6 +277,16 @@ def run_timing(profile, scenario, count, ppm, full_duplex_start, master=False, s
     errors = np.zeros(count)
     detector = np.zeros(count, dtype=np.int64)
     detector_valid = np.zeros(count, dtype=bool)
+    steps = np.zeros(count, dtype=np.int8)
+    filtered = np.zeros(count, dtype=np.int64)
+    counts = np.zeros(count, dtype=np.int64)
+    frozen = np.zeros(count, dtype=bool)
+    freeze_end = -1
+
+    # Scalars of the loop below stay Python floats, which is several times faster than NumPy scalars
+    xtalk_values = xtalk.tolist()
+    noise_values = noise.tolist()
+    launch_ticks = np.arange(span + 1) * symbol_ticks
 
     unwrapped = start_code
     line_in = 0.0
@@ -242,8 +299,14 @@ def run_timing(profile, scenario, count, ppm, full_duplex_start, master=False, s
         error = int(detector[source]) if source >= 0 and detector_valid[source] else None
         if c == full_duplex_start and freq_error:
             loop.freq += freq_error if loop.freq >= 0 else -freq_error
+        if freeze_count and freeze_end < 0 and mode == TRACK_FD and loop.count >= freeze_count:
+            freeze_end = c + freeze_length
+        frozen[c] = c < freeze_end
         before = loop.code
-        code = loop.clock(mode, kp, ki, error)
+        code = loop.clock(mode, kp, ki, error, freeze=frozen[c])
+        steps[c] = loop.step
+        filtered[c] = loop.filtered
+        counts[c] = loop.count
         step = (code - before + CODES // 2) % CODES - CODES // 2
         unwrapped += step
         codes[c] = code
@@ -252,20 +315,22 @@ def run_timing(profile, scenario, count, ppm, full_duplex_start, master=False, s
         # Line at the sampling instant, coupling high-pass, offset, noise and ADC
         tick = TICKS_PER_UI * c + (code if master else unwrapped)
         ticks[c] = tick
-        newest = int(np.floor((tick - first_launch) / symbol_ticks))
-        indices = np.arange(max(newest - span, 0), newest + 1)
-        offsets = tick - (first_launch + indices * symbol_ticks)
-        value = float(far[indices] @ np.interp(offsets, response_ticks, response, left=0.0, right=0.0))
-        value += xtalk[c]
+        newest = math.floor((tick - first_launch) / symbol_ticks)
+        value = xtalk_values[c]
+        if newest >= 0:
+            oldest = max(newest - span, 0)
+            offsets = (tick - first_launch - newest * symbol_ticks) + launch_ticks[: newest - oldest + 1]
+            shape = np.interp(offsets, response_ticks, response, left=0.0, right=0.0)
+            value += float(far[oldest : newest + 1][::-1] @ shape)
         line_out = (1 - alpha) * (line_out + value - line_in)
         line_in = value
-        adc = min(max(np.round(line_out + offset_codes + noise[c]), -512), 511)
+        adc = min(max(float(round(line_out + offset_codes + noise_values[c])), -512.0), 511.0)
 
         # Front end with the offset removed, fixed FFE, DFE and slicer
-        x = min(max(np.floor((adc - offset_codes) * gain + 0.5), -512), 511)
+        x = min(max(math.floor((adc - offset_codes) * gain + 0.5), -512), 511)
         x_line[c + taps] = x
-        y = np.floor(ffe @ x_line[c + 1 : c + taps + 1][::-1] / 4096)
-        feedback = dfe @ decisions[c - p - 1 + DFE_PAD - len(dfe) + 1 : c - p + DFE_PAD][::-1]
+        y = math.floor(float(ffe_reversed @ x_line[c + 1 : c + taps + 1]) / 4096)
+        feedback = float(dfe_reversed @ decisions[c - p - dfe_taps + DFE_PAD : c - p + DFE_PAD])
         z = y - feedback
         decision = 1.0 if z > threshold else (-1.0 if z < -threshold else 0.0)
         decisions[c - p + DFE_PAD] = decision
@@ -279,8 +344,8 @@ def run_timing(profile, scenario, count, ppm, full_duplex_start, master=False, s
             detector[cursor] = int(current * decisions[cursor - 1 + DFE_PAD] - previous * decision)
             detector_valid[cursor] = True
 
-    return TimingRun(codes, ticks, frequency_out, decisions[DFE_PAD - p : DFE_PAD - p + count], errors,
-                     full_duplex_start, loop.steps_due)
+    return TimingRun(codes, ticks, frequency_out, decisions[DFE_PAD - p : DFE_PAD - p + count], errors, steps,
+                     filtered, counts, frozen, full_duplex_start, loop.steps_due)
 
 
 def sampling_phase(run, ppm, scenario):

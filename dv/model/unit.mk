@@ -26,22 +26,34 @@ $(MODEL_BUILD)/step_rounding/done: dv/model/dfy_step_check.py dv/model/dfy_chain
 UNIT_TESTS += test-model-rounding
 test-model-rounding: $(MODEL_BUILD)/step_rounding/done
 
-# Model self-check: the timing loop's full-duplex rules on the model's own line. Cases are role-profile, with
-# -p200 or -m200 for the slave's far end and -overN for a held frequency N ppm too large.
-MODEL_TIMING_CASES := slave-len05_con2-p200 slave-len05_con2-m200-over2 master-len07_con4
+# Model self-check: the timing loop's full-duplex rules on the model's own line, and its directed rule cases
+MODEL_TIMING_CASES := slave-len05_con2-p200 slave-len05_con2-m200-over2 slave-len07_con4-m200-over28.6 \
+	master-len07_con4 master-len07_con4-freeze
 
-model_word = $(word $(2),$(subst -, ,$(1)))
-model_ppm = $(or $(subst p,,$(subst m,-,$(call model_word,$(1),3))),0)
+model_timing_args.slave-len05_con2-p200 := --profile dv/tests/cases/profile_len05_con2.txt --role slave --ppm 200
+model_timing_args.slave-len05_con2-m200-over2 := --profile dv/tests/cases/profile_len05_con2.txt --role slave \
+	--ppm -200 --freq-error 2
+# Starts TRACK_FD at 20,000 cycles to save time, because the injected error dwarfs what gear 3 leaves
+model_timing_args.slave-len07_con4-m200-over28.6 := --profile dv/tests/cases/profile_len07_con4.txt --role slave \
+	--ppm -200 --freq-error 28.6 --full-duplex-start 20000 --symbols 180000
+model_timing_args.master-len07_con4 := --profile dv/tests/cases/profile_len07_con4.txt --role master \
+	--full-duplex-start 0
+model_timing_args.master-len07_con4-freeze := --profile dv/tests/cases/profile_len07_con4.txt --role master \
+	--full-duplex-start 0 --symbols 20000 --code-offset 2 --freeze-count 2000
 
 $(MODEL_BUILD)/timing-%/done: dv/model/dfy_model.py dv/model/dfy_timing.py
 	@rm -rf $(@D) && mkdir -p $(@D)
-	$(RUN_TEST) model_timing-$* -- bash -c '$(PYTHON) dv/model/dfy_model.py timing \
-		--profile dv/tests/cases/profile_$(call model_word,$*,2).txt --role $(call model_word,$*,1) \
-		--ppm $(call model_ppm,$*) $(if $(filter master,$(call model_word,$*,1)),--full-duplex-start 0) \
-		$(if $(call model_word,$*,4),--freq-error $(subst over,,$(call model_word,$*,4))) && \
+	$(RUN_TEST) model_timing-$* -- bash -c '$(PYTHON) dv/model/dfy_model.py timing $(model_timing_args.$*) && \
 		echo "TEST model_timing-$* PASS" || echo "TEST model_timing-$* FAIL: full-duplex timing rule missed"'
+	@touch $@
+
+$(MODEL_BUILD)/timing_rules/done: dv/model/dfy_model.py dv/model/dfy_timing.py
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) model_timing_rules -- bash -c '$(PYTHON) dv/model/dfy_model.py timing-rules && \
+		echo "TEST model_timing_rules PASS" || echo "TEST model_timing_rules FAIL: timing loop rule missed"'
 	@touch $@
 
 .PHONY: test-model-timing
 UNIT_TESTS += test-model-timing
-test-model-timing: $(addprefix $(MODEL_BUILD)/timing-,$(addsuffix /done,$(MODEL_TIMING_CASES)))
+test-model-timing: $(addprefix $(MODEL_BUILD)/timing-,$(addsuffix /done,$(MODEL_TIMING_CASES))) \
+	$(MODEL_BUILD)/timing_rules/done
