@@ -1104,9 +1104,13 @@ Only the hardest units have a testbench of their own. The others are tested at t
        every shift
    * - ``test-model-rounding``, ``test-model-wander``, ``test-model-timing``
      - The reference model's own step rounding against the shared scaler for every loop, its echo training at
-       coupling corners below 1.79 kHz, and its timing loop in full-duplex tracking against the rules of the
-       timing recovery document (slave at +200 ppm, slave at -200 ppm with a held frequency 2 ppm too large,
-       master one code off the lock point)
+       coupling corners below 1.79 kHz, and its timing loop in full-duplex tracking against the phase error
+       bound and the rules of the timing recovery document: slave at +200 ppm, slave at -200 ppm with a held
+       frequency 2 ppm and 28.6 ppm too large (nudged to within 0.24 ppm of the far end), master one code
+       off the lock point, and master two codes off with ``freeze`` in the dwell (filtered error and dwell
+       count held, no step). Directed cases on the loop alone check ``clear_int`` in each role, freeze in
+       the slave, the nudge after the last TRACK_FD cycle and the entry at every offset at +/-20 and
+       +/-200 ppm
    * - ``test-regs-header``
      - The C register header against the register map of the package
 
