@@ -374,7 +374,7 @@ module dfy_tb
       "holdover_master", "role_change", "far_silent", "far_in_echo", "far_retrain_gap",
           "far_silent_window2":
       test_startup(test);
-      "master_drift", "master_slips": test_drift(test);
+      "master_drift", "master_slips", "master_hold", "master_lock": test_drift(test);
       "disturb_sweep": test_disturb_sweep();
       "force": test_force();
       "apb_chain": test_apb_chain();

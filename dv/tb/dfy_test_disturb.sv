@@ -46,6 +46,9 @@ task automatic test_disturb_sweep();
   real far_rms;
   real burst_rms = 0.0;
   real freq_ppm;
+  real freq_worst = 0.0;
+  real freq_last = 0.0;
+  int freq_reads = 0;
   logic [31:0] word;
   logic [31:0] fails;
   bit up;
@@ -172,9 +175,10 @@ task automatic test_disturb_sweep();
   // The link must then hold
   if (rise >= 0) begin
     falls_before = startup_falls;
-    startup_watch(SweepHold, -1, spent);
+    startup_watch_freq(SweepHold, freq_worst, freq_last, freq_reads);
     startup_check(startup_falls == falls_before, $sformatf(
                   "link_ok fell again within %0d symbols of the relink", SweepHold));
   end
+  startup_check_freq(target, freq_worst, freq_last, freq_reads);
   startup_report(target);
 endtask

@@ -2,15 +2,17 @@
 localparam int DriftBlock = 5000;
 localparam real TicksPerPpm = 1.28e-4;
 
-// Dead band rule of the timing recovery document: the code moves once the filtered detector
-// error passes DEAD_BAND + 1/2 X LSB, on the flattest profile's slope, and the filter of
-// 2^kp symbols at the tracking gear lags a moving round trip by its rate times 2^kp
+// Phase error bound of full-duplex tracking, on the flattest profile's slope: the dead band, the lag
+// of the 2^kp filter at the tracking gear and the dwell, which costs at most one code
 localparam real DriftSlopeMin = 0.75;
 localparam real DriftFilterSymbols = 4096.0;
+localparam real DriftBandDwell = 4096.0;
 localparam real DriftTwoPi = 6.28318530717959;
 
 function automatic real drift_phase_bound(input real rate);
-  return (real'(TR_DEAD_BAND_DEF) + 0.5) / DriftSlopeMin + rate * DriftFilterSymbols;
+  real dwell = rate * DriftBandDwell;
+  if (dwell > 1.0 / DriftSlopeMin) dwell = 1.0 / DriftSlopeMin;
+  return (real'(TR_DEAD_BAND_DEF) + 0.5) / DriftSlopeMin + rate * DriftFilterSymbols + dwell;
 endfunction
 localparam int SlipSettle = 2000;
 localparam int SlipErleWindow = 8000;
@@ -254,9 +256,274 @@ task automatic test_master_slips();
   startup_report(target);
 endtask
 
+// FREQ reads while the master tracks in full duplex
+longint drift_freq_reads = 0;
+longint drift_freq_moves = 0;
+real drift_freq_worst = 0.0;
+
+task automatic drift_watch_freq(input longint cycles, input logic [31:0] reference);
+  longint spent;
+  longint left = cycles;
+  logic [31:0] word;
+  real change;
+  while (left > 0) begin
+    startup_watch(left < FreqPollGap ? left : FreqPollGap, -1, spent);
+    left -= (left < FreqPollGap) ? left : FreqPollGap;
+    apb_read(REG_FREQ, word);
+    drift_freq_reads++;
+    if (word != reference) drift_freq_moves++;
+    change = real'($signed(word) - $signed(reference)) * FreqLsbPpm;
+    if (change < 0.0) change = -change;
+    if (change > drift_freq_worst) drift_freq_worst = change;
+  end
+endtask
+
+// Sampling phase of the next block in which pi_code stands still
+task automatic drift_still_phase(input logic [31:0] reference, output real phase);
+  logic [PI_W-1:0] code;
+  for (int attempt = 0; attempt < 20; attempt++) begin
+    code = pi_code;
+    startup_code_moves = 0;
+    u_line.clear_phase();
+    drift_watch_freq(FreqPollGap, reference);
+    phase = u_line.phase_mean();
+    if (pi_code == code && startup_code_moves == 0) return;
+  end
+  fail("pi_code never stood still for a phase measurement");
+endtask
+
+// Master whose round trip stands still with its lock point hold_offset codes from pi_code, inside
+// the dead band, then the wander of drift-wander. The lock point is the model's Mueller-Muller zero,
+// and the phase bound is checked against it.
+task automatic test_master_hold();
+  longint link_time;
+  longint hold_symbols = 300000;
+  real hold_offset = 0.3;
+  real wander_codes = 4.0;
+  real wander_period = 100000.0;
+  real phase;
+  real placed;
+  real shift;
+  real bound;
+  real snr_db;
+  real erle_db;
+  int offset;
+  int losses;
+  int saturations[2];
+  longint falls_before;
+  longint hold_moves;
+  logic [31:0] reference;
+  string target = "test-top-drift";
+
+  void'($value$plusargs("hold_symbols=%d", hold_symbols));
+  void'($value$plusargs("hold_offset=%f", hold_offset));
+  void'($value$plusargs("wander_codes=%f", wander_codes));
+  void'($value$plusargs("wander_period=%f", wander_period));
+  if (scenario_path.len() == 0) fail("master_hold needs +scenario= for the model's lock point");
+  read_scenario(scenario_path);
+  role_master = 1'b1;
+  startup_link_up(target, link_time);
+  if (link_time < 0) begin
+    startup_report(target);
+    return;
+  end
+
+  // Lock point placed hold_offset codes above the code
+  apb_read(REG_FREQ, reference);
+  startup_read_counter(CNT_SAT_TR, saturations[0]);
+  falls_before = startup_falls;
+  startup_count_codes = 1'b1;
+  drift_still_phase(reference, phase);
+  shift = drift_circular(phase - scenario_lock_phase + hold_offset);
+  u_line.step_round_trip(shift);
+  drift_still_phase(reference, phase);
+  placed = drift_circular(scenario_lock_phase - phase);
+  $display("hold: code %0d, round trip stepped %.2f codes, lock point %.2f codes above the code",
+           pi_code, shift, placed);
+
+  // Still round trip
+  startup_code_moves = 0;
+  drift_watch_freq(hold_symbols, reference);
+  hold_moves = startup_code_moves;
+  $display("hold: %0d symbols, %0d code moves, FREQ moved in %0d of %0d reads", hold_symbols,
+           hold_moves, drift_freq_moves, drift_freq_reads);
+
+  // Wander, judged against the lock point
+  drift_phase_ref = scenario_lock_phase;
+  bound = drift_phase_bound(DriftTwoPi * wander_codes / wander_period);
+  u_line.wander(wander_codes, wander_period);
+  u_recorder.start(out_folder, int'(SLICER_LEVEL_DEF));
+  u_monitor.start();
+  startup_echo.delete();
+  startup_tx.delete();
+  startup_erle_on  = 1'b1;
+  drift_monitor_on = 1'b1;
+  fork
+    drift_monitor();
+  join_none
+  drift_watch_freq(symbols, reference);
+  drift_monitor_on = 1'b0;
+  startup_count_codes = 1'b0;
+  u_recorder.stop();
+  u_monitor.stop();
+  snr_db = u_recorder.snr_db();
+  startup_erle(erle_db, offset);
+  startup_read_counter(CNT_LINK_LOSS, losses);
+  startup_read_counter(CNT_SAT_TR, saturations[1]);
+
+  startup_figure(target, "lock_point_offset_codes", $sformatf("%.2f", placed), $sformatf(
+                 "%.2f", hold_offset), 1'b1);
+  startup_figure(target, "hold_symbols", $sformatf("%0d", hold_symbols), "reported", 1'b1);
+  startup_figure(target, "hold_code_moves", $sformatf("%0d", hold_moves), "reported", 1'b1);
+  startup_figure(target, "wander_code_moves", $sformatf("%0d", startup_code_moves), "reported",
+                 1'b1);
+  startup_figure(target, "freq_ppm", $sformatf("%.3f", real'($signed(reference)) * FreqLsbPpm),
+                 "reported", 1'b1);
+  startup_figure(target, "freq_moves", $sformatf("%0d of %0d", drift_freq_moves, drift_freq_reads),
+                 "0", drift_freq_moves == 0);
+  startup_figure(target, "freq_change_ppm", $sformatf("%.3f", drift_freq_worst), "0",
+                 drift_freq_moves == 0);
+  startup_figure(target, "cnt_sat_tr", $sformatf("%0d", saturations[1] - saturations[0]), "0",
+                 saturations[1] == saturations[0]);
+  startup_figure(target, "phase_error_codes", $sformatf("%.2f", drift_phase_worst), $sformatf(
+                 "<= %.2f", bound), drift_phase_worst <= bound);
+  startup_figure(target, "link_losses", $sformatf("%0d", losses), "0", losses == 0);
+  startup_figure(target, "symbol_errors", $sformatf("%0d", u_monitor.errors), "0",
+                 u_monitor.errors == 0);
+  startup_figure(target, "snr_db", $sformatf("%.2f", snr_db), ">= 21.0",
+                 snr_db >= StartupSnrTarget);
+  startup_figure(target, "erle_db", $sformatf("%.2f", erle_db), ">= 40.0", erle_db >= ErleTarget);
+  startup_check(drift_freq_reads > 0 && drift_blocks > 0, "FREQ or the phase never measured");
+  startup_check(drift_freq_moves == 0, $sformatf(
+                "FREQ moved by up to %.3f ppm in TRACK_FD (%0d of %0d reads)",
+                drift_freq_worst,
+                drift_freq_moves,
+                drift_freq_reads
+                ));
+  startup_check(saturations[1] == saturations[0], $sformatf(
+                "CNT_SAT_TR counted %0d in full duplex", saturations[1] - saturations[0]));
+  startup_check(drift_phase_worst <= bound, $sformatf(
+                "sampling phase %.2f codes off the lock point", drift_phase_worst));
+  startup_check(startup_falls == falls_before, "link_ok fell in full duplex");
+  startup_check(losses == 0, $sformatf("%0d link losses", losses));
+  startup_check(u_monitor.errors == 0, $sformatf("%0d symbol errors", u_monitor.errors));
+  startup_check(snr_db >= StartupSnrTarget, $sformatf("slicer SNR %.2f dB", snr_db));
+  startup_check(erle_db >= ErleTarget, $sformatf("ERLE %.2f dB", erle_db));
+  startup_report(target);
+endtask
+
+// Code changes in window 4, counted from its start
+longint drift_window4_moves = 0;
+logic [PI_W-1:0] drift_window4_code = '0;
+int drift_phy_before = 0;
+
+always @(posedge clk) begin
+  if (int'(u_phy.state) == FullDuplexWindow) begin
+    if (drift_phy_before != FullDuplexWindow) drift_window4_moves = 0;
+    else if (pi_code != drift_window4_code) drift_window4_moves++;
+  end
+  drift_window4_code = pi_code;
+  drift_phy_before   = int'(u_phy.state);
+end
+
+// Master whose lock point lies lock_code codes up from code 0 at the end of window 2, beyond the
+// wrap. The search cannot put the code below such a lock point on this profile, because the pulse
+// peak lies above the lock point, so the far end starts with its peak on search_code and the round
+// trip moves the lock point up across the wrap early in acquisition, in the fast gears.
+task automatic test_master_lock();
+  longint link_time;
+  real lock_code = 137.0;
+  real search_code = 124.0;
+  longint lock_delay = 1000;
+  longint lock_ramp = 6000;
+  real trip;
+  int step_code = -1;
+  real peak_phase;
+  real start_lock;
+  real shift;
+  real snr_db;
+  real erle_db;
+  int offset;
+  longint errors;
+  longint checked;
+  int losses;
+  int acquire_code = -1;
+  int window2_code = -1;
+  int window3_code = -1;
+  longint window3_slips = 0;
+  longint slips_before;
+  string target = "test-top-drift";
+
+  void'($value$plusargs("lock_code=%f", lock_code));
+  void'($value$plusargs("search_code=%f", search_code));
+  void'($value$plusargs("lock_delay=%d", lock_delay));
+  void'($value$plusargs("lock_ramp=%d", lock_ramp));
+  if (scenario_path.len() == 0) fail("master_lock needs +scenario= for the model's lock point");
+  read_scenario(scenario_path);
+  peak_phase = real'(scenario_pi_code) - scenario_fe_offset_ui * real'(PI_STEPS);
+  startup_fe_offset = (search_code - peak_phase) / real'(PI_STEPS);
+  startup_fe_offset -= $floor(startup_fe_offset);
+  start_lock = scenario_lock_phase + startup_fe_offset * real'(PI_STEPS);
+  shift = drift_circular(lock_code - start_lock);
+  $display("lock: peak on code %.1f, lock point %.2f until acquisition, then %.2f (step %.2f)",
+           search_code, start_lock, lock_code, shift);
+  role_master = 1'b1;
+  fork
+    begin
+      wait (startup_last_state == int'(SEQ_ACQ_BLIND));
+      acquire_code = int'(pi_code);
+      wait_cycles(lock_delay);
+      step_code = int'(pi_code);
+      trip = u_line.round_trip_ticks + shift;
+      u_line.drift(shift / real'(lock_ramp));
+      wait_cycles(lock_ramp);
+      u_line.drift(0.0);
+      u_line.step_round_trip(trip - u_line.round_trip_ticks);
+      wait (int'(u_phy.state) == 3);
+      window2_code = int'(pi_code);
+      slips_before = drift_slips[0] + drift_slips[1];
+      wait (int'(u_phy.state) == FullDuplexWindow);
+      window3_code  = int'(pi_code);
+      window3_slips = drift_slips[0] + drift_slips[1] - slips_before;
+    end
+  join_none
+  startup_link_up(target, link_time);
+  if (link_time < 0) begin
+    startup_report(target);
+    return;
+  end
+  startup_steady(symbols, 1'b1, snr_db, errors, checked);
+  startup_erle(erle_db, offset);
+  startup_read_counter(CNT_LINK_LOSS, losses);
+
+  startup_figure(target, "code_at_acquisition", $sformatf("%0d", acquire_code), "reported", 1'b1);
+  startup_figure(target, "code_before_move", $sformatf("%0d", step_code), "reported", 1'b1);
+  startup_figure(target, "code_end_window2", $sformatf("%0d", window2_code), "reported", 1'b1);
+  startup_figure(target, "code_end_window3", $sformatf("%0d", window3_code), "reported", 1'b1);
+  startup_figure(target, "slips_window3", $sformatf("%0d", window3_slips), "reported", 1'b1);
+  startup_figure(target, "code_moves_window4", $sformatf("%0d", drift_window4_moves), "0",
+                 drift_window4_moves == 0);
+  startup_figure(target, "link_losses", $sformatf("%0d", losses), "0", losses == 0);
+  startup_figure(target, "symbol_errors", $sformatf("%0d", errors), "0", errors == 0);
+  startup_figure(target, "snr_db", $sformatf("%.2f", snr_db), ">= 21.0",
+                 snr_db >= StartupSnrTarget);
+  startup_figure(target, "erle_db", $sformatf("%.2f", erle_db), ">= 40.0", erle_db >= ErleTarget);
+  startup_check(acquire_code >= 0, "acquisition never seen in STATUS");
+  startup_check(
+      drift_window4_moves == 0, $sformatf(
+      "%0d code changes in window 4, away from the echo trained in window 3", drift_window4_moves));
+  startup_check(losses == 0, $sformatf("%0d link losses", losses));
+  startup_check(errors == 0, $sformatf("%0d symbol errors", errors));
+  startup_check(snr_db >= StartupSnrTarget, $sformatf("slicer SNR %.2f dB", snr_db));
+  startup_check(erle_db >= ErleTarget, $sformatf("ERLE %.2f dB", erle_db));
+  startup_report(target);
+endtask
+
 task automatic test_drift(input string name);
   case (name)
     "master_drift": test_master_drift();
+    "master_hold": test_master_hold();
+    "master_lock": test_master_lock();
     default: test_master_slips();
   endcase
 endtask

@@ -230,6 +230,9 @@ task automatic startup_erle(output real erle_db, output int best_offset,
 endtask
 
 // Line model and PHY control for a cold start, then reset, EC_TAIL and the start of the schedule
+// A test that places the far end against the model's lock point sets startup_fe_offset first
+real startup_fe_offset = -1.0;
+
 task automatic startup_begin();
   real fe_offset = 0.37;
   real ppm = 0.0;
@@ -238,6 +241,7 @@ task automatic startup_begin();
   if (profile_path.len() == 0) fail($sformatf("%s needs +profile=", test));
   void'($value$plusargs("ppm=%f", ppm));
   void'($value$plusargs("fe_offset=%f", fe_offset));
+  if (startup_fe_offset >= 0.0) fe_offset = startup_fe_offset;
   void'($value$plusargs("window1=%d", windows[0]));
   void'($value$plusargs("window2=%d", windows[1]));
   void'($value$plusargs("window3=%d", windows[2]));
@@ -373,6 +377,54 @@ task automatic startup_figure(input string target, input string name, input stri
   u_recorder.note(name, value);
 endtask
 
+localparam real FreqLsbPpm = 1.0e6 / 2147483648.0;
+localparam longint FreqPollGap = 500;
+
+// FREQ is the local clock's phase advance, so a far end at +p ppm is tracked at -p / (1 + p 1e-6)
+function automatic real startup_far_freq_ppm();
+  return -u_line.ppm / (1.0 + u_line.ppm * 1.0e-6);
+endfunction
+
+// Watch for a number of cycles and read FREQ every FreqPollGap cycles, keeping the worst distance
+// from the far end's frequency
+task automatic startup_watch_freq(input longint cycles, output real worst_ppm, output real last_ppm,
+                                  output int reads);
+  longint spent;
+  longint left = cycles;
+  logic [31:0] word;
+  real error;
+  worst_ppm = 0.0;
+  last_ppm = 0.0;
+  reads = 0;
+  while (left > 0) begin
+    startup_watch(left < FreqPollGap ? left : FreqPollGap, -1, spent);
+    left -= (left < FreqPollGap) ? left : FreqPollGap;
+    apb_read(REG_FREQ, word);
+    last_ppm = real'($signed(word)) * FreqLsbPpm;
+    error = last_ppm - startup_far_freq_ppm();
+    if (error < 0.0) error = -error;
+    if (error > worst_ppm) worst_ppm = error;
+    reads++;
+  end
+endtask
+
+// Check of the frequency after a relink, when +freq_tolerance= gives the allowed error in ppm
+task automatic startup_check_freq(input string target, input real worst_ppm, input real last_ppm,
+                                  input int reads);
+  real tolerance;
+  if (!$value$plusargs("freq_tolerance=%f", tolerance)) return;
+  startup_figure(target, "freq_after_relink_ppm", $sformatf("%.3f", last_ppm), $sformatf(
+                 "%.3f", startup_far_freq_ppm()), reads > 0);
+  startup_figure(target, "freq_error_ppm", $sformatf("%.3f", worst_ppm), $sformatf(
+                 "<= %.3f", tolerance), reads > 0 && worst_ppm <= tolerance);
+  startup_check(reads > 0, "FREQ never read after the relink");
+  startup_check(worst_ppm <= tolerance, $sformatf(
+                "FREQ up to %.3f ppm from the far end's %.3f ppm after the relink",
+                worst_ppm,
+                startup_far_freq_ppm()
+                ));
+endtask
+
 // Slave cold start
 task automatic test_cold_start_slave();
   longint link_time;
@@ -447,6 +499,9 @@ task automatic test_loss(input string kind);
   longint checked;
   string role = "slave";
   string target = "test-top-disturb";
+  real freq_worst = 0.0;
+  real freq_last = 0.0;
+  int freq_reads = 0;
 
   void'($value$plusargs("role=%s", role));
   role_master = (role == "master");
@@ -529,9 +584,10 @@ task automatic test_loss(input string kind);
     // The counters survive, so the block retrained without a reset
     startup_check(losses_after >= losses_before + 1, "CNT_LINK_LOSS was cleared");
     if (relink >= 0) begin
-      startup_watch(5000, -1, spent);
+      startup_watch_freq(5000, freq_worst, freq_last, freq_reads);
       startup_check(link_ok, "link_ok fell again within 5000 symbols of the retrain");
     end
+    startup_check_freq(target, freq_worst, freq_last, freq_reads);
   end
   startup_report(target);
 endtask
@@ -593,7 +649,6 @@ endtask
 localparam longint RoleOpenSymbols = 3000;
 localparam longint RoleRestartGap = 2000;
 localparam real RoleTapDropTarget = -10.0;
-localparam real FreqLsbPpm = 1.0e6 / 2147483648.0;
 
 task automatic startup_tap_energy(output real energy);
   logic [31:0] word;

@@ -41,8 +41,43 @@ $(TB_BUILD)/drift-revolutions/done: $(TB_BIN)
 		+slip_settle=$(TB_SLIP_SETTLE) +watchdog=3000000 +seed=17 +out=$(@D)/
 	@touch $@
 
+# Still round trip with the lock point 0.3 code above the code, then the wander of drift-wander.
+# The model's Mueller-Muller zero places the far end.
+TB_DRIFT_HOLD_SYMBOLS ?= 200000
+TB_DRIFT_HOLD_LONG_SYMBOLS ?= 20000000
+
+define drift_hold_run
+@rm -rf $(@D) && mkdir -p $(@D)
+$(TB_MODEL) ideal --profile $(TB_DRIFT_PROFILE) --role master --out $(@D)/scenario.txt > $(@D)/model.log
+$(RUN_TEST) $(notdir $(@D)) -- $(TB_BIN) +test=master_hold +name=$(notdir $(@D)) \
+	+profile=$(TB_DRIFT_PROFILE) +scenario=$(@D)/scenario.txt +hold_offset=0.3 +hold_symbols=$(1) \
+	+wander_codes=4 +wander_period=100000 +symbols=$(TB_DRIFT_SYMBOLS) \
+	+watchdog=$$(($(1) + $(TB_DRIFT_SYMBOLS) + 400000)) +seed=16 +out=$(@D)/
+@touch $@
+endef
+
+$(TB_BUILD)/drift-hold/done: $(TB_BIN)
+	$(call drift_hold_run,$(TB_DRIFT_HOLD_SYMBOLS))
+
+$(TB_BUILD)/drift-hold-long/done: $(TB_BIN)
+	$(call drift_hold_run,$(TB_DRIFT_HOLD_LONG_SYMBOLS))
+
+# Lock point 10 codes beyond the wrap at the end of window 2, so the code is held at 127 there.
+# Window 4 is long enough for the filtered error to settle and for the ERLE record.
+TB_DRIFT_LOCK_SYMBOLS ?= 60000
+
+$(TB_BUILD)/drift-crossing-lock10/done: $(TB_BIN)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(TB_MODEL) ideal --profile $(TB_DRIFT_PROFILE) --role master --out $(@D)/scenario.txt > $(@D)/model.log
+	$(RUN_TEST) drift-crossing-lock10 -- $(TB_BIN) +test=master_lock +name=drift-crossing-lock10 \
+		+profile=$(TB_DRIFT_PROFILE) +scenario=$(@D)/scenario.txt +lock_code=137 +search_code=124 \
+		+symbols=$(TB_DRIFT_LOCK_SYMBOLS) +seed=17 +out=$(@D)/
+	@touch $@
+
 .PHONY: test-top-drift test-top-drift-long
-test-top-drift: $(TB_BUILD)/drift-wander/done $(TB_BUILD)/drift-crossing/done
-test-top-drift-long: $(TB_BUILD)/drift-slow/done $(TB_BUILD)/drift-revolutions/done
+test-top-drift: $(TB_BUILD)/drift-wander/done $(TB_BUILD)/drift-crossing/done $(TB_BUILD)/drift-hold/done \
+	$(TB_BUILD)/drift-crossing-lock10/done
+test-top-drift-long: $(TB_BUILD)/drift-slow/done $(TB_BUILD)/drift-revolutions/done \
+	$(TB_BUILD)/drift-hold-long/done
 
 TOP_TESTS += test-top-drift

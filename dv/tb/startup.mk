@@ -4,9 +4,17 @@ TB_STARTUP_PROFILE := $(TB_CASES_DIR)/profile_len07_con4.txt
 TB_STARTUP_SYMBOLS ?= 100000
 TB_STARTUP_LONG_SYMBOLS ?= 1000000
 TB_COLD_CASES := slave-m200 slave-0 slave-p200 master-0
-TB_DISTURB_CASES := burst open echo_step none burst-master open-master echo_step-master none-master
+TB_DISTURB_CASES := burst open echo_step none burst-master open-master echo_step-master none-master \
+	burst-p200 burst-m200
 tb_cold_role = $(firstword $(subst -, ,$(1)))
 tb_cold_ppm = $(subst p,,$(subst m,-,$(lastword $(subst -, ,$(1)))))
+
+# Slave cases at a far-end offset end in -p200 or -m200 and check FREQ after the relink against the
+# far end within the tracking gear's accuracy
+TB_FREQ_TOLERANCE ?= 0.2
+tb_offset_word = $(filter p200 m200,$(subst -, ,$(1)))
+tb_offset_args = $(if $(call tb_offset_word,$(1)),+ppm=$(call tb_cold_ppm,$(call tb_offset_word,$(1))) \
+	+freq_tolerance=$(TB_FREQ_TOLERANCE))
 
 # Random initial state on every run, one seed per case
 $(TB_BUILD)/cold-%/done: $(TB_BIN)
@@ -20,7 +28,7 @@ $(TB_BUILD)/cold-%/done: $(TB_BIN)
 $(TB_BUILD)/loss-%/done: $(TB_BIN)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(RUN_TEST) loss_$* -- $(TB_BIN) +test=loss_$(firstword $(subst -, ,$*)) +name=loss_$* \
-		+role=$(if $(findstring -master,$*),master,slave) +profile=$(TB_STARTUP_PROFILE) \
+		+role=$(if $(findstring -master,$*),master,slave) +profile=$(TB_STARTUP_PROFILE) $(call tb_offset_args,$*) \
 		+symbols=$(TB_STARTUP_SYMBOLS) +seed=13 +verilator+rand+reset+2 +verilator+seed+17 +out=$(@D)/
 	@touch $@
 
@@ -31,13 +39,16 @@ $(TB_BUILD)/loss_long-%/done: $(TB_BIN)
 		+profile=$(TB_STARTUP_PROFILE) +symbols=$(TB_STARTUP_LONG_SYMBOLS) +seed=13 +out=$(@D)/
 	@touch $@
 
-# Master with the partner's holdover drift of one code over window 2, in both directions
-TB_HOLDOVER_CASES := p1 m1
+# Master with the partner's holdover drift of one code over window 2, in both directions, on the
+# mid-length cable and on the profile with the most filtered detector noise
+TB_HOLDOVER_NOISY := len15_con4
+TB_HOLDOVER_CASES := p1 m1 $(TB_HOLDOVER_NOISY)-p1 $(TB_HOLDOVER_NOISY)-m1
+tb_holdover_profile = $(if $(findstring -,$(1)),$(TB_CASES_DIR)/profile_$(firstword $(subst -, ,$(1))).txt,$(TB_STARTUP_PROFILE))
 
 $(TB_BUILD)/holdover-%/done: $(TB_BIN)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(RUN_TEST) holdover-$* -- $(TB_BIN) +test=holdover_master +name=holdover-$* \
-		+profile=$(TB_STARTUP_PROFILE) +holdover_codes=$(call tb_cold_ppm,x-$*) \
+		+profile=$(call tb_holdover_profile,$*) +holdover_codes=$(call tb_cold_ppm,x-$*) \
 		+symbols=$(TB_STARTUP_SYMBOLS) +seed=14 +out=$(@D)/
 	@touch $@
 
