@@ -39,8 +39,9 @@ $(TB_BUILD)/loss_long-%/done: $(TB_BIN)
 		+profile=$(TB_STARTUP_PROFILE) +symbols=$(TB_STARTUP_LONG_SYMBOLS) +seed=13 +out=$(@D)/
 	@touch $@
 
-# Master with the partner's holdover drift of one code over window 2, in both directions, on the
-# mid-length cable and on the profile with the most filtered detector noise
+# Master with the partner's holdover drift of one code over window 2, in both directions. The
+# mid-length cable has the most filtered detector noise of the profiles, and len15_con4 nearly as much
+# with the largest raw detector error.
 TB_HOLDOVER_NOISY := len15_con4
 TB_HOLDOVER_CASES := p1 m1 $(TB_HOLDOVER_NOISY)-p1 $(TB_HOLDOVER_NOISY)-m1
 tb_holdover_profile = $(if $(findstring -,$(1)),$(TB_CASES_DIR)/profile_$(firstword $(subst -, ,$(1))).txt,$(TB_STARTUP_PROFILE))
