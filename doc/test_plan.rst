@@ -382,9 +382,12 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        of the PHY control's schedule before it rises, and then holds for 5,000 symbols. A PHY-control window
        4 without ``link_ok`` after 30,000 symbols restarts the schedule, so after the open cable the time is
        counted from the first schedule start once the cable has closed. The log says whether that start came
-       before or after the disturbance ended.
+       before or after the disturbance ended. ``loss_burst-p200`` and ``loss_burst-m200`` run the slave's
+       burst with the far end at +200 and -200 ppm. There ``FREQ`` is also read every 500 symbols while the
+       relinked link holds, and every read must lie within 0.2 ppm (the tracking gear's accuracy) of the
+       frequency that follows the far end, -p / (1 + p 1e-6) ppm for a far end at p ppm.
      - Use case 4
-     - DR-9
+     - DR-9, DR-28
    * - ``loss_none``
      - ``test-top-disturb``
      - The same run without a disturbance in both roles, 1e5 symbols of window 4: no link loss, ``link_ok``
@@ -400,9 +403,12 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        up, ``link_ok`` falls within 2,000 symbols, ``CNT_LINK_LOSS`` moves by one and at least one retrain is
        counted. In every case ``link_ok`` never rises while the line is disturbed, returns within 150,000
        symbols as described below, and then holds for 5,000 symbols, all without a reset.
-       ``make test`` runs six cases, ``make accept`` all 36 (see below).
+       ``make test`` runs six cases, ``make accept`` all 36 (see below). A 37th case,
+       ``sweep-burst-w1-20000-slave-m200``, runs the slave at -200 ppm with the 20,000-symbol burst in window 1
+       and checks ``FREQ`` during the 5,000 symbols after the relink as ``loss_burst-m200`` does. It runs in
+       both targets.
      - Use case 4
-     - DR-9
+     - DR-9, DR-28
    * - ``holdover_master``
      - ``test-top-holdover``
      - Master cold start on ``len07_con4`` with the partner's holdover error at its limit. During window 2
@@ -411,10 +417,15 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        the slave tracks again. So the far end reappears in window 4 one code from the phase the master
        acquired. In 1e5 symbols of window 4: zero symbol errors, slicer SNR at least 21 dB, ERLE of the echo
        taps and the tail section against the applied echo at least 40 dB (as in ``cold_start_master``), and
-       zero code changes, because a far end one code away stays inside the dead band (2.0 codes on the
-       flattest profile with the default ``DEAD_BAND``, see the timing recovery document).
+       zero code changes, because a far end one code away stays inside the dead band, and a move needs the
+       dwell as well (timing recovery document, full-duplex tracking). ``len07_con4`` has the largest
+       filtered detector noise of the eight profiles (0.097 X), and the cases
+       ``holdover-len15_con4-p1`` and ``holdover-len15_con4-m1`` run the same check on ``len15_con4``
+       (0.096 X, with the largest raw detector error). ``test-top-holdover-long`` in ``make accept`` runs
+       all four cases with 1e6 symbols of window 4 (``holdover_long-*``), and the figure stays zero code
+       changes per 1e5 symbols.
      - Use case 3, use case 2
-     - DR-7, DR-21
+     - DR-7, DR-21, DR-27
    * - ``role_change``
      - ``test-top-role``
      - Slave at +200 and -200 ppm on ``len07_con4`` with the link up. ``role_master`` goes high and the cable
@@ -468,10 +479,10 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      - Master cold start on ``len07_con4``, then a round trip that moves on its own in window 4: a sinusoidal
        wander of 4 codes over 1e5 symbols for 2e5 symbols (``drift-wander``), and a steady drift of 0.05 ppm
        for 1e6 symbols (``drift-slow``, in ``test-top-drift-long``, not part of ``make test``). In every block
-       of 5,000 symbols the mean sampling phase stays within the dead band's bound of the phase before the
-       drift, (``DEAD_BAND`` + 1/2) / 0.75 + r 4096 codes for a round trip moving at up to r codes per
-       symbol (3.03 codes for the wander, 2.03 for the drift), no link loss, zero symbol errors, slicer SNR
-       at least 21 dB and ERLE at least 40 dB at the end.
+       of 5,000 symbols the mean sampling phase stays within the phase error bound of full-duplex tracking
+       of the phase before the drift, (``DEAD_BAND`` + 1/2) / 0.75 + r 4096 + min(r 4096, 1 / 0.75) codes for
+       a round trip moving at up to r codes per symbol (4.06 codes for the wander, 2.05 for the drift), no
+       link loss, zero symbol errors, slicer SNR at least 21 dB and ERLE at least 40 dB at the end.
      - Use case 3
      - DR-7, DR-17
    * - ``master_slips``
@@ -489,6 +500,33 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        most 8 symbol errors per backward slip and a slicer SNR of at least 21 dB over the run.
      - Use case 3
      - DR-4, DR-18, R2-1
+   * - ``master_hold``
+     - ``test-top-drift``, ``make accept``
+     - Master cold start on ``len07_con4``. Once the link is up, the round trip steps so that the model's
+       Mueller-Muller zero lies 0.3 code above ``pi_code`` (the sampling phase is measured in a block in
+       which the code stands still), and then stands still for 2e5 symbols (``drift-hold``) or 2e7
+       (``drift-hold-long``, in ``test-top-drift-long``). The wander of ``drift-wander`` follows for 2e5
+       symbols, judged against the model's lock point with the same bound (4.06 codes). ``FREQ`` is read
+       every 500 symbols from the link on and must never differ from its first read, because the frequency
+       holds in TRACK_FD. ``CNT_SAT_TR`` must not move, and the link, symbol error, SNR and ERLE figures are
+       those of ``drift-wander``. The code changes in the still part are reported.
+     - Use case 3
+     - DR-25
+   * - ``master_lock``
+     - ``test-top-drift``
+     - Master cold start on ``len07_con4`` whose lock point lies 10 codes beyond the wrap at the end of
+       window 2 (``drift-crossing-lock10``). On this profile the search lands above the lock point, so the
+       far end starts with its pulse peak on code 124 (lock point 114.65 codes from the model), and 1,000
+       symbols into acquisition the round trip moves the lock point up by 22.35 codes over 6,000 symbols to
+       code 9, which is 137 counted upward from 0. The code climbs to the wrap in TRACK. With a hysteresis
+       of 4 it crosses there, and with the earlier 8 it is held at 127 and walks in window 3. In 6e4 symbols
+       of window 4 the code must not change (counted from the start of window 4, because every step moves
+       away from the echo trained in window 3), and the ERLE of the snapshot against the applied echo must
+       be at least 40 dB. Link, symbol error and SNR figures as in ``drift-wander``. The code at the start
+       of acquisition, before the move, at the end of windows 2 and 3 and the slips in window 3 are reported.
+       ``drift-crossing-lock10-long`` (``test-top-drift-long``) runs 1e6 symbols of window 4.
+     - Use case 3, use case 2
+     - DR-26
    * - ``apb_chain``
      - ``test-top-force``
      - Pairs of transfers to ``IRQ_ENABLE`` whose second setup phase is the cycle right after the first
@@ -687,6 +725,12 @@ began, ``TRAIN_FAIL`` and ``FREQ``.
 ``make test`` runs one short case per shape and role (``test-top-disturb-sweep``): the 200-symbol burst in
 window 1, the 2,000-symbol burst in tracking and the 0.1 ms open cable. ``make accept`` runs all 36
 (``test-top-disturb-sweep-full``).
+
+Every case above runs at 0 ppm. Both targets also run ``sweep-burst-w1-20000-slave-m200``, the slave at
+-200 ppm with the 20,000-symbol burst in window 1. A burst over the start of acquisition can drive the
+timing integrator to its clip, and a warm retrain used to carry a clipped frequency into the next pull-in.
+Besides the figures of the other cases, ``FREQ`` must stay within 0.2 ppm of the frequency that follows the
+far end (200.04 ppm) in every read during the 5,000 symbols after the relink.
 
 All 36 cases passed in one run of ``make test-top-disturb-sweep-full``, with these figures:
 

@@ -88,7 +88,7 @@ ACC_FULL := $(addprefix $(TB_BUILD)/steady-,$(addsuffix /done,$(ACC_CASES))) \
 	$(addprefix $(TB_BUILD)/restart_steady-,$(addsuffix /done,$(ACC_CASES))) \
 	$(addprefix $(TB_BUILD)/ppm-,$(addsuffix /done,$(TB_PPM_CASES))) \
 	$(addprefix $(TB_BUILD)/erle-,$(addsuffix /done,$(ACC_ERLE_CASES))) \
-	test-top-disturb-long test-top-drift-long test-top-disturb-sweep-full
+	test-top-disturb-long test-top-drift-long test-top-disturb-sweep-full test-top-holdover-long
 
 accept-cases: $(ACC_FULL)
 

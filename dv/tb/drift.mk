@@ -66,18 +66,25 @@ $(TB_BUILD)/drift-hold-long/done: $(TB_BIN)
 # Window 4 is long enough for the filtered error to settle and for the ERLE record.
 TB_DRIFT_LOCK_SYMBOLS ?= 60000
 
+define drift_lock_run
+@rm -rf $(@D) && mkdir -p $(@D)
+$(TB_MODEL) ideal --profile $(TB_DRIFT_PROFILE) --role master --out $(@D)/scenario.txt > $(@D)/model.log
+$(RUN_TEST) $(notdir $(@D)) -- $(TB_BIN) +test=master_lock +name=$(notdir $(@D)) \
+	+profile=$(TB_DRIFT_PROFILE) +scenario=$(@D)/scenario.txt +lock_code=137 +search_code=124 \
+	+symbols=$(1) +seed=17 +out=$(@D)/
+@touch $@
+endef
+
 $(TB_BUILD)/drift-crossing-lock10/done: $(TB_BIN)
-	@rm -rf $(@D) && mkdir -p $(@D)
-	$(TB_MODEL) ideal --profile $(TB_DRIFT_PROFILE) --role master --out $(@D)/scenario.txt > $(@D)/model.log
-	$(RUN_TEST) drift-crossing-lock10 -- $(TB_BIN) +test=master_lock +name=drift-crossing-lock10 \
-		+profile=$(TB_DRIFT_PROFILE) +scenario=$(@D)/scenario.txt +lock_code=137 +search_code=124 \
-		+symbols=$(TB_DRIFT_LOCK_SYMBOLS) +seed=17 +out=$(@D)/
-	@touch $@
+	$(call drift_lock_run,$(TB_DRIFT_LOCK_SYMBOLS))
+
+$(TB_BUILD)/drift-crossing-lock10-long/done: $(TB_BIN)
+	$(call drift_lock_run,$(TB_DRIFT_LONG_SYMBOLS))
 
 .PHONY: test-top-drift test-top-drift-long
 test-top-drift: $(TB_BUILD)/drift-wander/done $(TB_BUILD)/drift-crossing/done $(TB_BUILD)/drift-hold/done \
 	$(TB_BUILD)/drift-crossing-lock10/done
 test-top-drift-long: $(TB_BUILD)/drift-slow/done $(TB_BUILD)/drift-revolutions/done \
-	$(TB_BUILD)/drift-hold-long/done
+	$(TB_BUILD)/drift-hold-long/done $(TB_BUILD)/drift-crossing-lock10-long/done
 
 TOP_TESTS += test-top-drift

@@ -46,12 +46,22 @@ TB_HOLDOVER_NOISY := len15_con4
 TB_HOLDOVER_CASES := p1 m1 $(TB_HOLDOVER_NOISY)-p1 $(TB_HOLDOVER_NOISY)-m1
 tb_holdover_profile = $(if $(findstring -,$(1)),$(TB_CASES_DIR)/profile_$(firstword $(subst -, ,$(1))).txt,$(TB_STARTUP_PROFILE))
 
+define tb_holdover_run
+@rm -rf $(@D) && mkdir -p $(@D)
+$(RUN_TEST) $(notdir $(@D)) -- $(TB_BIN) +test=holdover_master +name=$(notdir $(@D)) \
+	+profile=$(call tb_holdover_profile,$*) +holdover_codes=$(call tb_cold_ppm,x-$*) \
+	+symbols=$(1) +seed=14 +out=$(@D)/
+@touch $@
+endef
+
 $(TB_BUILD)/holdover-%/done: $(TB_BIN)
-	@rm -rf $(@D) && mkdir -p $(@D)
-	$(RUN_TEST) holdover-$* -- $(TB_BIN) +test=holdover_master +name=holdover-$* \
-		+profile=$(call tb_holdover_profile,$*) +holdover_codes=$(call tb_cold_ppm,x-$*) \
-		+symbols=$(TB_STARTUP_SYMBOLS) +seed=14 +out=$(@D)/
-	@touch $@
+	$(call tb_holdover_run,$(TB_STARTUP_SYMBOLS))
+
+# The same 1e6 symbols long on both noisy profiles, outside the CI set
+TB_HOLDOVER_LONG_CASES := $(TB_HOLDOVER_CASES)
+
+$(TB_BUILD)/holdover_long-%/done: $(TB_BIN)
+	$(call tb_holdover_run,$(TB_STARTUP_LONG_SYMBOLS))
 
 # Slave at +/-200 ppm that loses the link and restarts as master
 TB_ROLE_CASES := p200 m200
@@ -63,11 +73,13 @@ $(TB_BUILD)/role-%/done: $(TB_BIN)
 		+watchdog=800000 +out=$(@D)/
 	@touch $@
 
-.PHONY: test-top-cold test-top-disturb test-top-disturb-long test-top-holdover test-top-role
+.PHONY: test-top-cold test-top-disturb test-top-disturb-long test-top-holdover test-top-holdover-long \
+	test-top-role
 test-top-cold: $(addprefix $(TB_BUILD)/cold-,$(addsuffix /done,$(TB_COLD_CASES)))
 test-top-disturb: $(addprefix $(TB_BUILD)/loss-,$(addsuffix /done,$(TB_DISTURB_CASES)))
 test-top-disturb-long: $(TB_BUILD)/loss_long-slave/done $(TB_BUILD)/loss_long-master/done
 test-top-holdover: $(addprefix $(TB_BUILD)/holdover-,$(addsuffix /done,$(TB_HOLDOVER_CASES)))
+test-top-holdover-long: $(addprefix $(TB_BUILD)/holdover_long-,$(addsuffix /done,$(TB_HOLDOVER_LONG_CASES)))
 test-top-role: $(addprefix $(TB_BUILD)/role-,$(addsuffix /done,$(TB_ROLE_CASES)))
 
 TOP_TESTS += test-top-cold test-top-disturb test-top-holdover test-top-role
