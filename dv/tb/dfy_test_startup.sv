@@ -408,6 +408,13 @@ task automatic startup_watch_freq(input longint cycles, output real worst_ppm, o
   end
 endtask
 
+task automatic startup_report_freq(input string target, input string name);
+  logic [31:0] word;
+  apb_read(REG_FREQ, word);
+  startup_figure(target, name, $sformatf("%.3f", real'($signed(word)) * FreqLsbPpm), $sformatf(
+                 "reported, far end %.3f", startup_far_freq_ppm()), 1'b1);
+endtask
+
 // Check of the frequency after a relink, when +freq_tolerance= gives the allowed error in ppm
 task automatic startup_check_freq(input string target, input real worst_ppm, input real last_ppm,
                                   input int reads);
@@ -513,6 +520,7 @@ task automatic test_loss(input string kind);
   startup_watch(5000, -1, spent);
   startup_check(link_ok, "link_ok fell before the disturbance");
   startup_read_counter(CNT_LINK_LOSS, losses_before);
+  if ($test$plusargs("freq_tolerance")) startup_report_freq(target, "freq_first_link_ppm");
   start = edge_count;
   disturbance_end = start;
 

@@ -4,7 +4,7 @@ TB_STARTUP_PROFILE := $(TB_CASES_DIR)/profile_len07_con4.txt
 TB_STARTUP_SYMBOLS ?= 100000
 TB_STARTUP_LONG_SYMBOLS ?= 1000000
 TB_COLD_CASES := slave-m200 slave-0 slave-p200 master-0
-TB_DISTURB_CASES := burst open echo_step none burst-master open-master echo_step-master none-master \
+TB_DISTURB_CASES ?= burst open echo_step none burst-master open-master echo_step-master none-master \
 	burst-p200 burst-m200
 tb_cold_role = $(firstword $(subst -, ,$(1)))
 tb_cold_ppm = $(subst p,,$(subst m,-,$(lastword $(subst -, ,$(1)))))
@@ -43,7 +43,7 @@ $(TB_BUILD)/loss_long-%/done: $(TB_BIN)
 # mid-length cable has the most filtered detector noise of the profiles, and len15_con4 nearly as much
 # with the largest raw detector error.
 TB_HOLDOVER_NOISY := len15_con4
-TB_HOLDOVER_CASES := p1 m1 $(TB_HOLDOVER_NOISY)-p1 $(TB_HOLDOVER_NOISY)-m1
+TB_HOLDOVER_CASES ?= p1 m1 $(TB_HOLDOVER_NOISY)-p1 $(TB_HOLDOVER_NOISY)-m1
 tb_holdover_profile = $(if $(findstring -,$(1)),$(TB_CASES_DIR)/profile_$(firstword $(subst -, ,$(1))).txt,$(TB_STARTUP_PROFILE))
 
 define tb_holdover_run
@@ -58,7 +58,7 @@ $(TB_BUILD)/holdover-%/done: $(TB_BIN)
 	$(call tb_holdover_run,$(TB_STARTUP_SYMBOLS))
 
 # The same 1e6 symbols long on both noisy profiles, outside the CI set
-TB_HOLDOVER_LONG_CASES := $(TB_HOLDOVER_CASES)
+TB_HOLDOVER_LONG_CASES := p1 m1 $(TB_HOLDOVER_NOISY)-p1 $(TB_HOLDOVER_NOISY)-m1
 
 $(TB_BUILD)/holdover_long-%/done: $(TB_BIN)
 	$(call tb_holdover_run,$(TB_STARTUP_LONG_SYMBOLS))
