@@ -38,6 +38,22 @@ Failing tests
   -16 dB of the echo, and 20,000 symbols do not bring the figure back to 40 dB. Before the tail gain's error
   was bounded and the hysteresis was taken out of full duplex the run gave 25.7 to 39.1 dB, and the earlier
   tracking gears gave 3 link losses and an SNR of 12.8 dB.
+- ``test:loss_burst-p200`` The slave at +200 ppm loses the link after the burst and relinks within the
+  figures (loss after 546 symbols, ``link_ok`` 101,887 symbols after the schedule restart), but the frequency
+  it holds in full-duplex tracking after the relink is -198.64 ppm, 1.32 ppm from the far end's -199.96 ppm,
+  against the 0.2 ppm of the tracking gear. At the first link of the same run ``FREQ`` read -199.80 ppm. A
+  run with one APB read less before the burst, and so a burst a few cycles later, held -196.00 ppm (3.96 ppm
+  off). These figures come from the timing RTL with the clip window around the held frequency and the
+  sequencer's ``clear_int`` on ACQ_TIMEOUT. With the earlier RTL, where ``FREQ`` still moved in full duplex,
+  it read up to 0.77 ppm off.
+- ``test:loss_burst-m200`` The same at -200 ppm: relink 101,887 symbols after the schedule restart, and the
+  frequency held after it is 202.39 ppm against 200.04 ppm (2.35 ppm off). At the first link ``FREQ`` read
+  200.23 ppm. The earlier run held 200.88 ppm.
+- ``test:sweep-burst-w1-20000-slave-m200`` The slave at -200 ppm under the 20,000-symbol burst in window 1
+  qualifies 80,893 symbols after the burst in the same schedule, with no loss, but holds ``FREQ`` at
+  137.72 ppm, 62.3 ppm from the far end's 200.04 ppm. Its acquisition reached ACQ_DD under the burst, so
+  no ACQ_TIMEOUT cleared the integrator, and the frequency was still that far off when full-duplex tracking
+  took it. With the earlier RTL the link came up with ``FREQ`` reading between 76 and 216 ppm.
 
 All 32 ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
 (``corner_m20``) the programmed one were run as single make targets on a build before the tail gain's error

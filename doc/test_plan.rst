@@ -403,10 +403,8 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        up, ``link_ok`` falls within 2,000 symbols, ``CNT_LINK_LOSS`` moves by one and at least one retrain is
        counted. In every case ``link_ok`` never rises while the line is disturbed, returns within 150,000
        symbols as described below, and then holds for 5,000 symbols, all without a reset.
-       ``make test`` runs six cases, ``make accept`` all 36 (see below). A 37th case,
-       ``sweep-burst-w1-20000-slave-m200``, runs the slave at -200 ppm with the 20,000-symbol burst in window 1
-       and checks ``FREQ`` during the 5,000 symbols after the relink as ``loss_burst-m200`` does. It runs in
-       both targets.
+       ``make test`` runs six cases, ``make accept`` all 36, and both run one more case with the slave at
+       -200 ppm (see below).
      - Use case 4
      - DR-9, DR-28
    * - ``holdover_master``
