@@ -3,8 +3,10 @@ localparam int DriftBlock = 5000;
 localparam real TicksPerPpm = 1.28e-4;
 
 // Phase error bound of full-duplex tracking, on the flattest profile's slope: the dead band, the lag
-// of the 2^kp filter at the tracking gear and the dwell, which costs at most one code
+// of the 2^kp filter at the tracking gear, the dwell, which costs at most one code, and twice the
+// filtered detector noise of len07_con4, the profile these tests run on
 localparam real DriftSlopeMin = 0.75;
+localparam real DriftNoiseSigma = 0.097;
 localparam real DriftFilterSymbols = 4096.0;
 localparam real DriftBandDwell = 4096.0;
 localparam real DriftTwoPi = 6.28318530717959;
@@ -12,7 +14,8 @@ localparam real DriftTwoPi = 6.28318530717959;
 function automatic real drift_phase_bound(input real rate);
   real dwell = rate * DriftBandDwell;
   if (dwell > 1.0 / DriftSlopeMin) dwell = 1.0 / DriftSlopeMin;
-  return (real'(TR_DEAD_BAND_DEF) + 0.5) / DriftSlopeMin + rate * DriftFilterSymbols + dwell;
+  return (real'(TR_DEAD_BAND_DEF) + 0.5 + 2.0 * DriftNoiseSigma) / DriftSlopeMin +
+      rate * DriftFilterSymbols + dwell;
 endfunction
 localparam int SlipSettle = 2000;
 localparam int SlipErleWindow = 8000;

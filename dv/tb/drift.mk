@@ -62,7 +62,8 @@ $(TB_BUILD)/drift-hold/done: $(TB_BIN)
 $(TB_BUILD)/drift-hold-long/done: $(TB_BIN)
 	$(call drift_hold_run,$(TB_DRIFT_HOLD_LONG_SYMBOLS))
 
-# Lock point 10 codes beyond the wrap at the end of window 2, so the code is held at 127 there.
+# Lock point beyond the wrap at the end of window 2: 10 codes, which the hysteresis cannot hold, and
+# 5.9 codes, the held case of the design review, which crosses in window 2 at a hysteresis of 3.
 # Window 4 is long enough for the filtered error to settle and for the ERLE record.
 TB_DRIFT_LOCK_SYMBOLS ?= 60000
 
@@ -70,20 +71,23 @@ define drift_lock_run
 @rm -rf $(@D) && mkdir -p $(@D)
 $(TB_MODEL) ideal --profile $(TB_DRIFT_PROFILE) --role master --out $(@D)/scenario.txt > $(@D)/model.log
 $(RUN_TEST) $(notdir $(@D)) -- $(TB_BIN) +test=master_lock +name=$(notdir $(@D)) \
-	+profile=$(TB_DRIFT_PROFILE) +scenario=$(@D)/scenario.txt +lock_code=137 +search_code=124 \
+	+profile=$(TB_DRIFT_PROFILE) +scenario=$(@D)/scenario.txt +lock_code=$(2) +search_code=124 \
 	+symbols=$(1) +seed=17 +out=$(@D)/
 @touch $@
 endef
 
 $(TB_BUILD)/drift-crossing-lock10/done: $(TB_BIN)
-	$(call drift_lock_run,$(TB_DRIFT_LOCK_SYMBOLS))
+	$(call drift_lock_run,$(TB_DRIFT_LOCK_SYMBOLS),137)
 
 $(TB_BUILD)/drift-crossing-lock10-long/done: $(TB_BIN)
-	$(call drift_lock_run,$(TB_DRIFT_LONG_SYMBOLS))
+	$(call drift_lock_run,$(TB_DRIFT_LONG_SYMBOLS),137)
+
+$(TB_BUILD)/drift-crossing-lock6/done: $(TB_BIN)
+	$(call drift_lock_run,$(TB_DRIFT_LOCK_SYMBOLS),132.9)
 
 .PHONY: test-top-drift test-top-drift-long
 test-top-drift: $(TB_BUILD)/drift-wander/done $(TB_BUILD)/drift-crossing/done $(TB_BUILD)/drift-hold/done \
-	$(TB_BUILD)/drift-crossing-lock10/done
+	$(TB_BUILD)/drift-crossing-lock10/done $(TB_BUILD)/drift-crossing-lock6/done
 test-top-drift-long: $(TB_BUILD)/drift-slow/done $(TB_BUILD)/drift-revolutions/done \
 	$(TB_BUILD)/drift-hold-long/done $(TB_BUILD)/drift-crossing-lock10-long/done
 
