@@ -73,7 +73,7 @@ formal: $(FORMAL_TARGETS)
 
 # Mutants of the units whose own tests pass (deliberate test bugs, applied to copies)
 MUTANT_UNITS ?= ec,dfe,tr,regs,seq,fe,ffe
-MUTANT_EQUIVALENT := M06:dfy_tr_loop_filter,M02:dfy_pnr_frontend,M20:dfy_fe_agc_flat,M32:dfy_fe_agc_flat
+MUTANT_EQUIVALENT := M02:dfy_pnr_frontend,M20:dfy_fe_agc_flat,M32:dfy_fe_agc_flat
 
 # JOBS mutants at once, each building and running its test with JOBS=2
 mutants:
