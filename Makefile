@@ -81,18 +81,24 @@ mutants:
 		--waived M10
 
 # Coverage: every test once more on coverage builds with shorter runs, then lines and branches of rtl/
-# The acceptance sets run one case per role there, because their figures are judged in make test.
+# The acceptance sets run one case per role there, and the holdover, loss and leakage sets without their
+# cases at far-end offsets and on a second profile, because their figures are judged in make test. The
+# model's own tests cover no RTL and run in make test only.
 COV_BUILD := $(BUILD)/cov
 COV_SHORT := TB_FIXED_SYMBOLS=20000 TB_PPM_SHORT_SYMBOLS=50000 TB_STEADY_SHORT_SYMBOLS=60000 \
 	'ACC_STEADY_TEST_CASES=master-len07_con4 slave-len10_con3' \
-	'ACC_ERLE_TEST_CASES=master-len07_con4 slave-len10_con3-corner_p20'
+	'ACC_ERLE_TEST_CASES=master-len07_con4 slave-len10_con3-corner_p20' \
+	TB_DRIFT_HOLD_SYMBOLS=10000 TB_DRIFT_LOCK_SYMBOLS=25000 'TB_HOLDOVER_CASES=p1 m1' \
+	'TB_DISTURB_CASES=burst open echo_step none burst-master open-master echo_step-master none-master burst-m200' \
+	TB_LEAK_PPM_CASES=slave-len05_con2-p200
+COV_TESTS := $(filter-out test-model-%,$(UNIT_TESTS)) $(TOP_TESTS)
 
 coverage:
 	@rm -rf $(COV_BUILD)/run && mkdir -p $(COV_BUILD)
 	-DFY_COVERAGE_DIR=$(abspath $(COV_BUILD))/run $(MAKE) --no-print-directory -k -j$(JOBS) \
 		BUILD=$(COV_BUILD) $(COV_SHORT) \
 		VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS) --coverage-line --coverage-user" \
-		$(UNIT_TESTS) $(TOP_TESTS) > $(COV_BUILD)/tests.log 2>&1
+		$(COV_TESTS) > $(COV_BUILD)/tests.log 2>&1
 	@awk '/^CPU /{s+=$$3} END{printf "coverage: test runs took %.1f core-minutes\n", s/60}' $(COV_BUILD)/tests.log
 	verilator_coverage --write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/run/*/coverage.dat
 	$(PYTHON) dv/scripts/coverage.py $(COV_BUILD)/coverage.info $(COV_BUILD)/tb

@@ -4,7 +4,7 @@
 TB_LEAK_SYMBOLS ?= 100000
 TB_LEAK_PPM_SYMBOLS ?= 60000
 TB_LEAK_PROFILES := len01_con2 len15_con3
-TB_LEAK_PPM_CASES := slave-len05_con2-p200 slave-len05_con2-m200
+TB_LEAK_PPM_CASES ?= slave-len05_con2-p200 slave-len05_con2-m200
 TB_LEAK_CASES := $(foreach role,master slave,$(addprefix $(role)-,$(TB_LEAK_PROFILES))) $(TB_LEAK_PPM_CASES)
 
 leak_field = $(word $(2),$(subst -, ,$(1)))
