@@ -42,9 +42,10 @@ Failing tests
   (1,536 needed). Under the full-duplex rules of the timing recovery document it gave 38.1 dB. SNR and g
   comparison met.
 
-- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 40.3 dB
-  after the forward slip and 38.1 dB after the backward one, 20,000 symbols after each, no link loss, one
-  symbol error (8 allowed). On the tree before the symmetric rounding and the tail gain's new leak it gave
+- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 39.62 dB
+  after the forward slip and 40.73 dB after the backward one, 20,000 symbols after each, no link loss, one
+  symbol error (8 allowed), under the full-duplex rules with the held frequency and the dwell. Before them
+  it gave 40.3 and 38.1 dB. On the tree before the symmetric rounding and the tail gain's new leak it gave
   40.6 and 38.4 dB with no symbol error, and the tail gain was -0.164 after both slips, near its best value
   (about -0.143). In full duplex a crossing is now a single code step. With the earlier hysteresis in full duplex the code
   walked 8 codes at once at each crossing, and before the tail gain's error was bounded the ERLE was 38.2
@@ -57,22 +58,24 @@ Failing tests
   -16 dB of the echo, and 20,000 symbols do not bring the figure back to 40 dB. Before the tail gain's error
   was bounded and the hysteresis was taken out of full duplex the run gave 25.7 to 39.1 dB, and the earlier
   tracking gears gave 3 link losses and an SNR of 12.8 dB.
-- ``test:loss_burst-p200`` The slave at +200 ppm loses the link after the burst and relinks within the
-  figures (loss after 546 symbols, ``link_ok`` 101,887 symbols after the schedule restart), but the frequency
-  it holds in full-duplex tracking after the relink is -198.64 ppm, 1.32 ppm from the far end's -199.96 ppm,
-  against the 0.2 ppm of the tracking gear. At the first link of the same run ``FREQ`` read -199.80 ppm. A
-  run with one APB read less before the burst, and so a burst a few cycles later, held -196.00 ppm (3.96 ppm
-  off). These figures come from the timing RTL with the clip window around the held frequency and the
-  sequencer's ``clear_int`` on ACQ_TIMEOUT. With the earlier RTL, where ``FREQ`` still moved in full duplex,
-  it read up to 0.77 ppm off.
+- ``test:loss_burst-p200`` The slave at +200 ppm loses the link after the burst (546 symbols) and relinks within
+  the figures (``link_ok`` 101,887 symbols after the schedule restart), but the frequency it holds in
+  full-duplex tracking after the relink is -199.00 ppm, 0.96 ppm from the far end's -199.96 ppm, against the
+  0.2 ppm of the tracking gear. At the first link of the same run ``FREQ`` read -199.80 ppm. The acquisition
+  of the retrain hands full-duplex tracking a frequency that gear 3 has not settled, and the slave's nudge
+  takes back about 0.24 ppm per dead-band step, so the test reads the error before it is gone. How long the
+  error lasts after the relink has not been measured.
 - ``test:loss_burst-m200`` The same at -200 ppm: relink 101,887 symbols after the schedule restart, and the
-  frequency held after it is 202.39 ppm against 200.04 ppm (2.35 ppm off). At the first link ``FREQ`` read
-  200.23 ppm. The earlier run held 200.88 ppm.
+  frequency held after it is 202.15 ppm against 200.04 ppm (2.35 ppm off). At the first link ``FREQ`` read
+  200.23 ppm.
 - ``test:sweep-burst-w1-20000-slave-m200`` The slave at -200 ppm under the 20,000-symbol burst in window 1
-  qualifies 80,893 symbols after the burst in the same schedule, with no loss, but holds ``FREQ`` at
-  137.72 ppm, 62.3 ppm from the far end's 200.04 ppm. Its acquisition reached ACQ_DD under the burst, so
-  no ACQ_TIMEOUT cleared the integrator, and the frequency was still that far off when full-duplex tracking
-  took it. With the earlier RTL the link came up with ``FREQ`` reading between 76 and 216 ppm.
+  qualifies in the same schedule, with no loss, but enters full-duplex tracking with ``FREQ`` at 141.3 ppm
+  against the far end's 200.04 ppm, and the slave's nudge has brought it only to 150.4 ppm (57.8 ppm off) by
+  the end of the record. Its acquisition reached ACQ_DD under the burst, so no ACQ_TIMEOUT cleared the
+  integrator, and gears 1 to 3 held the frequency in the trap that the frequency limit section of the timing
+  recovery document describes, inside the window of +/-244 ppm around 0. The sequencer cannot tell this
+  state from a settled pull-in. With the RTL before the nudge the link came up with ``FREQ`` between 76 and
+  216 ppm, and before the clip window was centred on the held frequency at 137.7 ppm.
 
 All 32 ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
 (``corner_m20``) the programmed one were run as single make targets on a build before the tail gain's error
