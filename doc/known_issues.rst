@@ -87,9 +87,9 @@ the echo subtraction and now pass (46.3 dB for ``corner_m20`` and 45.9 dB for ``
 Missed targets
 --------------
 
-- Area. ``make synth`` gives 134,533 cells and 12,655 flops against the plan's 60k to 90k. The echo canceller
-  is 67,892 cells and 7,339 flops with its tail section, 849 per tap against at most 740. It grew by 1,434 cells
-  with the tail gain's leak moving to the low bits of its accumulator, the only change to the unit since the
+- Area. ``make synth`` gives 134,773 cells and 12,731 flops against the plan's 60k to 90k. The echo canceller
+  is 66,494 cells and 7,339 flops with its tail section, 831 per tap against at most 740. It shrank by 1,398
+  cells when the tap and tail gain steps moved into the shared step scaler, against 67,892 before and an
   earlier figure of 66,458. Two tries were made:
   the chain now adds coefficients rounded to 4 fraction bits with no third operand (about 266 cells per
   stage instead of 515), and the coefficient bank builds its operand, slip shift, clamp, restart and force as
@@ -136,10 +136,10 @@ Missed targets
 
   The global routing step of the DFE and slicer took 27 minutes, nearly all of it pin access on one thread,
   and detailed routing spent about 20 minutes on pin access again before its first iteration.
-- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -717 ns) at the fast
+- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -721 ns) at the fast
   corner on flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. In the DFE and slicer layout,
   clock-tree synthesis added 1,564 hold buffers and left +0.20 ns, the flow's hold margin. Setup slack at
-  the slow corner is +1.41 ns in ``make synth``.
+  the slow corner is +1.14 ns in ``make synth``.
 - Equalizer optimum. Use case 1 reports the RTL against the least-squares fit of the same FFE and DFE
   structure on the same samples, without a target. On this tree ``make test-top-steady`` gives 0.5 to 4.6 dB
   below it, most on ``slave-len15_con4`` (24.0 dB against 28.6 dB). The fit has no slicer wander correction
@@ -188,23 +188,17 @@ Features and tests not run
   ERLE measurement. It gave 51 passed, 4 failed and 15 known: ``steady-master-len03_con3`` and
   ``steady-master-len10_con3`` missed the model comparison at 1e6 symbols (-0.57 and -0.53 dB),
   ``erle-slave-len12_con2-corner_m20`` missed taps and tail (-31.1 dB), and ``drift-slow`` missed (phase 3.73
-  codes, ERLE 33.1 dB). The 1e6-symbol ``ppm``, ``loss_none-long`` and the other steady cases passed. On the
-  present tree only ``drift-slow`` (phase 1.91 codes against 2.03, ERLE 41.9 dB, passed) and
-  ``drift-revolutions`` (above) of ``make accept`` were run. On a build with the new echo tracking and
-  equalizer gears, before the tail, timing and sequencer changes, 14 of the 16 steady cases at 1e6 symbols
-  were run and passed (all but ``slave-len15_con3`` and ``slave-len15_con4``, RTL within -0.02 to +0.05 dB
-  of the model, symbol error rate below 1e-5). The 16 ``restart_steady`` runs at 1e6 symbols have not been
-  run.
+  codes, ERLE 33.1 dB). None of it has been run on this tree, whose timing loop and loop steps differ. Of
+  its new long forms, ``drift-hold-long`` (2e7 symbols, no ``FREQ`` change in 40,402 reads, 3.50 codes,
+  ERLE 41.75 dB), ``drift-crossing-lock10-long`` and the four ``holdover_long`` cases passed on a build with
+  the first full-duplex rules (before the nudge and the hysteresis of 3). The 16 ``restart_steady`` runs at
+  1e6 symbols have never been run.
 - The fixes of DR-25 to DR-28 were reviewed again (DR-35 to DR-44), and the timing rules changed once more:
   the hysteresis of 3, the held dead band under ``freeze``, the slave's frequency nudge, the reload of the
   slave's frequency on ``clear_int`` with ``clear_int`` on every ACQ_TIMEOUT, and the entry on the code of
-  the same edge. These were run in ``test-tr``, in a stand-alone model of the specified equations and in
-  ``test-top-regs`` (register map passed), ``test-top-holdover`` (no code move per 1e5 symbols, ERLE 42.01
-  and 41.90 dB), ``test-top-ppm``, ``test-top-cold`` and ``test-top-disturb``, all of which passed. The
-  ``snapshot`` step of ``test-top-regs`` fails with an echo tap 1 LSB off its expected value after a freeze
-  (206,606 against 206,607), the same on the tree before these changes. The top-level cases of those findings (``drift-crossing-lock6``, ``drift-wander`` and
-  ``drift-slow`` with the bound of the timing recovery document, ``loss-burst-p200`` and
-  ``loss-burst-m200``) were not run with these rules.
+  the same edge. These later rules have not been reviewed again. They were run in ``test-tr``, in a
+  stand-alone model of the specified equations, in ``test-model-timing`` and in the top-level tests of
+  ``make test``.
 - A phase jump of the far end now also moves the slave's frequency, because every step of the dead band
   nudges it by 0.24 ppm. A jump of 3 codes against the frequency leaves up to 0.7 ppm that the later steps
   take back over about 32,768 symbols, with a few extra steps of the code on the way.
@@ -216,17 +210,14 @@ Features and tests not run
   training, the slave's rotating clock and the slips are not run on a netlist.
 - In the full-duplex leakage runs the drift bound of the echo document is beyond the 24-bit range, so it
   cannot fail there. Only the comparison of g with the model sees a faulty leak of g (design review, DR-32).
-- A slave at -200 ppm with a 20,000-symbol burst in window 1, run by hand outside the suite, linked with
-  ``FREQ`` at +228.6 ppm against about +200 expected, 93,794 symbols after the burst (80,879 at +200 ppm).
-  The link met its figures. This is the state that DR-28 and DR-39 describe. It has not been run again
-  since the clip window follows the held frequency and the slave's frequency is nudged in full-duplex
-  tracking, where the stand-alone model takes such an error below 0.2 ppm within about 131,000 symbols.
 - With the slow tracking step, g still moves in tracking (in ``drift-wander`` it ended at -0.111 against a
   best of about -0.149, while the run still met 42.9 dB). Some slow part of the slicer error correlates with the tail state u;
   its source was not found.
 - In the ERLE runs, the estimate with the wander and offset corrections leaves slightly more residual echo
-  than the estimate alone on several slave runs (47.5 against 46.2 dB on ``erle-slave-len01_con2``), likely
-  because both corrections are whole SAMPLE units. Every case still meets 40 dB.
+  than the estimate alone on several slave runs (47.5 against 46.2 dB on ``erle-slave-len01_con2``). On the
+  full-duplex leakage records the same loss came from the offset loop following the whole corrected sample at
+  shift 15, not from the whole SAMPLE units (``test:leak-master-len01_con2`` above), and a slower offset gear
+  in tracking has not been tried in the RTL. Every ERLE case still meets 40 dB.
 - The timing loop's gears 1 to 3 can hold a wrong frequency while the FFE and the DFE adapt along with the
   turning code. After the 20 dB burst of ``loss_burst`` over the start of window 1, a frequency limit of
   305 ppm left the slave at about -240 ppm until the next schedule, and a limit of 427 ppm at the limit.

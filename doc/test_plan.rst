@@ -115,8 +115,7 @@ echo canceller, DFE and timing recovery testbenches, so their assertions are che
 The state column says what is known of this tree. Met means the test passes in the suite, with the figure
 from the README's measured results where it gives one. A listed miss names its entry in the known issues,
 where a ``test:`` line keeps the failing test in the suite. Not run means the test exists but has not been
-run on this tree. Being added marks a test or cover point that is planned and has no name yet, and the row
-gets its name when it lands.
+run on this tree.
 
 Use cases
 ~~~~~~~~~
@@ -178,7 +177,8 @@ Use cases
      - ``leak`` cases of the slave at +200 and -200 ppm (``test-top-leak``)
      - ``wrap_p200``, ``wrap_m200``
      - ``make test``
-     - Being added
+     - Listed misses ``test:leak-slave-len05_con2-p200`` and ``test:leak-slave-len05_con2-m200`` (37.7 and
+       37.8 dB). No step against ``FREQ``.
    * - Use case 2. Echo taps within -35 dB normalized error of the applied echo, checked against the SciPy
        Wiener solution
      - ``dfy_model.py echo-taps`` in ``echo_taps``, ``erle-*`` and ``erle_wander_floor``, taps and tail
@@ -205,24 +205,28 @@ Use cases
        ``formal-seq_output``, ``formal-tr_slew``
      - ``slip_fwd``, ``slip_bwd``, ``slip_fwd_then_bwd``, ``slip_bwd_then_fwd``, ``rx_gap``, ``irq_slip``
      - ``make test``, ``make accept``, ``make formal``
-     - Met (``drift-wander`` 2.50 codes against 3.03, ``drift-slow`` 1.91 codes against 2.03). ERLE after
-       the slips is a listed miss (row above).
+     - Met (``drift-wander`` 3.47 codes against the timing document's bound of 4.32). ``drift-slow`` has
+       not been run under the full-duplex rules. ERLE after the slips is a listed miss (row above).
    * - Use case 3. Master frequency held on a still round trip (DR-25)
-     - Round trip held 0.3 code off the master's code, then ``drift-wander``, with ``FREQ`` and
-       ``CNT_SAT_TR`` checked
+     - ``drift-hold`` (``test-top-drift``, 2e5 symbols held 0.3 code off, then the wander of
+       ``drift-wander``, ``FREQ`` and ``CNT_SAT_TR`` read over APB), ``drift-hold-long`` (2e7 symbols),
+       ``a_freq_hold_track_fd`` in the timing checker
      -
-     - ``make accept`` (2e7 symbols)
-     - Being added
-   * - Use case 3. Window-3 crossing with the lock point 10 codes beyond the wrap (DR-26)
-     - A ``drift-crossing`` case with that lock point (``test-top-drift``)
+     - ``make test``, ``make accept``
+     - Met at 2e5 symbols (no ``FREQ`` change in 802 reads, no saturation, 3.51 codes). The 2e7-symbol form
+       was run only on an earlier build of the same rules.
+   * - Use case 3. Lock point beyond the wrap at the end of window 2 (DR-26, DR-35)
+     - ``drift-crossing-lock10`` and ``drift-crossing-lock6`` (``test-top-drift``), ``drift-crossing-lock10-long``
+       (``make accept``), ``test-tr`` (hysteresis and window-3 walk)
      - ``wrap_up``, ``wrap_down``
-     - ``make test``
-     - Being added
+     - ``make test``, ``make accept``
+     - Met (no code change in window 4, ERLE 41.9 and 41.4 dB)
    * - Use case 3. Master with the partner's holdover error on the noisiest profile (DR-27)
-     - ``holdover_master`` on the profile with the largest filtered detector noise (``test-top-holdover``)
+     - ``holdover-p1``, ``holdover-m1`` on ``len07_con4`` (0.097 X) and ``holdover-len15_con4-*`` (0.096 X)
+       in ``test-top-holdover``, their 1e6-symbol forms in ``test-top-holdover-long``
      -
-     - ``make test``
-     - Being added
+     - ``make test``, ``make accept``
+     - Met (no code change per 1e5 symbols, ERLE 41.9 to 49.4 dB)
    * - Use case 4. Link loss flagged within 2,000 symbols of an echo-path step, a 20 dB burst or a 1 ms
        open cable, and a retrain without a reset
      - ``loss_burst``, ``loss_open``, ``loss_echo_step`` and ``loss_none`` in both roles
@@ -234,11 +238,13 @@ Use cases
        start). All 36 sweep cases passed in their last run. The loss tests and the sweep run only at 0 ppm on
        ``len07_con4``.
    * - Use case 4 at +200 and -200 ppm (DR-28)
-     - ``loss_burst`` at +200 and -200 ppm (``test-top-disturb``), and a slave at -200 ppm with a
-       20,000-symbol burst in window 1 in the disturbance sweep
-     - ``wrap_p200``, ``wrap_m200``
-     - ``make test``, ``make accept``
-     - Being added
+     - ``loss_burst-p200`` and ``loss_burst-m200`` (``test-top-disturb``), and
+       ``sweep-burst-w1-20000-slave-m200`` (``test-top-disturb-sweep``), with ``FREQ`` after the relink
+       against the far end's
+     - ``wrap_p200``, ``wrap_m200``, ``clear_int_acq_timeout``
+     - ``make test``
+     - Loss and relink met. The frequency after the relink is a listed miss in all three (0.96, 2.35 and
+       57.8 ppm off against 0.2 ppm).
 
 Invariants
 ~~~~~~~~~~
@@ -373,23 +379,23 @@ Sign-off
      - Verilator ``-Wall`` and slang on the full and reduced builds, Yosys elaboration
      -
      - ``make lint``, ``make elab``
-     - Met in ``.ci/run``. The reduced build is linted without the checkers (known issues).
+     - Met in ``.ci/run``, on the full and the reduced build, each with and without the checkers
    * - 90 % of lines and branches, every cover point reached
      - ``dv/scripts/coverage.py`` with the exclusions in ``dv/coverage_exclusions.txt``
      - All
      - ``make coverage``
      - Met (98.5 % lines, 96.7 % branches, all 153 cover points)
    * - Disable and manual entry from each training state, and a link loss on a full output buffer
-     - Cover points for ``training_to_idle`` and ``training_to_manual`` per source state and for a loss on a
-       full buffer
-     - To be named
-     - ``make coverage``
-     - Being added (known issues, Features and tests not run)
+     - ``cover_sequencer`` (``test-top-cover``) with its fast schedule
+     - ``wait_to_idle`` to ``loss_to_idle``, ``wait_to_manual`` to ``loss_to_manual``, ``loss_buffer_full``
+     - ``make test``, ``make coverage``
+     - Reached in a coverage build of the cover and far tests
    * - 30 mutants killed, proved equivalent or waived
      - ``dv/mutants/run.py`` on the mutant table
      -
      - ``make mutants``
-     - Met (25 killed, M02, M06, M20 and M32 equivalent, M10 waived)
+     - M06 and M26 left with their lines and M33 and M34 were drawn (mutant document). The full table's
+       outcome is in the README.
    * - Proofs at small sizes, each property also as concurrent SVA
      - ``formal-seq_output`` (nothing lost, duplicated or reordered), ``formal-tr_slew`` (progress within a
        bound), ``formal-regs`` and ``formal-dfe``, with ``dfy_seq_output_formal_chk``,
@@ -406,7 +412,7 @@ Sign-off
      - ``syn/synth.sh``
      -
      - ``make synth``
-     - Setup met (+1.41 ns). Area is a listed miss (134,533 cells, 849 per echo tap). Hold before clock-tree
+     - Setup met (+1.14 ns). Area is a listed miss (134,773 cells, 831 per echo tap). Hold before clock-tree
        synthesis is -0.158 ns (known issues, Missed targets).
    * - Every unit routed without DRC or negative slack, netlist known out of reset from X
      - OpenROAD flow unit by unit, ``syn/signoff_table.py``, reset check on each routed netlist

@@ -29,10 +29,15 @@ tx_symbol -->| echo canceller  |           +-> timing recovery (MM) -+--> pi_cod
   modes.
 - FFE with 16 taps, 10-bit data by 16-bit coefficients, registered multipliers and an anchored main tap.
 - DFE with 12 taps, tap 1 by look-ahead over three precomputed candidates, taps 2 to 12 pipelined.
-- Power-of-two loop steps rounded to nearest with ties away from zero in the shared step scaler, so a
-  zero-mean error gives a zero-mean step at every shift.
+- Power-of-two loop steps of every loop (echo taps, tail gain, FFE, DFE, AGC, offset, wander) rounded to
+  nearest with ties away from zero in one shared step scaler, so a zero-mean error gives a zero-mean step at
+  every shift.
 - Timing recovery with a Mueller-Muller detector on the FFE input, a second-order loop, a modular phase
-  register, a one-step-per-clock slew limiter, master coarse phase search, dead band, wrap hysteresis and slips.
+  register, a one-step-per-clock slew limiter, master coarse phase search, wrap hysteresis and slips. In
+  full-duplex tracking both roles hold their frequency and the code follows a reference that moves only when
+  the filtered detector error leaves a dead band, at once or after a dwell, so a still far end leaves the
+  code still. The slave's reference turns at its held frequency, which each correction nudges. The
+  frequency is clipped to a window around the frequency held at a warm start.
 - Start-up sequencer for both roles through the four training windows, gear schedules, MSE, quality and loss
   detection, retrain without reset, and a four-entry output elastic buffer for master slips.
 - APB3 register bank with configuration, status, saturating counters, interrupt, per-loop freeze and force, and
@@ -75,11 +80,14 @@ make lint elab formal test coverage mutants
 
 `make accept` is not part of CI. It runs use case 1 on all eight profiles in both roles with 1e6 symbols each,
 the slave at +200 and -200 ppm with 1e6 symbols, the 1e6-symbol steady state after a cold start
-(`test-top-disturb-long`), the master's slow drift over 1e6 symbols and its two net code revolutions each
-way (`test-top-drift-long`), the ERLE runs with the coupling corner 20 % off the programmed one and the
+(`test-top-disturb-long`), the master's slow drift over 1e6 symbols, its two net code revolutions each
+way, its frequency held over 2e7 symbols on a still round trip and its lock point 10 codes beyond the wrap
+over 1e6 symbols (`test-top-drift-long`), the four holdover cases over 1e6 symbols
+(`test-top-holdover-long`), the ERLE runs with the coupling corner 20 % off the programmed one and the
 disturbance sweep of 36 cases (`test-top-disturb-sweep-full`). Each use case 1 record is also checked against the model run from the restart defaults (`restart_steady-*`). Without
-those checks the whole set took 69 minutes with `JOBS=3` on a shared 8-core machine, and a use case 1 run
-about 6 minutes. The restart checks of the 1e6-symbol records have not been timed. Give it all the cores you
+those checks and the long forms added since, the whole set took 69 minutes with `JOBS=3` on a shared 8-core
+machine, and a use case 1 run about 6 minutes. The restart checks of the 1e6-symbol records have not been
+timed, and the 2e7-symbol run alone took 55 core-minutes. Give it all the cores you
 have (`make accept JOBS=8`). `make test` keeps a shortened run of each of them: the same cases with 1e5
 symbols (`steady_short-*`, `ppm_short-*`, `loss_none`), the ERLE runs at the programmed corner on every
 profile and six cases of the sweep (`test-top-disturb-sweep`). Both targets end with a list of the missed figures of every failing test. Measured with `time` on a
@@ -126,13 +134,13 @@ comes from a run of 1e6 symbols.
 | Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.5 %, 96.7 %, all 153 | `make coverage` |
 | Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | 30 of 30 (25 killed, M02, M06, M20 and M32 proved equivalent, M10 waived) | `make mutants` |
 | `.ci/run` wall time on eight cores, clean clone | < 30 min | not measured alone: 93.5 min on an 8-core machine shared with two layouts under a load of 15 to 20, 229 core-minutes of CPU | `.ci/run` |
-| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 134,533 cells, 12,655 flops (missed) | `make synth` |
-| Echo canceller cells per tap, tail section included | <= 740 | 849 (missed) | `make synth` |
-| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.41 ns | `make synth` |
+| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 134,773 cells, 12,731 flops (missed) | `make synth` |
+| Echo canceller cells per tap, tail section included | <= 740 | 831 (missed) | `make synth` |
+| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.14 ns | `make synth` |
 | Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns before layout, after layout see below | `make synth`, `make pnr` |
 
-Cells per unit from `make synth`: echo canceller 67,892, FFE 31,138, DFE and slicer 11,666, register bank
-8,071, sequencer 7,480, front end 4,455, timing recovery 3,902.
+Cells per unit from `make synth`: echo canceller 66,494, FFE 31,111, DFE and slicer 11,772, register bank
+8,089, sequencer 7,460, timing recovery 5,470, front end 4,450.
 
 ### Layout
 
