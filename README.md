@@ -105,31 +105,35 @@ comes from a run of 1e6 symbols.
 |---|---|---|---|
 | Fixed ideal coefficients, 1e5 symbols on two profiles per role: symbol errors | 0 | 0 | `test-top-fixed` |
 | Same runs: slicer SNR, RTL minus NumPy model | within 0.5 dB | -0.01 to +0.00 dB (SNR 29.0 to 34.9 dB) | `test-top-fixed` |
-| Use case 1 shortened to 1e5 symbols after the automatic start-up, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors, 24.0 to 34.4 dB | `test-top-steady` |
-| Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot and fed the same ADC samples | within 0.5 dB | -0.07 to -0.01 dB | `test-top-steady` |
-| Same records: RTL minus model slicer SNR, model started from the restart defaults on the same ADC samples (`restart_steady_short-*`) | within 0.5 dB | -0.41 to +0.24 dB | `test-top-steady` |
-| Same records: RTL against the least-squares FFE and DFE optimum on the same samples | (reported) | 0.5 to 4.6 dB below | `test-top-steady` |
+| Use case 1 shortened to 1e5 symbols after the automatic start-up, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors, 24.5 to 34.4 dB | `test-top-steady` |
+| Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot and fed the same ADC samples | within 0.5 dB | -0.08 to -0.00 dB | `test-top-steady` |
+| Same records: RTL minus model slicer SNR, model started from the restart defaults on the same ADC samples (`restart_steady_short-*`) | within 0.5 dB | -0.41 to +0.26 dB | `test-top-steady` |
+| Same records: RTL against the least-squares FFE and DFE optimum on the same samples | (reported) | 0.5 to 5.2 dB below | `test-top-steady` |
 | Slave at +200 and -200 ppm, shortened to 1e5 symbols each, timing loop tracking: symbol errors | 0 | 0 | `test-top-ppm` |
 | Same runs: slicer SNR, lock point against the model's Mueller-Muller prediction | >= 21 dB, 1 code | 33.1 dB, within 0.1 code | `test-top-ppm` |
-| ERLE at the echo subtraction (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 49.0 and 54.9 dB (42.3 and 50.3 dB on the slicer input) | `test-top-echo` |
-| ERLE at the 150 and 300 kHz corners, echo taps against the applied response | >= 40 dB, <= -35 dB | 49.7 and 56.7 dB, -49.7 and -58.0 dB | `test-top-corner` |
-| ERLE at the echo subtraction in echo training, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 46.1 to 57.8 dB (39.2 to 52.6 dB on the slicer input) | `test-top-erle` |
-| Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -49.3 to -61.3 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
-| Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -43.8 to -57.0 dB | `test-top-erle` |
-| Real corner 20 % above and below the programmed one, four cases: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | 49.3 to 56.3 dB, -43.7 to -52.6 dB | `test-top-erle` |
-| ERLE at the echo subtraction in full-duplex tracking with leakage on, 4 and 400 kHz corners, both roles | >= 40 dB | 27.3 to 47.8 dB (three of four missed, the same with leakage off) | `test-top-leak` |
-| Same runs: slicer SNR, RTL minus model, tail gain against the model and the drift bound | >= 21 dB, 0.5 dB, as specified | 26.5 to 34.4 dB, -0.08 to -0.01 dB, met | `test-top-leak` |
+| ERLE at the echo subtraction (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 49.5 and 56.0 dB (42.5 and 50.6 dB on the slicer input) | `test-top-echo` |
+| ERLE at the 150 and 300 kHz corners, echo taps against the applied response | >= 40 dB, <= -35 dB | 49.8 and 57.9 dB, -50.2 and -60.4 dB | `test-top-corner` |
+| ERLE at the echo subtraction in echo training, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 46.1 to 58.4 dB (39.2 to 53.1 dB on the slicer input) | `test-top-erle` |
+| Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -50.2 to -61.7 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
+| Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -43.7 to -58.3 dB | `test-top-erle` |
+| Real corner 20 % above and below the programmed one, four cases: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | 49.4 to 56.8 dB, -43.5 to -54.7 dB | `test-top-erle` |
+| ERLE at the echo subtraction in full-duplex tracking with leakage on, 4 and 400 kHz corners, both roles | >= 40 dB | 27.7 to 48.1 dB (three of four missed, limited by the estimate itself: the model's estimate alone gives 27.7 to 48.2 dB) | `test-top-leak` |
+| Same, slave at +200 and -200 ppm on `len05_con2`: ERLE, code steps against the held frequency | >= 40 dB, 0 | 37.7 and 37.8 dB (missed, estimate alone 38.2 dB), 0 steps against the frequency | `test-top-leak` |
+| Same six runs: slicer SNR, RTL minus model, tail gain against the model and the drift bound | >= 21 dB, 0.5 dB, as specified | 27.1 to 34.4 dB, -0.07 to -0.01 dB, met | `test-top-leak` |
 | Slave cold start from random state at -200, 0 and +200 ppm: symbols to `link_ok` | <= 150,000 | 101,904 to 101,922 | `test-top-cold` |
 | Link loss after a 20 dB burst, a 1 ms open cable and an echo-path step, both roles | <= 2,000 symbols | 546 to 681, retrain without reset | `test-top-disturb` |
 | Same runs: `link_ok` after the schedule restarts | <= 150,000 symbols | 101,886 to 101,904 | `test-top-disturb` |
-| Six cases of the disturbance sweep (burst in window 1 and in tracking, 0.1 ms open cable, both roles): loss, relink | <= 2,000, <= 150,000 symbols | 534 to 665, 101,885 to 101,902 from the schedule start | `test-top-disturb-sweep` |
+| Six cases of the disturbance sweep (burst in window 1 and in tracking, 0.1 ms open cable, both roles): loss, relink | <= 2,000, <= 150,000 symbols | 534 to 665, 101,885 to 101,903 from the schedule start | `test-top-disturb-sweep` |
 | Role change after a loss at +/-200 ppm (DR-9): cold start, relink, slicer SNR | as specified, <= 150,000, >= 21 dB | met, 101,903, 31.4 and 31.5 dB | `test-top-role` |
 | Forces out of range into every loop: stored value, saturation count, interrupt | as specified | met | `test-top-force` |
 | Each reset alone in mid-traffic, every soft-reset error response, an access in the first cycle after each reset | as specified | met | `test-top-reset`, `test-top-regs` |
 | Master slips: symbols lost on a forward slip, placeholders on a backward slip | 0, 1 | 0, 1 | `test-top-slip` |
-| Master with the partner's holdover error at its limit (DR-7): ERLE, slicer SNR and code changes in window 4 | >= 40 dB, >= 21 dB, reported | 41.8 to 42.0 dB, 31.5 dB, 0 per 1e5 symbols | `test-top-holdover` |
-| Master under a 4-code wander of the round trip: sampling phase, ERLE | within the dead-band rule (3.03 codes), >= 40 dB | 2.50 codes, 42.4 dB | `test-top-drift` |
-| Master drifting at 2 ppm across the wrap and back: ERLE 20,000 symbols after each slip | >= 40 dB | 40.3 and 38.1 dB (missed after the backward slip) | `test-top-drift` |
+| Master with the partner's holdover error at its limit (DR-7, DR-27), `len07_con4` and the noisy `len15_con4`: ERLE, slicer SNR, code changes in window 4 | >= 40 dB, >= 21 dB, 0 per 1e5 symbols | 41.9 to 49.4 dB, 28.3 to 31.6 dB, 0 | `test-top-holdover` |
+| Master under a 4-code wander of the round trip: sampling phase, ERLE | within the timing document's bound (4.32 codes), >= 40 dB | 3.47 codes, 42.7 dB | `test-top-drift` |
+| Master on a still round trip 0.3 code off its code for 2e5 symbols, then the same wander (DR-25): `FREQ` changes, `CNT_SAT_TR`, phase, ERLE | 0, 0, 4.32 codes, >= 40 dB | 0 in 802 reads, 0, 3.51 codes, 42.5 dB | `test-top-drift` |
+| Master lock point 10 and 5.9 codes beyond the wrap at the end of window 2 (DR-26, DR-35): code changes in window 4, ERLE | 0, >= 40 dB | 0, 41.9 and 41.4 dB | `test-top-drift` |
+| Slave at +200 and -200 ppm, burst after the link, and at -200 ppm under a 20,000-symbol burst in window 1 (DR-28): loss, relink, `FREQ` after the relink against the far end | <= 2,000, <= 150,000 symbols, 0.2 ppm | met, met, 0.96, 2.35 and 57.8 ppm off (missed) | `test-top-disturb`, `test-top-disturb-sweep` |
+| Master drifting at 2 ppm across the wrap and back: ERLE 20,000 symbols after each slip | >= 40 dB | 39.6 and 40.7 dB (missed after the forward slip) | `test-top-drift` |
 | Gate-level datapath test: netlist of the reduced top (16 echo and 8 FFE taps) against RTL, cycle for cycle | every output equal and known | passed, 3,296 cycles | `make gls` |
 | Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.5 %, 96.7 %, all 153 | `make coverage` |
 | Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | 30 of 30 (25 killed, M02, M06, M20 and M32 proved equivalent, M10 waived) | `make mutants` |
