@@ -7,11 +7,36 @@ set clock_port clk
 create_clock -name clk -period $clock_period [get_ports $clock_port]
 set_clock_uncertainty 0.3 [get_clocks clk]
 
+# Port delays of the chip-level top, from the ideal clock edge
+set input_delay_max 4.0
+set input_delay_min 0.5
+set output_delay_max 4.0
+set output_delay_min 0.5
+
+# Unit layouts
+# A port of a dfy_pnr_ wrapper is a net to a neighbouring unit on the same clock tree. Its flops see
+# the tree's insertion delay just as this unit's own flops do, so we move the launch of every input
+# and the capture of every output by that delay. A virtual clock latency would do the same, but
+# OpenROAD drops it once the clock is propagated.
+# One figure serves both corners, although the fast corner's tree is about half as slow as the slow
+# one, so we put it between the two. The margin is what the port delays can absorb: the 0.5 ns
+# minimum delay is about 0.35 ns above a flop's fastest clock-to-output, and the 4.0 ns maximum
+# delay leaves about 10 ns of the period to the neighbour. The sign-off fails a unit whose own mean
+# insertion delay is further than the margin from the figure at either corner.
+set unit_insertion_delay 0.75
+set unit_insertion_margin 0.3
+if {[string match dfy_pnr_* [current_design]]} {
+  set input_delay_max [expr {$input_delay_max + $unit_insertion_delay}]
+  set input_delay_min [expr {$input_delay_min + $unit_insertion_delay}]
+  set output_delay_max [expr {$output_delay_max - $unit_insertion_delay}]
+  set output_delay_min [expr {$output_delay_min - $unit_insertion_delay}]
+}
+
 set input_ports [delete_from_list [all_inputs] [get_ports $clock_port]]
-set_input_delay -clock clk -max 4.0 $input_ports
-set_input_delay -clock clk -min 0.5 $input_ports
-set_output_delay -clock clk -max 4.0 [all_outputs]
-set_output_delay -clock clk -min 0.5 [all_outputs]
+set_input_delay -clock clk -max $input_delay_max $input_ports
+set_input_delay -clock clk -min $input_delay_min $input_ports
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $input_ports
 set_load 0.02 [all_outputs]

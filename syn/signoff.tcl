@@ -1,5 +1,5 @@
-# Sign-off figures of one routed unit: slack at both corners with the extracted parasitics,
-# unrouted nets, cells and area
+# Sign-off figures of one routed unit: slack and clock insertion delay at both corners with the
+# extracted parasitics, unrouted nets, cells and area
 set results $env(DFY_RESULTS)
 set lib_dir $env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib
 
@@ -17,6 +17,35 @@ foreach corner {slow fast} {
   puts [format "signoff setup_%s %.3f" $corner [worst_slack -max -corner $corner]]
   puts [format "signoff hold_%s %.3f" $corner [worst_slack -min -corner $corner]]
 }
+
+# Clock insertion delay
+# We take the rising clock arrival at every register clock pin, late at the slow corner and early at
+# the fast corner, the ones the setup and hold checks use there.
+set clock_pins [all_registers -clock_pins]
+if {[llength $clock_pins] == 0} {
+  error "no register clock pins"
+}
+foreach corner {slow fast} {
+  set arrivals {}
+  foreach pin $clock_pins {
+    sta::redirect_string_begin
+    report_arrival -scene $corner -digits 4 $pin
+    set text [sta::redirect_string_end]
+    if {![regexp {\(clk \^\) r ([-0-9.]+):([-0-9.]+)} $text -> early late]} {
+      error "no rising clock arrival at [get_full_name $pin]: $text"
+    }
+    lappend arrivals [expr {$corner eq "slow" ? $late : $early}]
+  }
+  set arrivals [lsort -real $arrivals]
+  set sum 0.0
+  foreach arrival $arrivals {
+    set sum [expr {$sum + $arrival}]
+  }
+  puts [format "signoff insertion_min_%s %.3f" $corner [lindex $arrivals 0]]
+  puts [format "signoff insertion_mean_%s %.3f" $corner [expr {$sum / [llength $arrivals]}]]
+  puts [format "signoff insertion_max_%s %.3f" $corner [lindex $arrivals end]]
+}
+puts "signoff clock_pins [llength $clock_pins]"
 
 # Unrouted nets: a signal net with two or more pins and no wire
 set block [ord::get_db_block]

@@ -6,9 +6,12 @@ import re
 import sys
 from pathlib import Path
 
+CORNERS = ("slow", "fast")
 FIGURES = ("setup_slow", "setup_fast", "hold_slow", "hold_fast", "unrouted_nets", "cells",
-           "area_um2", "core_um2", "utilization")
+           "area_um2", "core_um2", "utilization", "clock_pins") + tuple(
+               f"insertion_{kind}_{corner}" for corner in CORNERS for kind in ("min", "mean", "max"))
 SLACKS = ("setup_slow", "setup_fast", "hold_slow", "hold_fast")
+CONSTRAINTS = Path(__file__).resolve().parent / "constraint.sdc"
 
 
 def read_signoff(log: Path) -> dict:
@@ -35,6 +38,31 @@ def read_drc(logs: Path) -> float:
     if "detailedroute__route__drc_errors" not in metrics:
         raise ValueError(f"no DRC count in {route.name}")
     return float(metrics["detailedroute__route__drc_errors"])
+
+
+def sdc_figure(name: str) -> float:
+    match = re.search(rf"^set {name} (\S+)\s*$", CONSTRAINTS.read_text(), re.M)
+    if not match:
+        raise ValueError(f"no {name} in {CONSTRAINTS.name}")
+    return float(match.group(1))
+
+
+def hold_buffers(logs: Path) -> int:
+    """Hold buffers from the repair after clock-tree synthesis and after global routing."""
+    metrics = json.loads((logs / "4_1_cts.json").read_text())
+    key = "cts__design__instance__count__hold_buffer"
+    if key not in metrics:
+        raise ValueError("no hold buffer count in 4_1_cts.json")
+    count = int(metrics[key])
+
+    # Global routing repairs timing only unless the flow skips it
+    metrics = json.loads((logs / "5_1_grt.json").read_text())
+    key = "globalroute__design__instance__count__hold_buffer"
+    if key in metrics:
+        count += int(metrics[key])
+    elif "Repair setup and hold violations" in (logs / "5_1_grt.log").read_text():
+        raise ValueError("no hold buffer count in 5_1_grt.json")
+    return count
 
 
 def port_bits(netlist: Path, module: str) -> set:
@@ -78,9 +106,14 @@ def main() -> int:
     out = Path(sys.argv[1])
     units = sys.argv[2:]
     failed = False
+    insertion = sdc_figure("unit_insertion_delay")
+    margin = sdc_figure("unit_insertion_margin")
+    print(f"Clock insertion delay in the unit port delays: {insertion:.2f} ns, "
+          f"mean of each corner within {margin:.2f} ns")
     print("| Unit | Cells | Area, utilization | Setup slow, fast | Hold slow, fast | DRC, unrouted "
+          "| Hold buffers | Insertion delay slow, fast (min, mean, max) "
           "| Ports without min and max delay | Reset check |")
-    print("|---|---|---|---|---|---|---|---|")
+    print("|---|---|---|---|---|---|---|---|---|---|")
     for unit in units:
         work = out / unit
         results = work / "results" / "ihp-sg13g2" / unit / "base"
@@ -88,21 +121,29 @@ def main() -> int:
         try:
             figures = read_signoff(work / "signoff.log")
             drc = read_drc(logs)
+            buffers = hold_buffers(logs)
             bits = port_bits(results / "6_final.v", f"dfy_pnr_{unit}")
             bare = ports_without_delays(results / "6_final.sdc", bits)
             gls = gls_result(work / "gls" / "run.log")
         except (OSError, ValueError) as error:
-            print(f"| {unit} | missing: {error} | | | | | | |")
+            print(f"| {unit} | missing: {error} | | | | | | | | |")
             failed = True
             continue
+        off = [corner for corner in CORNERS
+               if abs(figures[f"insertion_mean_{corner}"] - insertion) > margin + 5e-4]
         passes = (all(figures[key] >= 0 for key in SLACKS) and drc == 0
-                  and figures["unrouted_nets"] == 0 and not bare and gls == "passed")
+                  and figures["unrouted_nets"] == 0 and not bare and not off
+                  and gls == "passed")
         failed |= not passes
+        spread = "; ".join(
+            f"{figures[f'insertion_min_{corner}']:.2f}, {figures[f'insertion_mean_{corner}']:.2f}, "
+            f"{figures[f'insertion_max_{corner}']:.2f}" for corner in CORNERS)
+        verdict = f", off at {' and '.join(off)}" if off else ""
         print(f"| {unit} | {figures['cells']:,.0f} | {figures['area_um2']:,.0f} um2, "
               f"{100 * figures['utilization']:.1f} % | {figures['setup_slow']:+.2f}, "
               f"{figures['setup_fast']:+.2f} ns | {figures['hold_slow']:+.2f}, "
               f"{figures['hold_fast']:+.2f} ns | {drc:.0f}, {figures['unrouted_nets']:.0f} "
-              f"| {len(bare)} of {len(bits)} | {gls} |")
+              f"| {buffers:,} | {spread} ns{verdict} | {len(bare)} of {len(bits)} | {gls} |")
     return 1 if failed else 0
 
 
