@@ -48,6 +48,10 @@ export PLACE_DENSITY = 0.50
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
 
+# Setup repair without buffering. Its rebuffer step chains up to 30 minimum-size buffers on one net
+# (3.4 ns in the FFE after global routing), which the next timing update reports as a setup loss.
+export SETUP_MOVE_SEQUENCE = unbuffer,sizeup,swap,clone,split
+
 # Floorplan repair would size gates against fanout nets that only placement buffers, so we
 # drop the synthesis buffers there instead and leave timing repair to placement
 export REMOVE_ABC_BUFFERS = 1
