@@ -22,10 +22,15 @@ export VERILOG_FILES += $(wildcard $(DFY_ROOT)/syn/dfy_pnr_*_ports.sv) \
 endif
 
 # The whole echo canceller is 66k cells. Four taps keep the full logic of a tap (chain stage and
-# coefficient bank), the whole tail section and the slip correction at the output. The FFE is laid
-# out whole, at 31.6k cells in this flow's synthesis.
+# coefficient bank), the whole tail section and the slip correction at the output. The whole FFE is
+# 30.4k cells in this flow's synthesis, and its detailed routing needed about 35 minutes per
+# iteration on four cores, so it is laid out at 8 taps, which keep the full logic of a tap and the
+# whole adaptation.
 ifeq ($(DFY_UNIT),echo_canceller)
 export VERILOG_TOP_PARAMS = TAPS 4
+endif
+ifeq ($(DFY_UNIT),ffe)
+export VERILOG_TOP_PARAMS = TAPS 8
 endif
 
 export SYNTH_HDL_FRONTEND = slang
