@@ -59,7 +59,7 @@ Missed targets
   of each tap and the snapshot shadow with its enable multiplexers. The FFE is 31.1k cells against about 13k.
 - Layout. ``make pnr`` lays out the seven units one at a time (see the README), because no top the parameters
   allow is near 40k cells. Only the DFE and slicer has a finished sign-off. The runs below were made on
-  a shared 8-core machine with three cores each and at most two at a time.
+  a shared 8-core machine with three or four cores each and at most two at a time.
 
   - DFE and slicer (tree 601bb39) is signed off (README). Detailed routing reached no violation in
     iteration 27, and the antenna repair after it routed clean. Iterations 0 to 6 ended with 15,011, 8,869, 8,312, 1,136, 56, 9 and 8 violations, 92 % of
@@ -75,23 +75,53 @@ Missed targets
     stopped and the leakage settings were registered in ``dfy_ffe_adapt``. In the second run the same path,
     now from ``leak_count_q``, left +0.05 ns after clock-tree synthesis, with 1.8 ns of hold delay cells on
     it, and that run was stopped too. The interval is now compared with the next count a clock ahead, so the
-    update path starts at ``leak_due_q``. The third run (tree 56e9629) is the one in the README. After
-    global routing it has +0.06 ns of setup and +0.20 ns of hold slack (estimated parasitics), and detailed
-    routing was in its first iteration (27,758 violations after iteration 0) when this was written. Its worst
-    path after clock-tree synthesis (+0.23 ns) ran from the ``loop_mode`` port through the update enable
-    (``active``) into the accumulators, with 1.2 ns of hold delay cells at the flop inputs.
-    These hold cells come from the ports' 0.5 ns minimum input delay against about 1 ns of clock-tree latency.
+    update path starts at ``leak_due_q``. The third run (tree 56e9629) did not finish. Its worst path after
+    clock-tree synthesis (+0.23 ns) ran from the ``loop_mode`` port through the update enable (``active``)
+    into the accumulators, with 1.2 ns of hold delay cells at the flop inputs. These came from the ports'
+    0.5 ns minimum input delay against about 1 ns of clock-tree latency.
+    The fourth run (tree 6931ed5, 16 taps) had the port delays with the insertion delay (README). After
+    clock-tree synthesis it had +0.53 ns of setup slack, and the mean clock arrival over its 1,596 register
+    clock pins was 1.04 ns at the slow and 0.63 ns at the fast corner (placement parasitics). Hold repair
+    there inserted 1,651 buffers, of which one follows a port and the others follow flops and logic inside
+    the unit, where the tree's 0.46 ns of skew adds to the 0.3 ns uncertainty and the flow's 0.2 ns hold
+    margin. Global routing used 29 % of Metal2 and 32 % of Metal3 with no overflow. The setup repair after
+    it started from -0.57 ns and built a chain of 30 ``buf_1`` (3.4 ns) between ``loop_mode`` and the
+    coefficients, which left -0.24 ns of setup slack (estimated parasitics) and led to the change of the
+    setup repair in the README. The first detailed-routing iteration started 25 minutes after global
+    routing and was at 10 % after 3.5 minutes and still there 6 minutes in, so the run was stopped and the
+    FFE is now laid out at 8 taps.
     The DFE adaptation (``dfy_dfe_adapt``) has the same leakage and update-enable structure and has not been
     changed.
   - Timing recovery (tree 63dbfb6) stopped in clock-tree synthesis: hold repair inserted 973 buffers into
     about 4,000 cells and the flow ended with RSZ-0060, maximum buffer count reached. Nearly every path from
     a port to a flop needs hold repair, because the ports' 0.5 ns minimum input delay is below the roughly
-    1 ns of clock-tree latency. Giving the
-    ports' minimum delay the clock latency of the launching unit, or letting the flow's repair insert more
-    buffers, has not been tried.
-  - Echo canceller at 4 taps (tree aa4f16b) was in global routing and the register bank (tree 56e9629) was
-    queued behind the FFE when this was written. The front end (tree 63dbfb6) is reported in the README if
-    its run finished, and the sequencer has not been started.
+    1 ns of clock-tree latency. The unit port delays now carry the neighbours' insertion delay (README), but
+    the timing recovery has not been laid out again, because its RTL is still changing.
+  - Port delays of the unit layouts. One insertion delay figure (0.75 ns) stands for every neighbour at
+    both corners, but a tree at the fast corner is about 60 % as slow as at the slow corner, and a small
+    unit's tree is shorter than a large one's. In CTS-only runs of the front end (265 register clock pins)
+    the mean arrival was 0.47 ns at the slow and 0.23 ns at the fast corner, outside the 0.30 ns margin at
+    the fast corner, against 1.04 and 0.63 ns in the whole FFE. With the present delays the front end's
+    hold repair at that step inserted 431 buffers, mostly on its outputs at the fast corner, where the
+    constraints clock the neighbour 0.52 ns later than the front end's own flops, against 314 buffers
+    with the delays from the ideal edge. A chip-level tree would bring every unit to one insertion delay,
+    which the figure stands for, but a unit laid out alone has no such balancing. The flow reads one SDC
+    for both corners, so the delays cannot differ by corner. Port delays given with ``-reference_pin`` on
+    a register clock pin of the unit, which would follow the unit's own tree at each corner, have not been
+    tried.
+  - FFE at 8 taps (tree 6306796, four cores) has 15,550 cells after synthesis and 18,933 after global
+    routing on a 736 um square die. After clock-tree synthesis it had +0.12 ns of setup slack and 978 hold
+    buffers, none of them behind a port, and the mean clock arrival over its 852 register clock pins was
+    0.78 ns at the slow and 0.46 ns at the fast corner (placement parasitics). After global routing it had
+    +0.005 ns of setup and +0.20 ns of hold slack (estimated parasitics), with one more hold buffer.
+    Detailed routing had not finished its first iteration when this was written.
+  - Front end (tree 6306796, three cores). After global routing the setup slack at the slow corner is
+    -0.97 ns, and the flow's repair could not fix it. The path runs from the port ``cfg_ec`` (``tail_k1``)
+    through the wander correction's training floor and about 11 ns of logic into the accumulators of
+    ``dfy_fe_wander``. With the 4.0 ns input delay of the ideal edge it would still miss by about 0.2 ns,
+    and a register stage on the setting would remove the path.
+  - Echo canceller at 4 taps (tree aa4f16b) and the register bank (tree 56e9629) did not finish, and the
+    sequencer has not been started. None of them has been laid out with the present port delays.
 
   The gate-level testbench connects the routed netlists by port name and does not use the flat-port
   adapters, because Icarus Verilog 13 does not take interface ports.

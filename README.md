@@ -140,23 +140,50 @@ No top the parameters allow comes near the 40,000 cells up to which the requirem
 because the tail section, register bank, sequencer, front end and timing recovery do not shrink with the tap
 counts. One-off Yosys runs with the `make synth` recipe gave 72,208 cells at 16 echo and 8 FFE taps, 59,290 at 8
 echo, 4 FFE and 12 DFE taps, and 49,751 at 4, 4 and 4. `make pnr` therefore lays out one unit at a time, all
-from `syn/config.mk` and `syn/constraint.sdc`. Every unit is laid out at full size except the echo canceller,
-which is 67,892 cells whole. It is laid out at 4 taps, which keep the full logic of a tap (chain stage and
-coefficient bank), the whole tail section and the slip correction at its output. The FFE is laid out whole
-(31,611 cells in the flow's synthesis), the sequencer with its output buffer and the register bank with its
-coefficient window and counters. `make pnr PNR_UNITS=timing_recovery` runs one unit and `PNR_UNITS=top` only the
-synthesized reduced top.
+from `syn/config.mk` and `syn/constraint.sdc`. Every unit is laid out at full size except the echo canceller
+and the FFE. The echo canceller is 67,892 cells whole and is laid out at 4 taps, which keep the full logic of a
+tap (chain stage and coefficient bank), the whole tail section and the slip correction at its output. The FFE
+is laid out at 8 taps, which keep the full logic of a tap (filter stage and coefficient adaptation). Whole, it
+is 30,418 cells in the flow's synthesis, and the first iteration of its detailed routing was on course for more
+than half an hour on four cores. The sequencer is laid out with its output buffer and the register bank with
+its coefficient window and counters. `make pnr PNR_UNITS=timing_recovery` runs one unit and `PNR_UNITS=top`
+only the synthesized reduced top.
 
-Each unit sits in a flat-port wrapper `dfy_pnr_<unit>` in `syn/`, so its interface signals become ports with
-the same input and output delays as the top. The wrappers connect every bus through adapters, one module per
-interface type (`dfy_pnr_loop_ports`, `dfy_pnr_err_ports` and so on). An adapter instance takes one modport of
-its bus and puts that modport's members on flat ports. In the DFE and slicer wrapper, for example,
-`dfy_pnr_loop_ports` on `loop_bus.seq` drives mode, shift and restart from the ports `loop_mode`, `loop_shift`
-and `loop_restart`, and a second instance on `loop_bus.regs` drives freeze, force and readback requests and
-returns `loop_read_data`. An adapter maps one modport rather than a whole bus because the flow's Yosys front
-end keeps the hierarchy, and there an interface port must be connected through a modport. The AGC's proof
-wrapper in `dv/mutants/flat/` uses the same adapters. The gate-level testbench cannot, because Icarus Verilog
-13 does not take interface ports, so it connects the routed netlist by port name.
+Each unit sits in a flat-port wrapper `dfy_pnr_<unit>` in `syn/`, so its interface signals become ports. The
+wrappers connect every bus through adapters, one module per interface type (`dfy_pnr_loop_ports`,
+`dfy_pnr_err_ports` and so on). An adapter instance takes one modport of its bus and puts that modport's members
+on flat ports. In the DFE and slicer wrapper, for example, `dfy_pnr_loop_ports` on `loop_bus.seq` drives mode,
+shift and restart from the ports `loop_mode`, `loop_shift` and `loop_restart`, and a second instance on
+`loop_bus.regs` drives freeze, force and readback requests and returns `loop_read_data`. An adapter maps one
+modport rather than a whole bus because the flow's Yosys front end keeps the hierarchy, and there an interface
+port must be connected through a modport. The AGC's proof wrapper in `dv/mutants/flat/` uses the same adapters.
+The gate-level testbench cannot, because Icarus Verilog 13 does not take interface ports, so it connects the
+routed netlist by port name.
+
+A wrapper port is a net between two units, launched and captured by flops of the neighbouring unit on the
+same clock tree. Those flops see the tree's insertion delay just as the unit's own flops do, so the port
+delays of the unit layouts are shifted by one insertion delay figure, 0.75 ns, set in `syn/constraint.sdc`.
+An input is launched that much later, so both of its delays grow by the figure, and an output is captured that
+much later, so both of its delays shrink by it. The chip-level top keeps the delays from the ideal clock edge.
+
+| Port delay | `dfy_top` (`make synth`, reduced top) | Unit wrapper `dfy_pnr_<unit>` |
+|---|---|---|
+| Input, maximum | 4.0 ns | 4.75 ns |
+| Input, minimum | 0.5 ns | 1.25 ns |
+| Output, maximum | 4.0 ns | 3.25 ns |
+| Output, minimum | 0.5 ns | -0.25 ns |
+
+Take an input that drives a flop directly in a unit whose tree has 0.75 ns of insertion delay. Its data can
+change 1.25 ns after the ideal edge, and the flop's clock arrives at 0.75 ns, so the hold check sees the same
+0.5 ns as a flop at the ideal edge of the top. With the earlier delays from the ideal edge, the data arrived
+0.25 ns before the clock, and the flow added hold buffers on nearly every path from a port. The negative
+minimum output delay works the other way round. The neighbour's flop is clocked 0.75 ns late, so our output
+must hold its value until 0.25 ns after the ideal edge (plus the uncertainty).
+
+The figure sits between the corners, because a tree's insertion delay at the fast corner is only 50 to 60 % of
+that at the slow corner. A unit is signed off only if the mean clock arrival over its own register clock pins,
+measured with the extracted parasitics, lies within 0.30 ns of the figure at both corners. That margin is what the
+port delays can absorb, because the 0.5 ns minimum delay is about 0.35 ns above a flop's fastest clock-to-output.
 
 The flow's own synthesis maps with the same ABC recipe as `make synth`, through the flow's canonicalize step
 (`syn/synth_map.tcl`). With its own ABC scripts the flow gave about half as many cells again, and the
@@ -179,27 +206,32 @@ The sequencer and the register bank have 1,283 and 1,892 port bits. At the 40 % 
 that is about one pin per micrometre of die edge, so they are laid out at 20 % and 15 %, which gives each
 port bit about 2 um of edge.
 
-A routed unit passes when its extracted parasitics give no negative setup or hold slack at the slow and the fast
-corner, the router reports no DRC violation, no signal net is left without wire, every port but the clock has
-a separate minimum and a maximum delay in the final constraints, and its routed netlist, run in Icarus from X
-with inputs held at zero through reset, has every control output known at the end of reset and every output
-known after 500 cycles of random inputs. `syn/signoff_table.py` prints one row per unit and fails on a missing
-unit, report or figure and on a sign-off line it cannot parse. The reduced top at 16 and 8 taps is only
-synthesized by the same flow, 71,872 cells against 72,208 from the `make synth` recipe. Its netlist runs the
-same check, followed by APB reads of five reset values from the register map and a write and readback of
-`IRQ_ENABLE`, and then by the gate-level datapath test, which must match the RTL cycle for cycle (test plan,
-gate-level datapath test).
+Setup repair in the flow runs without its buffer move (`SETUP_MOVE_SEQUENCE` in `syn/config.mk`). In the
+whole FFE that move chained 30 minimum-size buffers on one net after global routing, and the chain alone
+cost 3.4 ns on a path from `loop_mode` into the coefficients.
 
-| Unit | Commit | Cells | Area, utilization | Setup slow, fast | Hold slow, fast | DRC, unrouted | Reset check | Make target |
-|---|---|---|---|---|---|---|---|---|
-| DFE and slicer (12 taps) | 601bb39 | 15,673 | 195,024 um2, 52.4 % | +0.18, +6.22 ns | +0.60, +0.12 ns | 0, 0 | passed | `make pnr` |
-| FFE (16 taps) | 56e9629 | 36,805 after global routing | 40 % target | +0.06 ns, estimated after global routing | +0.20 ns, estimated after global routing | detailed routing not finished | not run | `make pnr` |
-| Echo canceller (4 taps) | aa4f16b | routing not finished | | | | | | `make pnr` |
-| Front end | 63dbfb6 | routing not finished | | | | | | `make pnr` |
-| Timing recovery | 63dbfb6 | stopped in clock-tree synthesis, hold repair at the flow's buffer limit (known issues) | | | | | | `make pnr` |
-| Start-up sequencer | | not run | | | | | | `make pnr` |
-| APB register bank | | not run | | | | | | `make pnr` |
-| Reduced top, synthesized only | 2038d8e | 71,872 | | | | | passed, register reads as specified | `make pnr PNR_UNITS=top` |
+A routed unit passes when its extracted parasitics give no negative setup or hold slack at the slow and the fast
+corner, its mean clock insertion delay is within the margin given above at both corners, the router reports no DRC
+violation, no signal net is left without wire, every port but the clock has a separate minimum and a maximum delay
+in the final constraints, and its routed netlist, run in Icarus from X with inputs held at zero through reset, has
+every control output known at the end of reset and every output known after 500 cycles of random inputs.
+`syn/signoff_table.py` prints one row per unit and fails on a missing unit, report or figure and on a sign-off
+line it cannot parse. Its hold buffer count is the sum of the flow's hold repair after clock-tree synthesis and
+after global routing. The reduced top at 16 and 8 taps is only synthesized by the same flow, 71,872 cells against
+72,208 from the `make synth` recipe. Its netlist runs the same check, followed by APB reads of five reset values
+from the register map and a write and readback of `IRQ_ENABLE`, and then by the gate-level datapath test, which
+must match the RTL cycle for cycle (test plan, gate-level datapath test).
+
+| Unit | Commit | Cells | Area, utilization | Setup slow, fast | Hold slow, fast | DRC, unrouted | Hold buffers | Insertion delay slow, fast (mean) | Reset check | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| DFE and slicer (12 taps) | 601bb39 | 15,673 | 195,024 um2, 52.4 % | +0.18, +6.22 ns | +0.60, +0.12 ns | 0, 0 | 1,564 in clock-tree synthesis | not measured, port delays from the ideal edge | passed | `make pnr` |
+| FFE (8 taps) | 6306796 | detailed routing not finished (known issues) | | | | | | | | `make pnr` |
+| Echo canceller (4 taps) | aa4f16b | routing not finished | | | | | | | | `make pnr` |
+| Front end | 6306796 | detailed routing not finished (known issues) | | | | | | | | `make pnr` |
+| Timing recovery | 63dbfb6 | stopped in clock-tree synthesis, hold repair at the flow's buffer limit (known issues) | | | | | | | | `make pnr` |
+| Start-up sequencer | | not run | | | | | | | | `make pnr` |
+| APB register bank | | not run | | | | | | | | `make pnr` |
+| Reduced top, synthesized only | 2038d8e | 71,872 | | | | | | | passed, register reads as specified | `make pnr PNR_UNITS=top` |
 
 Only the DFE and slicer is signed off. The other rows give the state each run had reached when this was
 written, and the known issues give their figures so far. Each row names the commit whose RTL and wrapper it
