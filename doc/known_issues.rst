@@ -98,28 +98,33 @@ Missed targets
     1 ns of clock-tree latency. The unit port delays now carry the neighbours' insertion delay (README), but
     the timing recovery has not been laid out again, because its RTL is still changing.
   - Port delays of the unit layouts. One insertion delay figure (0.75 ns) stands for every neighbour at
-    both corners, but a tree at the fast corner is about 60 % as slow as at the slow corner, and a small
-    unit's tree is shorter than a large one's. In CTS-only runs of the front end (265 register clock pins)
-    the mean arrival was 0.47 ns at the slow and 0.23 ns at the fast corner, outside the 0.30 ns margin at
-    the fast corner, against 1.04 and 0.63 ns in the whole FFE. With the present delays the front end's
-    hold repair at that step inserted 431 buffers, mostly on its outputs at the fast corner, where the
-    constraints clock the neighbour 0.52 ns later than the front end's own flops, against 314 buffers
-    with the delays from the ideal edge. A chip-level tree would bring every unit to one insertion delay,
-    which the figure stands for, but a unit laid out alone has no such balancing. The flow reads one SDC
-    for both corners, so the delays cannot differ by corner. Port delays given with ``-reference_pin`` on
-    a register clock pin of the unit, which would follow the unit's own tree at each corner, have not been
-    tried.
+    both corners, but a tree's insertion delay at the fast corner is only 45 to 60 % of that at the slow
+    corner, and a small unit's tree is shorter than a large one's. The mean arrival over the register clock pins was
+    1.04 and 0.63 ns (slow and fast) in the whole FFE and 0.78 and 0.46 ns at 8 taps, both after clock-tree
+    synthesis with placement parasitics, and 0.42 and 0.19 ns in the routed front end. The front end is
+    therefore outside the 0.30 ns margin at both corners. Its hold repair inserted 430 buffers, mostly on
+    its outputs at the fast corner, where the constraints clock the neighbour about 0.5 ns later than the
+    front end's own flops. A CTS-only run with the delays from the ideal edge inserted 314. A chip-level
+    tree would bring every unit to one insertion delay, which the figure stands for, but a unit laid out
+    alone has no such balancing. The flow reads one SDC for both corners, so the delays cannot differ by
+    corner. Port delays given with ``-reference_pin`` on a register clock pin of the unit, which would
+    follow the unit's own tree at each corner, have not been tried.
   - FFE at 8 taps (tree 6306796, four cores) has 15,550 cells after synthesis and 18,933 after global
     routing on a 736 um square die. After clock-tree synthesis it had +0.12 ns of setup slack and 978 hold
     buffers, none of them behind a port, and the mean clock arrival over its 852 register clock pins was
     0.78 ns at the slow and 0.46 ns at the fast corner (placement parasitics). After global routing it had
     +0.005 ns of setup and +0.20 ns of hold slack (estimated parasitics), with one more hold buffer.
-    Detailed routing had not finished its first iteration when this was written.
-  - Front end (tree 6306796, three cores). After global routing the setup slack at the slow corner is
-    -0.97 ns, and the flow's repair could not fix it. The path runs from the port ``cfg_ec`` (``tail_k1``)
-    through the wander correction's training floor and about 11 ns of logic into the accumulators of
-    ``dfy_fe_wander``. With the 4.0 ns input delay of the ideal edge it would still miss by about 0.2 ns,
-    and a register stage on the setting would remove the path.
+    Detailed routing ended iterations 0 and 1 with 13,047 and 6,933 violations, about 12 minutes each on
+    four cores after 20 minutes of pin access, and was in iteration 2 when this was written.
+  - Front end (tree 6306796, three cores) is routed without DRC violations and passes the reset check, but
+    fails the sign-off (README). Its setup slack at the slow corner is -0.26 ns with the extracted
+    parasitics (-0.97 ns estimated after global routing, where the flow's repair could not fix it). The path
+    runs from the port ``cfg_ec`` (``tail_k1``) through the wander correction's training floor and about
+    11 ns of logic into the accumulators of ``dfy_fe_wander``. With the 4.75 ns input delay it needs a
+    register stage on the setting. Its mean insertion delay is 0.42 ns at the slow and 0.19 ns at the fast
+    corner, outside the 0.30 ns margin of the 0.75 ns figure at both (see the port delays above). Detailed
+    routing ended iterations 0 to 3 with 2,636, 1,253, 1,015 and 20 violations, kept 12 from about
+    iteration 6 and reached none in its last iteration, 21 minutes in all.
   - Echo canceller at 4 taps (tree aa4f16b) and the register bank (tree 56e9629) did not finish, and the
     sequencer has not been started. None of them has been laid out with the present port delays.
 

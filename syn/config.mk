@@ -23,9 +23,9 @@ endif
 
 # The whole echo canceller is 66k cells. Four taps keep the full logic of a tap (chain stage and
 # coefficient bank), the whole tail section and the slip correction at the output. The whole FFE is
-# 30.4k cells in this flow's synthesis, and its detailed routing needed about 35 minutes per
-# iteration on four cores, so it is laid out at 8 taps, which keep the full logic of a tap and the
-# whole adaptation.
+# 30.4k cells in this flow's synthesis, and the first iteration of its detailed routing was on course
+# for more than half an hour on four cores. Eight taps keep the full logic of a tap (filter stage and
+# coefficient adaptation).
 ifeq ($(DFY_UNIT),echo_canceller)
 export VERILOG_TOP_PARAMS = TAPS 4
 endif

@@ -180,7 +180,7 @@ change 1.25 ns after the ideal edge, and the flop's clock arrives at 0.75 ns, so
 minimum output delay works the other way round. The neighbour's flop is clocked 0.75 ns late, so our output
 must hold its value until 0.25 ns after the ideal edge (plus the uncertainty).
 
-The figure sits between the corners, because a tree's insertion delay at the fast corner is only 50 to 60 % of
+The figure sits between the corners, because a tree's insertion delay at the fast corner is only 45 to 60 % of
 that at the slow corner. A unit is signed off only if the mean clock arrival over its own register clock pins,
 measured with the extracted parasitics, lies within 0.30 ns of the figure at both corners. That margin is what the
 port delays can absorb, because the 0.5 ns minimum delay is about 0.35 ns above a flop's fastest clock-to-output.
@@ -227,12 +227,14 @@ must match the RTL cycle for cycle (test plan, gate-level datapath test).
 | DFE and slicer (12 taps) | 601bb39 | 15,673 | 195,024 um2, 52.4 % | +0.18, +6.22 ns | +0.60, +0.12 ns | 0, 0 | 1,564 in clock-tree synthesis | not measured, port delays from the ideal edge | passed | `make pnr` |
 | FFE (8 taps) | 6306796 | detailed routing not finished (known issues) | | | | | | | | `make pnr` |
 | Echo canceller (4 taps) | aa4f16b | routing not finished | | | | | | | | `make pnr` |
-| Front end | 6306796 | detailed routing not finished (known issues) | | | | | | | | `make pnr` |
+| Front end | 6306796 | 5,714 | 68,621 um2, 55.0 % | -0.26, +5.60 ns (missed) | +0.78, +0.13 ns | 0, 0 | 430 | 0.42, 0.19 ns (outside the margin) | passed | `make pnr` |
 | Timing recovery | 63dbfb6 | stopped in clock-tree synthesis, hold repair at the flow's buffer limit (known issues) | | | | | | | | `make pnr` |
 | Start-up sequencer | | not run | | | | | | | | `make pnr` |
 | APB register bank | | not run | | | | | | | | `make pnr` |
 | Reduced top, synthesized only | 2038d8e | 71,872 | | | | | | | passed, register reads as specified | `make pnr PNR_UNITS=top` |
 
-Only the DFE and slicer is signed off. The other rows give the state each run had reached when this was
+Only the DFE and slicer is signed off. It was laid out before the port delays carried the insertion delay and
+before the setup repair dropped its buffer move. The front end is routed clean but fails the sign-off on setup
+and on its insertion delay (known issues). The other rows give the state each run had reached when this was
 written, and the known issues give their figures so far. Each row names the commit whose RTL and wrapper it
 ran on. The DFE and slicer RTL has not changed since its commit.
