@@ -18,11 +18,11 @@ set output_delay_min 0.5
 # the tree's insertion delay just as this unit's own flops do, so we move the launch of every input
 # and the capture of every output by that delay. A virtual clock latency would do the same, but
 # OpenROAD drops it once the clock is propagated.
-# One figure serves both corners, although the fast corner's tree is about half as slow as the slow
-# one, so we put it between the two. The margin is what the port delays can absorb: the 0.5 ns
-# minimum delay is about 0.35 ns above a flop's fastest clock-to-output, and the 4.0 ns maximum
-# delay leaves about 10 ns of the period to the neighbour. The sign-off fails a unit whose own mean
-# insertion delay is further than the margin from the figure at either corner.
+# One figure serves both corners and every unit, so we put it between a large unit's slow and fast
+# corner.
+# The margin is the part of the 0.5 ns minimum delay above a flop's fastest clock-to-output. The
+# sign-off fails a unit whose own mean insertion delay is further than that from the figure at
+# either corner.
 set unit_insertion_delay 0.75
 set unit_insertion_margin 0.3
 if {[string match dfy_pnr_* [current_design]]} {
