@@ -55,7 +55,7 @@ def hold_buffers(logs: Path) -> int:
         raise ValueError("no hold buffer count in 4_1_cts.json")
     count = int(metrics[key])
 
-    # Global routing repairs timing only unless the flow skips it
+    # Global routing has its own repair unless SKIP_INCREMENTAL_REPAIR is set
     metrics = json.loads((logs / "5_1_grt.json").read_text())
     key = "globalroute__design__instance__count__hold_buffer"
     if key in metrics:
@@ -129,6 +129,7 @@ def main() -> int:
             print(f"| {unit} | missing: {error} | | | | | | | | |")
             failed = True
             continue
+        # Mean insertion delay at each corner, with half a unit of the log's last digit to spare
         off = [corner for corner in CORNERS
                if abs(figures[f"insertion_mean_{corner}"] - insertion) > margin + 5e-4]
         passes = (all(figures[key] >= 0 for key in SLACKS) and drc == 0
