@@ -114,8 +114,9 @@ Missed targets
     buffers, none of them behind a port, and the mean clock arrival over its 852 register clock pins was
     0.78 ns at the slow and 0.46 ns at the fast corner (placement parasitics). After global routing it had
     +0.005 ns of setup and +0.20 ns of hold slack (estimated parasitics), with one more hold buffer.
-    Detailed routing ended iterations 0 to 3 with 13,047, 6,933, 6,282 and 608 violations, 7 to 12 minutes
-    each on four cores after 20 minutes of pin access, and was in iteration 4 when this was written.
+    Detailed routing ended iterations 0 to 5 with 13,047, 6,933, 6,282, 608, 1 and 0 violations, the first
+    four taking 7 to 12 minutes each on four cores after 20 minutes of pin access. The antenna repair after
+    it was routing again, and the sign-off had not run, when this was written.
   - Front end (tree 6306796, three cores) is routed without DRC violations and passes the reset check, but
     fails the sign-off (README). Its setup slack at the slow corner is -0.26 ns with the extracted
     parasitics (-0.97 ns estimated after global routing, where the flow's repair could not fix it). The path
