@@ -22,10 +22,15 @@ export VERILOG_FILES += $(wildcard $(DFY_ROOT)/syn/dfy_pnr_*_ports.sv) \
 endif
 
 # The whole echo canceller is 66k cells. Four taps keep the full logic of a tap (chain stage and
-# coefficient bank), the whole tail section and the slip correction at the output. The FFE is laid
-# out whole, at 31.6k cells in this flow's synthesis.
+# coefficient bank), the whole tail section and the slip correction at the output. The whole FFE is
+# 30.4k cells in this flow's synthesis, and the first iteration of its detailed routing was on course
+# for more than half an hour on four cores. Eight taps keep the full logic of a tap (filter stage and
+# coefficient adaptation).
 ifeq ($(DFY_UNIT),echo_canceller)
 export VERILOG_TOP_PARAMS = TAPS 4
+endif
+ifeq ($(DFY_UNIT),ffe)
+export VERILOG_TOP_PARAMS = TAPS 8
 endif
 
 export SYNTH_HDL_FRONTEND = slang
@@ -47,6 +52,10 @@ endif
 export PLACE_DENSITY = 0.50
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
+
+# Setup repair without buffering. Its rebuffer step chains up to 30 minimum-size buffers on one net
+# (3.4 ns in the FFE after global routing), which the next timing update reports as a setup loss.
+export SETUP_MOVE_SEQUENCE = unbuffer,sizeup,swap,clone,split
 
 # Floorplan repair would size gates against fanout nets that only placement buffers, so we
 # drop the synthesis buffers there instead and leave timing repair to placement
