@@ -153,7 +153,7 @@ because the tail section, register bank, sequencer, front end and timing recover
 counts. One-off Yosys runs with the `make synth` recipe gave 72,208 cells at 16 echo and 8 FFE taps, 59,290 at 8
 echo, 4 FFE and 12 DFE taps, and 49,751 at 4, 4 and 4. `make pnr` therefore lays out one unit at a time, all
 from `syn/config.mk` and `syn/constraint.sdc`. Every unit is laid out at full size except the echo canceller
-and the FFE. The echo canceller is 67,892 cells whole and is laid out at 4 taps, which keep the full logic of a
+and the FFE. The echo canceller is 66,494 cells whole and is laid out at 4 taps, which keep the full logic of a
 tap (chain stage and coefficient bank), the whole tail section and the slip correction at its output. The FFE
 is laid out at 8 taps, which keep the full logic of a tap (filter stage and coefficient adaptation). Whole, it
 is 30,418 cells in the flow's synthesis, and the first iteration of its detailed routing was on course for more
@@ -238,9 +238,9 @@ must match the RTL cycle for cycle (test plan, gate-level datapath test).
 |---|---|---|---|---|---|---|---|---|---|---|
 | DFE and slicer (12 taps) | 601bb39 | 15,673 | 195,024 um2, 52.4 % | +0.18, +6.22 ns | +0.60, +0.12 ns | 0, 0 | 1,564 in clock-tree synthesis | not measured, port delays from the ideal edge | passed | `make pnr` |
 | FFE (8 taps) | 6306796 | routing not finished, in the antenna repair (known issues) | | | | | | | | `make pnr` |
-| Echo canceller (4 taps) | aa4f16b | routing not finished | | | | | | | | `make pnr` |
+| Echo canceller (4 taps) | | not laid out on the present RTL | | | | | | | | `make pnr` |
 | Front end | 6306796 | 5,714 | 68,621 um2, 55.0 % | -0.26, +5.60 ns (missed) | +0.78, +0.13 ns | 0, 0 | 430 | 0.42, 0.19 ns (outside the margin) | passed | `make pnr` |
-| Timing recovery | 63dbfb6 | stopped in clock-tree synthesis, hold repair at the flow's buffer limit (known issues) | | | | | | | | `make pnr` |
+| Timing recovery | | not laid out on the present RTL (an earlier run stopped in clock-tree synthesis, known issues) | | | | | | | | `make pnr` |
 | Start-up sequencer | | not run | | | | | | | | `make pnr` |
 | APB register bank | | not run | | | | | | | | `make pnr` |
 | Reduced top, synthesized only | 2038d8e | 71,872 | | | | | | | passed, register reads as specified | `make pnr PNR_UNITS=top` |
@@ -249,4 +249,6 @@ Only the DFE and slicer is signed off. It was laid out before the port delays ca
 before the setup repair dropped its buffer move. The front end is routed clean but fails the sign-off on setup
 and on its insertion delay (known issues). The other rows give the state each run had reached when this was
 written, and the known issues give their figures so far. Each row names the commit whose RTL and wrapper it
-ran on. The DFE and slicer RTL has not changed since its commit.
+ran on. The DFE and slicer RTL has changed since its commit (its step moved into the shared scaler), and the
+FFE and front end rows ran on a tree whose only RTL difference from this one in those units is a width
+parameter of the shared step scaler with the same default.
