@@ -153,8 +153,8 @@ Missed targets
     0.78 ns at the slow and 0.46 ns at the fast corner (placement parasitics). After global routing it had
     +0.005 ns of setup and +0.20 ns of hold slack (estimated parasitics), with one more hold buffer.
     Detailed routing ended iterations 0 to 5 with 13,047, 6,933, 6,282, 608, 1 and 0 violations, the first
-    four taking 7 to 12 minutes each on four cores after 20 minutes of pin access. The antenna repair after
-    it was routing again, and the sign-off had not run, when this was written.
+    four taking 7 to 12 minutes each on four cores after 20 minutes of pin access. The run ended with the
+    session while the antenna repair after it was routing again, so it gave no sign-off figure.
   - Front end (tree 6306796, three cores) is routed without DRC violations and passes the reset check, but
     fails the sign-off (README). Its setup slack at the slow corner is -0.26 ns with the extracted
     parasitics (-0.97 ns estimated after global routing, where the flow's repair could not fix it). The path

@@ -237,7 +237,7 @@ must match the RTL cycle for cycle (test plan, gate-level datapath test).
 | Unit | Commit | Cells | Area, utilization | Setup slow, fast | Hold slow, fast | DRC, unrouted | Hold buffers | Insertion delay slow, fast (mean) | Reset check | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | DFE and slicer (12 taps) | 601bb39 | 15,673 | 195,024 um2, 52.4 % | +0.18, +6.22 ns | +0.60, +0.12 ns | 0, 0 | 1,564 in clock-tree synthesis | not measured, port delays from the ideal edge | passed | `make pnr` |
-| FFE (8 taps) | 6306796 | routing not finished, in the antenna repair (known issues) | | | | | | | | `make pnr` |
+| FFE (8 taps) | 6306796 | stopped in the antenna repair's routing, no sign-off figure (known issues) | | | | | | | | `make pnr` |
 | Echo canceller (4 taps) | | not laid out on the present RTL | | | | | | | | `make pnr` |
 | Front end | 6306796 | 5,714 | 68,621 um2, 55.0 % | -0.26, +5.60 ns (missed) | +0.78, +0.13 ns | 0, 0 | 430 | 0.42, 0.19 ns (outside the margin) | passed | `make pnr` |
 | Timing recovery | | not laid out on the present RTL (an earlier run stopped in clock-tree synthesis, known issues) | | | | | | | | `make pnr` |
