@@ -214,11 +214,16 @@ Missed targets
 Features and tests not run
 --------------------------
 
-- ``.ci/run`` passed on a clean clone of this tree with an empty HOME, but on an 8-core machine shared with
-  two layouts, where it took 93.5 minutes and 229 core-minutes of CPU (165 core-minutes on the earlier
-  tree). Its wall time on an idle 8-core machine, which should stay under 30 minutes, has not been measured,
-  and the growth in CPU time has not been split between the new tests (leakage runs, sweep subset, cover
-  tests, all of them again in ``make coverage``) and the load.
+- CI time. ``.ci/run`` passed on a clean clone of this tree with an empty HOME in 64.9 minutes and 311.5
+  core-minutes of CPU, on an 8-core machine that two layouts shared for its first 40 minutes (load 12 to 14).
+  The target is under 30 minutes and at most 190 core-minutes on an idle machine. Neither idle figure was
+  measured. The test runs took 87.4 core-minutes in ``make test`` and 55.0 in ``make coverage``, and the rest
+  went to the testbench builds, the 30 mutants (15 of which build the top-level testbench again), the proofs
+  and lint. The cases added here (about 8 core-minutes in ``make test``) came with cuts in ``make coverage``
+  only (the holdover, loss and leakage cases at far-end offsets and on a second profile, shorter drift-hold
+  and lock runs, and no model tests there), and how the total compares with the earlier tree on an idle
+  machine is not known. The load alone inflates user time, so the 311.5 core-minutes overstate the idle
+  figure by an amount that was not measured.
 
 - ``make accept`` was run in full once, on the tree before the loop changes of DR-17 to DR-24 and the new
   ERLE measurement. It gave 51 passed, 4 failed and 15 known: ``steady-master-len03_con3`` and

@@ -136,8 +136,8 @@ comes from a run of 1e6 symbols.
 | Master drifting at 2 ppm across the wrap and back: ERLE 20,000 symbols after each slip | >= 40 dB | 39.6 and 40.7 dB (missed after the forward slip) | `test-top-drift` |
 | Gate-level datapath test: netlist of the reduced top (16 echo and 8 FFE taps) against RTL, cycle for cycle | every output equal and known | passed, 3,296 cycles | `make gls` |
 | Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.5 %, 96.9 %, all 172 | `make coverage` |
-| Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | 30 of 30 (25 killed, M02, M06, M20 and M32 proved equivalent, M10 waived) | `make mutants` |
-| `.ci/run` wall time on eight cores, clean clone | < 30 min | not measured alone: 93.5 min on an 8-core machine shared with two layouts under a load of 15 to 20, 229 core-minutes of CPU | `.ci/run` |
+| Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | 30 of 30 (26 killed, M02, M20 and M32 proved equivalent, M10 waived) | `make mutants` |
+| `.ci/run` on a clean clone with an empty HOME: wall time on eight cores, CPU time | < 30 min, <= 190 core-minutes | passed, not measured alone: 64.9 min and 311.5 core-minutes on an 8-core machine shared with two layouts for its first 40 minutes (make test 154 passed, 9 known) (missed) | `.ci/run` |
 | Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 134,773 cells, 12,731 flops (missed) | `make synth` |
 | Echo canceller cells per tap, tail section included | <= 740 | 831 (missed) | `make synth` |
 | Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.14 ns | `make synth` |
