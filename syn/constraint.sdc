@@ -18,18 +18,21 @@ set output_delay_min 0.5
 # the tree's insertion delay just as this unit's own flops do, so we move the launch of every input
 # and the capture of every output by that delay. A virtual clock latency would do the same, but
 # OpenROAD drops it once the clock is propagated.
-# One figure serves both corners and every unit, so we put it between a large unit's slow and fast
-# corner.
+# A tree's insertion delay at the fast corner is about half of that at the slow corner, so one figure
+# cannot serve both. The maximum delays, whose setup checks bind at the slow corner, take the slow
+# figure, and the minimum delays, whose hold checks bind at the fast corner, take the fast one. Each
+# figure sits in the middle of the units' trees at its corner.
 # The margin is the part of the 0.5 ns minimum delay above a flop's fastest clock-to-output. The
-# sign-off fails a unit whose own mean insertion delay is further than that from the figure at
-# either corner.
-set unit_insertion_delay 0.75
+# sign-off fails a unit whose own mean insertion delay at a corner is further than that from the
+# corner's figure.
+set unit_insertion_delay_slow 0.65
+set unit_insertion_delay_fast 0.35
 set unit_insertion_margin 0.3
 if {[string match dfy_pnr_* [current_design]]} {
-  set input_delay_max [expr {$input_delay_max + $unit_insertion_delay}]
-  set input_delay_min [expr {$input_delay_min + $unit_insertion_delay}]
-  set output_delay_max [expr {$output_delay_max - $unit_insertion_delay}]
-  set output_delay_min [expr {$output_delay_min - $unit_insertion_delay}]
+  set input_delay_max [expr {$input_delay_max + $unit_insertion_delay_slow}]
+  set input_delay_min [expr {$input_delay_min + $unit_insertion_delay_fast}]
+  set output_delay_max [expr {$output_delay_max - $unit_insertion_delay_slow}]
+  set output_delay_min [expr {$output_delay_min - $unit_insertion_delay_fast}]
 }
 
 set input_ports [delete_from_list [all_inputs] [get_ports $clock_port]]

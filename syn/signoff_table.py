@@ -106,10 +106,10 @@ def main() -> int:
     out = Path(sys.argv[1])
     units = sys.argv[2:]
     failed = False
-    insertion = sdc_figure("unit_insertion_delay")
+    insertion = {corner: sdc_figure(f"unit_insertion_delay_{corner}") for corner in CORNERS}
     margin = sdc_figure("unit_insertion_margin")
-    print(f"Clock insertion delay in the unit port delays: {insertion:.2f} ns, "
-          f"mean of each corner within {margin:.2f} ns")
+    print(f"Clock insertion delay in the unit port delays: {insertion['slow']:.2f} ns slow, "
+          f"{insertion['fast']:.2f} ns fast, mean of each corner within {margin:.2f} ns")
     print("| Unit | Cells | Area, utilization | Setup slow, fast | Hold slow, fast | DRC, unrouted "
           "| Hold buffers | Insertion delay slow, fast (min, mean, max) "
           "| Ports without min and max delay | Reset check |")
@@ -131,7 +131,7 @@ def main() -> int:
             continue
         # Mean insertion delay at each corner, with half a unit of the log's last digit to spare
         off = [corner for corner in CORNERS
-               if abs(figures[f"insertion_mean_{corner}"] - insertion) > margin + 5e-4]
+               if abs(figures[f"insertion_mean_{corner}"] - insertion[corner]) > margin + 5e-4]
         passes = (all(figures[key] >= 0 for key in SLACKS) and drc == 0
                   and figures["unrouted_nets"] == 0 and not bare and not off
                   and gls == "passed")
