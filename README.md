@@ -174,28 +174,33 @@ routed netlist by port name.
 
 A wrapper port is a net between two units, launched and captured by flops of the neighbouring unit on the
 same clock tree. Those flops see the tree's insertion delay just as the unit's own flops do, so the port
-delays of the unit layouts are shifted by one insertion delay figure, 0.75 ns, set in `syn/constraint.sdc`.
-An input is launched that much later, so both of its delays grow by the figure, and an output is captured that
-much later, so both of its delays shrink by it. The chip-level top keeps the delays from the ideal clock edge.
+delays of the unit layouts are shifted by an insertion delay figure set in `syn/constraint.sdc`. An input is
+launched that much later, so its delay grows by the figure, and an output is captured that much later, so its
+delay shrinks by it. The chip-level top keeps the delays from the ideal clock edge.
+
+A tree's insertion delay at the fast corner is only about half of that at the slow corner (0.78 and 0.43 ns in
+the 8-tap FFE after clock-tree synthesis, 0.42 and 0.19 ns in the front end), so no single figure lies near
+both. The maximum delays take the slow corner's figure, 0.65 ns, because their setup checks bind at the slow
+corner, and the minimum delays take the fast corner's, 0.35 ns, because their hold checks bind at the fast
+corner.
 
 | Port delay | `dfy_top` (`make synth`, reduced top) | Unit wrapper `dfy_pnr_<unit>` |
 |---|---|---|
-| Input, maximum | 4.0 ns | 4.75 ns |
-| Input, minimum | 0.5 ns | 1.25 ns |
-| Output, maximum | 4.0 ns | 3.25 ns |
-| Output, minimum | 0.5 ns | -0.25 ns |
+| Input, maximum | 4.0 ns | 4.65 ns |
+| Input, minimum | 0.5 ns | 0.85 ns |
+| Output, maximum | 4.0 ns | 3.35 ns |
+| Output, minimum | 0.5 ns | 0.15 ns |
 
-Take an input that drives a flop directly in a unit whose tree has 0.75 ns of insertion delay. Its data can
-change 1.25 ns after the ideal edge, and the flop's clock arrives at 0.75 ns, so the hold check sees the same
-0.5 ns as a flop at the ideal edge of the top. With the earlier delays from the ideal edge, the data arrived
-0.25 ns before the clock, and the flow added hold buffers on nearly every path from a port. The negative
-minimum output delay works the other way round. The neighbour's flop is clocked 0.75 ns late, so our output
-must hold its value until 0.25 ns after the ideal edge (plus the uncertainty).
+Take an input that drives a flop directly in a unit whose tree has 0.35 ns of insertion delay at the fast
+corner. Its data can change 0.85 ns after the ideal edge, and the flop's clock arrives at 0.35 ns, so the hold
+check sees the same 0.5 ns as a flop at the ideal edge of the top. With delays from the ideal edge, the data
+arrived before the clock, and the flow added hold buffers on nearly every path from a port. At the corner where
+a check does not bind, the figure is off by about the difference between the corners, which the slack there
+(more than 5 ns of setup at the fast corner) absorbs.
 
-The figure sits between the corners, because a tree's insertion delay at the fast corner is only 45 to 60 % of
-that at the slow corner. A unit is signed off only if the mean clock arrival over its own register clock pins,
-measured with the extracted parasitics, lies within 0.30 ns of the figure at both corners. That margin is what the
-port delays can absorb, because the 0.5 ns minimum delay is about 0.35 ns above a flop's fastest clock-to-output.
+A unit is signed off only if the mean clock arrival over its own register clock pins, measured with the
+extracted parasitics, lies within 0.30 ns of the figure of each corner. That margin is what the port delays can
+absorb, because the 0.5 ns minimum delay is about 0.35 ns above a flop's fastest clock-to-output.
 
 The flow's own synthesis maps with the same ABC recipe as `make synth`, through the flow's canonicalize step
 (`syn/synth_map.tcl`). With its own ABC scripts the flow gave about half as many cells again, and the
