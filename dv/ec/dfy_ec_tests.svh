@@ -346,7 +346,37 @@ task automatic test_freeze();
       "ec_freeze: taps and g held over 4000 frozen and 3000 HOLD cycles, ERLE %0.1f dB after release",
       erle);
   if (erle < 40.0) fail("no convergence after release");
+
+  // Force of the tap under the leak pointer during a freeze that starts at a zero count
+  residual_source = RES_ZERO;
+  set_leak(8, 256);
+  tick(300);
+  freeze_force_case(-300001, 2, -300001 - (-300001 >>> 8), "force two cycles before the release");
+  freeze_force_case(-300001, 0, -300001, "force in the last frozen cycle");
+  freeze_force_case(654321, 5, 654321 - (654321 >>> 8), "force five cycles before the release");
+  $display("ec_freeze: forces of the leaked tap during a freeze leave the specified leak amount");
+  residual_source = RES_ECHO;
   set_leak(0, 256);
+endtask
+
+// The amount is read again in every frozen cycle, and a force clears the next one. With a zero error
+// the first adaptation cycle after the freeze leaks the forced tap by value >> shift, or by nothing
+// when the force came in the last frozen cycle.
+task automatic freeze_force_case(input longint value, input int frozen_after, input longint expected,
+                                 input string what);
+  int index;
+
+  // The count reaches zero with a tap, not g, under the pointer
+  do tick(1); while (u_model.leak_count != 0 || u_model.leak_ptr >= TAPS);
+  loop_bus.freeze = 1'b1;
+  index = u_model.leak_ptr;
+  tick(20);
+  force_tap(index, value);
+  tick(frozen_after);
+  loop_bus.freeze = 1'b0;
+  tick(1);
+  if (u_model.leak_ptr == index) fail($sformatf("%s: no leak step after the freeze", what));
+  expect_tap(index, expected, $sformatf("freeze, %s", what));
 endtask
 
 // DR-8: a long transmitter-off window leaves the taps unchanged, leakage included
