@@ -351,19 +351,21 @@ task automatic test_freeze();
   residual_source = RES_ZERO;
   set_leak(8, 256);
   tick(300);
-  freeze_force_case(-300001, 2, -300001 - (-300001 >>> 8), "force two cycles before the release");
-  freeze_force_case(-300001, 0, -300001, "force in the last frozen cycle");
-  freeze_force_case(654321, 5, 654321 - (654321 >>> 8), "force five cycles before the release");
+  freeze_force_case(-300001, 2, -1, -300001 - (-300001 >>> 8),
+                    "force two cycles before the release");
+  freeze_force_case(-300001, 0, -1, -300001, "force in the last frozen cycle");
+  freeze_force_case(654321, 5, -1, 654321 - (654321 >>> 8), "force five cycles before the release");
+  freeze_force_case(-300001, 3, 100, -300001, "force of index 100 in the last frozen cycle");
   $display("ec_freeze: forces of the leaked tap during a freeze leave the specified leak amount");
   residual_source = RES_ECHO;
   set_leak(0, 256);
 endtask
 
-// The amount is read again in every frozen cycle, and a force clears the next one. With a zero error
-// the first adaptation cycle after the freeze leaks the forced tap by value >> shift, or by nothing
-// when the force came in the last frozen cycle.
-task automatic freeze_force_case(input longint value, input int frozen_after, input longint expected,
-                                 input string what);
+// The amount is read again in every frozen cycle, and every force clears the next one, also to an
+// index past the taps. With a zero error the first adaptation cycle after the freeze leaks the forced
+// tap by value >> shift, or by nothing when a force came in the last frozen cycle.
+task automatic freeze_force_case(input longint value, input int frozen_after, input int late_index,
+                                 input longint expected, input string what);
   int index;
 
   // The count reaches zero with a tap, not g, under the pointer
@@ -373,6 +375,7 @@ task automatic freeze_force_case(input longint value, input int frozen_after, in
   tick(20);
   force_tap(index, value);
   tick(frozen_after);
+  if (late_index >= 0) force_tap(late_index, 777);
   loop_bus.freeze = 1'b0;
   tick(1);
   if (u_model.leak_ptr == index) fail($sformatf("%s: no leak step after the freeze", what));
