@@ -1156,8 +1156,12 @@ written from this document next to the unit and compares ``estimate``, ``read_da
      - every tap decays monotonically to 0..7, g to -1725300 after 173 visits as the rule gives; peak 25k
        against B = 658,384, no growth
    * - ``ec_freeze``
-     - freeze for 4000 cycles and HOLD for 3000 cycles during training, tail section at 150 kHz, leakage on
-     - taps and g unchanged, ERLE 45.9 dB after release
+     - freeze for 4000 cycles and HOLD for 3000 cycles during training, tail section at 150 kHz, leakage on;
+       then DR-29 with zero error at ℓ = 8 and an interval of 256: a freeze that starts at a zero count, a
+       force of the tap under the pointer 20 cycles in, and the release 2, 0 or 5 cycles after the force, or
+       a force of word 100 in the last frozen cycle
+     - taps and g unchanged, ERLE 46.0 dB after release; the first leak step after the release takes
+       w_forced >> 8 from the forced tap, and nothing where a force came in the last frozen cycle
    * - ``ec_tx_off``
      - DR-8: 30000 cycles with the transmitter off, random error, leakage every cycle, tail section at
        150 kHz
