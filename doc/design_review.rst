@@ -33,14 +33,16 @@ test or run that covers the case, and says so plainly where that test is not wri
      - high
      - The detector runs on the front-end output (the FFE input) and is correlated with the final decisions,
        delayed through the FFE main tap and pipeline.
-     - ``test-tr`` (S-curve on a known pulse). ``test-top-ppm`` (slave at +/-200 ppm for 1e6 symbols, lock
-       point within one code of the model's Mueller-Muller prediction).
+     - ``test-tr`` (S-curve on a known pulse). ``test-top-ppm`` (slave at +/-200 ppm for 1e5 symbols, lock
+       point within one code of the model's Mueller-Muller prediction). ``ppm-p200`` and ``ppm-m200`` in
+       ``make accept`` make the same check over 1e6 symbols.
    * - DR-2
      - An integer-UI phase accumulator saturates or wraps after enough slave wraps at +200 ppm.
      - high
      - Modular phase register (7-bit code plus fraction). The checker allows one code step per clock modulo 128.
-     - ``test-tr`` (hundreds of wraps with the slew assertion). ``test-top-ppm`` (about 200 wraps in each
-       direction, zero symbol errors). ``formal-tr_slew`` (one step per clock modulo 128).
+     - ``test-tr`` (hundreds of wraps with the slew assertion). ``test-top-ppm`` (about 25 net wraps in each
+       direction in 1e5 symbols, about 200 in the 1e6-symbol runs of ``make accept``, zero symbol errors).
+       ``formal-tr_slew`` (one step per clock modulo 128).
    * - DR-3
      - A soft reset or a PI force loads ``pi_code`` in one cycle. In the slave a 40-code jump makes one clock
        period about 10.3 ns.
@@ -63,8 +65,8 @@ test or run that covers the case, and says so plainly where that test is not wri
      - Baseline-wander loop with a training mode on the echo residual and a tracking mode at the slicer input.
        ERLE counts canceller plus wander correction against all of the applied echo.
      - ``test-top-echo`` and ``test-top-erle`` (ERLE of canceller, tail section and wander correction against
-       the whole applied echo on every profile in both roles; misses are in the known issues). Long
-       same-symbol runs: ``test-top-corner`` (``wander_runs``).
+       the whole applied echo on every profile in both roles). Long same-symbol runs: ``test-top-corner``
+       (``wander_runs``).
    * - DR-6
      - In transposed form a coefficient change at tap k reaches the output k clocks later, so the echo loop
        delay is about 83 (training) or 95 (tracking) and large steps diverge.
@@ -73,8 +75,9 @@ test or run that covers the case, and says so plainly where that test is not wri
        for that delay at the largest gain in its path. The echo tracking gears sit at that cap (shift 11),
        because a master code step moves the echo by about -30 dB and the gain in use is far below the
        largest.
-     - ``test-ec`` (top gear at the largest gain converges without saturation). ``test-top-drift`` (taps
-       follow a 2 ppm drift; the remaining misses are in the known issues).
+     - ``test-ec`` (top gear at the largest gain converges without saturation). ``drift-crossing`` in
+       ``test-top-drift`` (taps follow a 2 ppm drift across the wrap). Its ERLE after the forward slip
+       misses 40 dB by 0.4 dB (known issues).
    * - DR-7
      - The slave drifts in holdover while the master searches its phase, so the master's echo is trained at a
        phase it later leaves. Dither between two codes makes the canceller chase two responses.
@@ -82,8 +85,8 @@ test or run that covers the case, and says so plainly where that test is not wri
      - The slave steps its timing gear down before holdover. The master clears its integrator at window 3,
        applies a dead band in full duplex and starts the echo canceller on a re-convergence gear.
      - ``test-top-cold`` (master start-up: code changes per 1e5 symbols, SNR in window 4).
-       ``test-top-holdover`` (the partner's holdover error at its limit of one code: SNR and code changes
-       met, ERLE misses, see the known issues).
+       ``test-top-holdover`` (the partner's holdover error at its limit of one code on ``len07_con4`` and
+       ``len15_con4``: SNR, ERLE and code changes in window 4 met).
    * - DR-8
      - Echo leakage keeps running while the local transmitter is off and decays trained taps by up to 26 % over
        a 30k-symbol window.
@@ -108,14 +111,20 @@ test or run that covers the case, and says so plainly where that test is not wri
      - One echo tap is 530 to 740 cells, so the block is 60k to 90k cells and no reduced build exists for
        layout.
      - medium
-     - Tap counts are top-level parameters with defaults from ``dfy_pkg``. ``make synth`` times the full size
-       and ``make pnr`` lays out a reduced top from the same sources and constraints.
+     - Tap counts are top-level parameters with defaults from ``dfy_pkg``. ``make synth`` times the full
+       size. No top the parameters allow comes near 40,000 cells, so ``make pnr`` lays out the units one at a
+       time from the same sources and constraints, and synthesizes the reduced top (16 echo and 8 FFE taps)
+       only for its gate-level checks.
      - ``make lint`` (reduced build). ``make synth`` (cells per unit, listed in the known issues).
+       ``make pnr`` (only the DFE and slicer is signed off, the other units are in the known issues).
    * - DR-12
      - The latency budget left out the FFE main-tap position p, understating four loop delays by 4 to 8 clocks.
      - low
      - p is part of the FFE latency in ``dfy_pkg``.
-     - Latency assertions in every unit checker.
+     - The latency assertions of the front end and FFE checkers (``a_valid_latency``, ``a_data_latency``,
+       ``a_residual_latency``, ``a_sample_latency``) and the alignment assertions that include p:
+       ``a_regressor_aligned`` and ``a_tail_regressor_aligned`` in ``dfy_echo_canceller_chk``, and
+       ``a_align_cursor`` in ``dfy_timing_recovery_chk``. ``test-ec`` (``ec_track`` at p = 15).
    * - DR-13
      - A tail gain adapted on the lag-80 symbol with the taps' gears diverges at the 4 kHz corner, because its
        error reaches the output with a power gain of 1/(1 - a^2), about 1,330.
@@ -189,9 +198,9 @@ test or run that covers the case, and says so plainly where that test is not wri
      - The step scaler rounds to the nearest integer with a tie rounded away from zero, so a symmetric error
        gives a zero-mean step at every shift, and the floor is K1 - 2 over the whole range of K1, s_t =
        max(s, K1 - 2). At 1.5 kHz, 600 Hz and 300 Hz with seeds 1 to 3 the model then gave ERLE 52.0 to
-       52.1 dB and taps and tail at -71.7 to -76.0 dB, and ``make test-top-wander-floor`` with its 600 Hz
-       cases in both roles ERLE 45.7 to 49.6 dB and taps and tail at -41.3 to -58.4 dB (front end document,
-       coupling corners below 1.79 kHz). The first fix, which stopped the floor at 10 while the step still rounded half up, was reviewed.
+       52.1 dB and taps and tail at -71.7 to -76.0 dB, and ``make test-top-wander-floor`` with its 1.5 kHz
+       and 300 Hz cases in both roles ERLE 45.7 to 49.6 dB and taps and tail at -41.3 to -58.4 dB (front end
+       document, coupling corners below 1.79 kHz). The first fix, which stopped the floor at 10 while the step still rounded half up, was reviewed.
        The rounding rule and the floor without the cap came from these measurements and were reviewed with
        DR-25 to DR-34, which found no fault in them. Nothing changes up to K1 = 12, so every profile's figures stand.
      - ``test-loop-step`` (every input at every shift against the rounding rule, and a zero-mean step from a
@@ -216,12 +225,12 @@ test or run that covers the case, and says so plainly where that test is not wri
        2^(ℓ+12) (N D_g + 1) for G (echo canceller document, leakage, drift bound under leakage and
        leakage in full-duplex tracking). The fix was reviewed with DR-25 to DR-34, and DR-31 corrects the
        0.02 % above to a computed 0.5 to 2 %.
-     - ``test-ec`` (``ec_leak_track``: g within 0.7 % of its trained value at the setting and at shift 4,
-       every coefficient within its bound; ``ec_leak``), with ``a_leak_drift_bound`` and
-       ``a_leak_drift_bound_gain`` in the checker. The top-level ``leak-*`` runs (len01_con2 at 4 kHz and
-       the 400 kHz profile, both roles, 1e5 symbols: ERLE at the echo subtraction >= 40 dB, slicer SNR
-       >= 21 dB, drift bound, g against the model) keep g within 0.6 to 7.3 LSB of the model in all four
-       cases. Three of them miss the ERLE target with leakage off as well (known issues).
+     - ``test-ec`` (``ec_leak_track``: g within 5 % of its trained value at the setting and at shift 4,
+       0.65 % at most measured, every coefficient within its bound; ``ec_leak``), with
+       ``a_leak_drift_bound`` and ``a_leak_drift_bound_gain`` in the checker. The top-level ``leak-*`` runs
+       (len01_con2 at 4 kHz and the 400 kHz profile, both roles, 1e5 symbols: ERLE at the echo subtraction
+       >= 40 dB, slicer SNR >= 21 dB, drift bound, g against the model) keep g within 0.6 to 7.3 LSB of the
+       model in all four cases. Three of them miss the ERLE target with leakage off as well (known issues).
    * - DR-21
      - In the master, the far end starts about 30 symbols before the sequencer ends echo training, and the
        residual then carries errors up to about 900 SAMPLE. The tail gain's step, normalized to the present
@@ -284,8 +293,9 @@ test or run that covers the case, and says so plainly where that test is not wri
        DR-22 bound assumes. The master's frequency holds, and the slave's moves only by the nudge of
        DR-39.
      - ``test-tr`` (master round trip 0.3 code off for 300,000 symbols: frequency unchanged, no code change,
-       no saturation event). ``dfy_timing_recovery_chk`` (``a_freq_hold_track_fd``). ``drift-hold`` and
-       ``drift-hold-long`` in ``test-top-drift`` (FREQ and ``CNT_SAT_TR`` read over APB).
+       no saturation event). ``dfy_timing_recovery_chk`` (``a_freq_hold_track_fd``). ``drift-hold`` in
+       ``test-top-drift`` and ``drift-hold-long`` (2e7 symbols) in ``make accept`` (FREQ and ``CNT_SAT_TR``
+       read over APB).
    * - DR-26
      - In window 2 (TRACK, hysteresis 8) the code is held at 127 while round(dev) <= 8, and dev settles at
        Kd times the offset, so at Kd 0.75 a lock point up to (8 + 1/2) / 0.75 = 11.3 codes beyond the wrap
@@ -335,8 +345,11 @@ test or run that covers the case, and says so plainly where that test is not wri
        (DR-40).
      - ``test-tr`` (window around a frequency held at +200 ppm, then around 0 after the master's
        ``clear_int``). ``dfy_timing_recovery_chk`` (``a_centre_follow``, ``a_freq_no_wrap``,
-       ``a_freq_reload``). ``loss-burst-p200``, ``loss-burst-m200`` and the sweep's
-       ``sweep-burst-w1-20000-slave-m200`` in ``test-top-disturb``.
+       ``a_freq_reload``). ``loss_burst-p200`` and ``loss_burst-m200`` in ``test-top-disturb`` and
+       ``sweep-burst-w1-20000-slave-m200`` in ``test-top-disturb-sweep``. All three bring the link up
+       within the figures but miss the check of ``FREQ`` after it (0.96, 2.35 and 57.8 ppm from the far end
+       against 0.2 ppm, known issues). In the third the slave's first acquisition under the burst holds a
+       wrong frequency inside the window around 0, which the centred window cannot catch.
    * - DR-29
      - The leak amount was read again in every cycle and cleared after a force or a slip shift, while freeze
        and HOLD were said to keep it. With ``INTERVAL`` 256 and ℓ = 8, a freeze that starts at a zero count
@@ -348,8 +361,10 @@ test or run that covers the case, and says so plainly where that test is not wri
        while frozen, in HOLD or with the transmitter off, so those keep the taps, G, the counter and the
        pointer but not the amount. Every force request clears the next amount whatever its index, 80 to 126
        included. The case above gives w_forced >> 8, or 0 if the force came in the last frozen cycle.
-     - ``test-ec`` (``ec_freeze``, ``ec_force``) against the cycle-level model, which reads the amount the
-       same way. No test forces the tap under the pointer during a freeze.
+     - ``test-ec`` against the cycle-level model, which reads the amount the same way. ``ec_freeze`` has the
+       case above at ℓ = 8 and ``INTERVAL`` 256 with the release 2, 5 and 0 cycles after the force, and a
+       force of index 100 in the last frozen cycle, and checks the forced tap after the first leak step.
+       ``ec_force``.
    * - DR-30
      - The tail gain update defines shift_g = shift + max(2E, K1 - 1) + O with O = -3 in training and +4 in
        tracking. The stability section of the tail gain wrote - O and labelled training O = 3, so with its
@@ -434,8 +449,8 @@ test or run that covers the case, and says so plainly where that test is not wri
      - The bound is stated once, in the timing recovery document, and the test plan takes it from there.
        It now has the noise term of DR-38: 4.32 codes for ``drift-wander`` and 2.31 for ``drift-slow`` on
        ``len07_con4``.
-     - ``drift-wander`` and ``drift-slow`` in ``test-top-drift`` with the bound of the timing recovery
-       document.
+     - ``drift-wander`` in ``test-top-drift`` and ``drift-slow`` in ``make accept``, with the bound of the
+       timing recovery document.
    * - DR-38
      - The bound left out noise. A step needs 4,096 cycles in a row above the band, so noise correlated
        over about that time delays it until the mean is about 1.5 sigma past the threshold. At 0.05 ppm
@@ -446,7 +461,8 @@ test or run that covers the case, and says so plainly where that test is not wri
        ``len07_con4``). The decaying dwell count was not taken. In the stand-alone model the drift of
        0.05 ppm gave 2.03 to 2.22 codes at Kd 0.75 and 0.1 X and 1.98 to 2.10 at Kd 0.79 and 0.097 X,
        inside 2.31.
-     - ``drift-slow`` in ``test-top-drift``. The stand-alone model runs are not part of the suite.
+     - ``drift-slow`` in ``make accept``, which has not been run on this tree (known issues). The stand-alone
+       model runs are not part of the suite.
    * - DR-39
      - The slave kept its gear-3 estimate for the whole link. A slave at -200 ppm that linked with
        ``FREQ`` 28.6 ppm off kept that error, made 526 corrections per 1e5 symbols, each at the immediate
@@ -474,7 +490,8 @@ test or run that covers the case, and says so plainly where that test is not wri
        section gives the rule.
      - ``test-tr`` (slave reload of the held frequency, master clear to 0). ``dfy_sequencer_chk``
        (``a_clear_int_acq_timeout``, ``a_clear_int_cause``). ``dfy_timing_recovery_chk``
-       (``a_freq_reload``). ``loss-burst-p200`` and ``loss-burst-m200`` in ``test-top-disturb``.
+       (``a_freq_reload``). ``loss_burst-p200`` and ``loss_burst-m200`` in ``test-top-disturb`` (known
+       failures on ``FREQ`` after the relink, see DR-28).
    * - DR-41
      - The first TRACK_FD cycle set the reference to ``pi_code`` while the slew limiter moved the code at
        the same edge. A slave at +20 ppm that entered in the cycle before a TRACK step went +1 at entry,
