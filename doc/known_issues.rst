@@ -75,7 +75,10 @@ Failing tests
   integrator, and gears 1 to 3 held the frequency in the trap that the frequency limit section of the timing
   recovery document describes, inside the window of +/-244 ppm around 0. The sequencer cannot tell this
   state from a settled pull-in. With the RTL before the nudge the link came up with ``FREQ`` between 76 and
-  216 ppm, and before the clip window was centred on the held frequency at 137.7 ppm.
+  216 ppm, and before the clip window was centred on the held frequency at 137.7 ppm. The link carries
+  correct data in this state. With the test's hold after the link made 60,000 symbols long and the PCS
+  monitor and the recorder on, a run outside the suite on this tree gave no symbol error in 60,840 symbols,
+  a slicer SNR of 28.2 dB, and ``FREQ`` at 193.0 ppm (7.0 ppm off) at the end.
 
 All 32 ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
 (``corner_m20``) the programmed one were run as single make targets on a build before the tail gain's error
@@ -273,3 +276,5 @@ Features and tests not run
   20,000-symbol burst in window 3 is the case nearest its limit: its echo training ended in
   ``ECHO_TIMEOUT``, the schedule was lost, and ``link_ok`` returned 140,956 symbols after the burst against
   150,000.
+- After the link returns, the disturbance sweep checks only that ``link_ok`` holds for 5,000 symbols and, at
+  a far-end offset, ``FREQ`` against the far end. It counts no symbol errors and measures no SNR there.
