@@ -16,7 +16,8 @@ rounding of the shared loop step, by one reviewer with the requirements and the 
 DR-34). The full-duplex tracking and warm-start rules that fixed DR-25 to DR-28 were then reviewed the same
 way, by one reviewer with the requirements and the specification and a cycle model of the timing equations
 (DR-35 to DR-44). Each fix is part of the specification. The last column names the
-test or run that covers the case, and says so plainly where that test is not written yet.
+test or run that covers the case, and says so plainly where that test is not written yet. The runs of
+``make accept`` that it names have not been run on this tree (known issues).
 
 .. list-table::
    :header-rows: 1
