@@ -51,7 +51,8 @@ task automatic test_ppm();
   check_link_figures();
 
   // Lock point against the model's Mueller-Muller zero
-  if (scenario_lock_phase >= 0.0) begin
+  if (scenario_lock_phase < 0.0) fail("scenario without the model's lock point");
+  else begin
     phase_error = u_line.phase_mean() - scenario_lock_phase;
     if (phase_error > real'(PI_STEPS) / 2.0) phase_error -= real'(PI_STEPS);
     if (phase_error < -real'(PI_STEPS) / 2.0) phase_error += real'(PI_STEPS);
