@@ -15,7 +15,11 @@ review. They were reviewed later, together with the leakage rule of the tail gai
 rounding of the shared loop step, by one reviewer with the requirements and the specification (DR-25 to
 DR-34). The full-duplex tracking and warm-start rules that fixed DR-25 to DR-28 were then reviewed the same
 way, by one reviewer with the requirements and the specification and a cycle model of the timing equations
-(DR-35 to DR-44). Each fix is part of the specification. The last column names the
+(DR-35 to DR-44). The rules that fixed those (the slave's nudge, the reload on ACQ_TIMEOUT, freeze holding the
+dead band, the hysteresis of 3 and the aligned entry) were reviewed once more by one reviewer with the
+requirements, the specification and the reference model, who worked the cases in the timing model
+(DR-45 to DR-51). Those seven findings are open. Their fixes are proposals, not yet made in RTL or
+specification, and they are listed in the known issues. Every other fix is part of the specification. The last column names the
 test or run that covers the case, and says so plainly where that test is not written yet. The runs of
 ``make accept`` that it names have not been run on this tree (known issues).
 
@@ -528,6 +532,77 @@ test or run that covers the case, and says so plainly where that test is not wri
        without ``det_valid`` holds it. The register is the filtered error (``filtered_error`` in the RTL),
        and the document says how its units relate to X and codes.
      - Documentation only. ``dfy_timing_recovery_chk`` (``a_centre_follow``) checks the list.
+   * - DR-45
+     - A slave that enters TRACK_FD with ``freq`` well off the far end holds lock only to a miss of about
+       30 ppm on the side where its sampling drifts early. In the timing model on ``len07_con4`` at +/-200
+       ppm, misses of 1 to 10 ppm stay inside the phase error bound (7.66 codes against 9.85 at 10 ppm). At
+       -35 ppm the leaky MSE stays above the loss threshold for 6,769 cycles, at -40 and -50 ppm the phase
+       slips whole UIs (62.5 to 63.9 codes against bounds of 25.6 and 30.7) and after 2e5 symbols the miss is
+       still 9.1 and 27.8 ppm. On the late side +50 ppm holds the bound but the MSE stays high for 1,814
+       cycles, and +80 ppm slips. The window-1 burst case of DR-28 enters 49.6 ppm off on the early side.
+     - medium
+     - Proposed, not made: state the capture range of full-duplex tracking, and have the slave flag a timing
+       loss (QUALIFY failure or link loss) on more than 48 net dead-band steps in 16,384 symbols (about 23
+       ppm, against about 4 for a 2 ppm drift). A larger nudge on immediate steps (8 x 512 LSB) removed the
+       UI slips in the model but not the MSE runs.
+     - Not written yet. Proposed: ``test-model-timing`` cases at +/-200 ppm with misses of -50, -30, +30
+       and +50 ppm, and a ``test-tr`` row with the early-side 28.6 ppm case.
+   * - DR-46
+     - The slave's phase in TRACK_FD sweeps its whole dead band, and its transmitter moves with it, so the
+       master's round trip sweeps too. With the slave 0.1 ppm off after gear 3, each dead-band step nudges
+       by 0.24 ppm and overshoots, so the slave's phase runs from -2.0 to +2.8 codes. Both ends use the same
+       ``DEAD_BAND``, so the master reaches its own threshold and steps away from its trained echo: 5 and 6
+       steps in 1.5e6 symbols in a two-unit model run at equal detector slopes, 13 and 14 with the master's
+       slope at 0.85, and 4 in 3e5 symbols with the slave 2.35 ppm off (the first after 13,005 symbols).
+       Each step costs about 30 dB of the echo.
+     - medium
+     - Proposed, not made: a master band wider than the slave's excursion, for example a default dead band
+       of 2 in the master with its phase error bound restated (0 master steps in the 0.1 ppm runs, 1
+       instead of 4 in the 2.35 ppm runs), or a slave nudge that does not overshoot.
+     - Not written yet. Proposed: a two-unit case in ``test-model-timing`` (slave 0.1 and 2.35 ppm off, 1.5e6
+       symbols, no master step) and a ``holdover`` case whose far end follows a slave's TRACK_FD wander.
+   * - DR-47
+     - Freeze holds the dwell count, which is stale at the release. A master whose lock point is 2.2 codes
+       off with a count of 4,000 at the freeze, and whose round trip returns to 0.2 code off during a
+       20,000-cycle freeze, steps 96 cycles after the release, away from the lock point and its echo.
+     - low
+     - Proposed, not made: restart the dwell count at the first unfrozen TRACK_FD cycle and keep the
+       filtered error.
+     - Not written yet. Proposed: the case in ``test-model-timing`` and ``test-tr`` (no step within 4,096
+       cycles of the release).
+   * - DR-48
+     - The aligned entry of DR-41 moves the fraction of the slave's TRACK phase into the filtered error,
+       where it stays inside the dead band. A slave at +200 ppm with an exact frequency sits -0.27 to +0.50
+       code off its lock point after the entry, depending on the entry cycle, and the master's round trip
+       moves by the same amount.
+     - low
+     - Proposed, not made: the slave keeps its TRACK phase as the reference at entry, with the filtered
+       error cleared.
+     - Not written yet. Proposed: a model entry check, mean sampling phase over 5,000 symbols before and
+       after the entry within 0.1 code at 20 and 200 ppm.
+   * - DR-49
+     - The unit document records the first step of the DR-36 freeze case 6,181 cycles after the freeze,
+       while the rule gives 2,096 cycles after the release (a held count of 2,000 at a steady level). The
+       check only asks for a step after the freeze, so it passes either way.
+     - low
+     - Proposed, not made: the case checks the step at 4,096 cycles minus the count at the freeze, and the
+       difference is explained.
+     - Not written yet (``test-tr``).
+   * - DR-50
+     - A freeze in the first TRACK_FD cycle is claimed by both the entry rule (align the reference and the
+       filtered error) and the freeze rule (hold the filtered error). Either choice breaks one of the
+       checker's assertions, and the model applies the entry rule.
+     - low
+     - Proposed, not made: the timing recovery document states which rule wins in that cycle, and the
+       checker and the model follow.
+     - Not written yet.
+   * - DR-51
+     - The step of the last update before a freeze or HOLD reaches the phase and frequency in the first
+       frozen or HOLD cycle by the specification (the loop filter and the interface's meeting table), but
+       the reference model drops it and applies the first step after HOLD one cycle early.
+     - low
+     - Proposed, not made: the model follows the specification.
+     - Not written yet (``test-model-timing``).
    * - R2-1
      - The master trains at code 3 and the round trip then shrinks by 12 codes. The code wraps from 0 to 127,
        one far-end symbol is never sampled and the PCS loses its alignment with nothing marked at the ports.

@@ -70,7 +70,7 @@ Failing tests
   200.23 ppm.
 - ``test:sweep-burst-w1-20000-slave-m200`` The slave at -200 ppm under the 20,000-symbol burst in window 1
   qualifies in the same schedule, with no loss, but enters full-duplex tracking with ``FREQ`` at 141.3 ppm
-  against the far end's 200.04 ppm, and the slave's nudge has brought it only to 150.4 ppm (57.8 ppm off) by
+  against the far end's 200.04 ppm, and the slave's nudge has brought it only to 150.4 ppm (49.6 ppm off, and up to 57.8 ppm off over the check after the relink) by
   the end of the record. Its acquisition reached ACQ_DD under the burst, so no ACQ_TIMEOUT cleared the
   integrator, and gears 1 to 3 held the frequency in the trap that the frequency limit section of the timing
   recovery document describes, inside the window of +/-244 ppm around 0. The sequencer cannot tell this
@@ -237,12 +237,18 @@ Features and tests not run
   ERLE 41.75 dB), ``drift-crossing-lock10-long`` and the four ``holdover_long`` cases passed on a build with
   the first full-duplex rules (before the nudge and the hysteresis of 3). The 16 ``restart_steady`` runs at
   1e6 symbols have never been run.
-- The fixes of DR-25 to DR-28 were reviewed again (DR-35 to DR-44), and the timing rules changed once more:
-  the hysteresis of 3, the held dead band under ``freeze``, the slave's frequency nudge, the reload of the
-  slave's frequency on ``clear_int`` with ``clear_int`` on every ACQ_TIMEOUT, and the entry on the code of
-  the same edge. These later rules have not been reviewed again. They were run in ``test-tr``, in a
-  stand-alone model of the specified equations, in ``test-model-timing`` and in the top-level tests of
-  ``make test``.
+- The fixes of DR-25 to DR-28 were reviewed again (DR-35 to DR-44), and the rules that fixed those (the
+  hysteresis of 3, the held dead band under ``freeze``, the slave's frequency nudge, the reload of the slave's
+  frequency on ``clear_int`` with ``clear_int`` on every ACQ_TIMEOUT, and the entry on the code of the same
+  edge) were reviewed once more in the timing model. That review's seven findings, DR-45 to DR-51 in the
+  design review, are open, with their cases and proposed fixes there. Two are medium. A slave that enters
+  full-duplex tracking more than about 30 ppm off the far end, on the side where its sampling drifts early,
+  slips whole UIs in the model (DR-45), and the slave's sweep across its dead band moves the master's round
+  trip far enough that the master steps away from its trained echo 5 to 14 times in 1.5e6 symbols of a
+  two-unit model run (DR-46). Neither has been run in RTL, because the top-level testbench's far end has no
+  dead band. The five low findings are a stale dwell count after a freeze, a fixed offset after the slave's
+  entry, a freeze test that does not check the cycle the rule gives, and two cycles where the specification
+  and the model do not settle or do not agree.
 - A phase jump of the far end now also moves the slave's frequency, because every step of the dead band
   nudges it by 0.24 ppm. A jump of 3 codes against the frequency leaves up to 0.7 ppm that the later steps
   take back over about 32,768 symbols, with a few extra steps of the code on the way.
