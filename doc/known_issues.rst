@@ -69,16 +69,16 @@ Failing tests
   frequency held after it is 202.15 ppm against 200.04 ppm (2.35 ppm off). At the first link ``FREQ`` read
   200.23 ppm.
 - ``test:sweep-burst-w1-20000-slave-m200`` The slave at -200 ppm under the 20,000-symbol burst in window 1
-  qualifies in the same schedule, with no loss, but enters full-duplex tracking with ``FREQ`` at 141.3 ppm
-  against the far end's 200.04 ppm, and the slave's nudge has brought it only to 150.4 ppm (49.6 ppm off, and up to 57.8 ppm off over the check after the relink) by
-  the end of the record. Its acquisition reached ACQ_DD under the burst, so no ACQ_TIMEOUT cleared the
-  integrator, and gears 1 to 3 held the frequency in the trap that the frequency limit section of the timing
-  recovery document describes, inside the window of +/-244 ppm around 0. The sequencer cannot tell this
-  state from a settled pull-in. With the RTL before the nudge the link came up with ``FREQ`` between 76 and
-  216 ppm, and before the clip window was centred on the held frequency at 137.7 ppm. The link carries
-  correct data in this state. With the test's hold after the link made 60,000 symbols long and the PCS
-  monitor and the recorder on, a run outside the suite on this tree gave no symbol error in 60,840 symbols,
-  a slicer SNR of 28.2 dB, and ``FREQ`` at 193.0 ppm (7.0 ppm off) at the end.
+  qualifies in the same schedule, with no loss, but enters full-duplex tracking with ``FREQ`` at 141.3 ppm against
+  the far end's 200.04 ppm, and the slave's nudge has brought it only to 150.4 ppm (49.6 ppm off, and up to 57.8
+  ppm off over the check after the relink) by the end of the record. Its acquisition reached ACQ_DD under the
+  burst, so no ACQ_TIMEOUT cleared the integrator, and gears 1 to 3 held the frequency in the trap that the
+  frequency limit section of the timing recovery document describes, inside the window of +/-244 ppm around 0. The
+  sequencer cannot tell this state from a settled pull-in. With the RTL before the nudge the link came up with
+  ``FREQ`` between 76 and 216 ppm, and before the clip window was centred on the held frequency at 137.7 ppm. The
+  link carries correct data in this state. With the test's hold after the link made 60,000 symbols long and the
+  PCS monitor and the recorder on, a run outside the suite on this tree gave no symbol error in 60,840 symbols, a
+  slicer SNR of 28.2 dB, and ``FREQ`` at 193.0 ppm (7.0 ppm off) at the end.
 
 All 32 ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
 (``corner_m20``) the programmed one were run as single make targets on a build before the tail gain's error
