@@ -35,11 +35,14 @@ module dfy_fe_wander
   logic track_mode;
   logic train_mode;
   logic [SHIFT_W-1:0] train_floor;
-  logic [SHIFT_W-1:0] step_shift;
+  logic [SHIFT_W-1:0] train_floor_q;
+  logic floor_select;
   logic train_update;
   logic slicer_update;
   logic signed [SAMPLE_W-1:0] loop_error;
   logic signed [STEP_W-1:0] step;
+  logic signed [STEP_W-1:0] loop_step;
+  logic signed [STEP_W-1:0] floor_step;
   logic [1:0] force_select;
   logic [1:0] sat_select;
   logic [BW_ACC_W-1:0] train_acc;
@@ -74,18 +77,41 @@ module dfy_fe_wander
       train_floor = SHIFT_W'(32'(tail_k1) - EC_TAIL_WANDER_OCTAVES);
     end
   end
-  assign step_shift = (train_mode && (loop.shift < train_floor)) ? train_floor : loop.shift;
 
-  // one step scaler, the two modes never update together
+  // We register the floor to keep the configuration input off the update path. Both shifts are scaled
+  // at once and the compare only picks a result, which keeps it off the path from loop.shift too.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      train_floor_q <= '0;
+    end else begin
+      train_floor_q <= train_floor;
+    end
+  end
+
+  assign floor_select = train_mode && (loop.shift < train_floor_q);
+
+  // step scalers, the two modes never update together
   dfy_loop_step #(
       .IN_W     (SAMPLE_W),
       .PRE_SHIFT(ACC_FRAC),
       .OUT_W    (STEP_W)
   ) u_step (
       .value(loop_error),
-      .shift(step_shift),
-      .step (step)
+      .shift(loop.shift),
+      .step (loop_step)
   );
+
+  dfy_loop_step #(
+      .IN_W     (SAMPLE_W),
+      .PRE_SHIFT(ACC_FRAC),
+      .OUT_W    (STEP_W)
+  ) u_floor_step (
+      .value(residual),
+      .shift(train_floor_q),
+      .step (floor_step)
+  );
+
+  assign step = floor_select ? floor_step : loop_step;
 
   always_comb begin
     force_select = '0;

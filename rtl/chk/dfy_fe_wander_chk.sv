@@ -1,4 +1,4 @@
-// Wander-loop step checks: the training step uses the shift floor K1 - 2 from the tail pole
+// Wander-loop step checks: the training step uses the shift floor K1 - 2 from the previous cycle's tail pole
 module dfy_fe_wander_chk
   import dfy_pkg::*;
 #(
@@ -16,13 +16,23 @@ module dfy_fe_wander_chk
 
   localparam int unsigned PRE_SHIFT = BW_ACC_W - SAMPLE_W;
 
+  logic [EC_TAIL_K1_W-1:0] tail_k1_q;
   int unsigned expected_shift;
   int expected_floor;
   longint magnitude;
   longint expected_step;
 
+  // K1 as written one cycle earlier, 0 out of reset as the register is
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_k1_q <= '0;
+    end else begin
+      tail_k1_q <= tail_k1;
+    end
+  end
+
   always_comb begin
-    expected_floor = int'(tail_k1) - int'(EC_TAIL_WANDER_OCTAVES);
+    expected_floor = int'(tail_k1_q) - int'(EC_TAIL_WANDER_OCTAVES);
     expected_shift = int'(shift);
     if (expected_floor > int'(expected_shift)) begin
       expected_shift = expected_floor;
