@@ -39,10 +39,10 @@ module dfy_fe_wander
   logic floor_select;
   logic train_update;
   logic slicer_update;
-  logic signed [SAMPLE_W-1:0] loop_error;
-  logic signed [STEP_W-1:0] step;
-  logic signed [STEP_W-1:0] loop_step;
+  logic signed [STEP_W-1:0] train_step;
+  logic signed [STEP_W-1:0] shift_step;
   logic signed [STEP_W-1:0] floor_step;
+  logic signed [STEP_W-1:0] slicer_step;
   logic [1:0] force_select;
   logic [1:0] sat_select;
   logic [BW_ACC_W-1:0] train_acc;
@@ -59,7 +59,6 @@ module dfy_fe_wander
   assign train_mode = loop.mode == MODE_TRAIN;
   assign train_update = train_mode && !loop.freeze && residual_valid;
   assign slicer_update = track_mode && !loop.freeze && err.valid && !slicer_outward;
-  assign loop_error = track_mode ? err.error : residual;
 
   // slicer correction limit, 3/8 of the level in accumulator units
   assign slicer_limit = (LIMIT_W'(slicer_level) <<< (ACC_FRAC - 2)) +
@@ -78,8 +77,9 @@ module dfy_fe_wander
     end
   end
 
-  // We register the floor to keep the configuration input off the update path. Both shifts are scaled
-  // at once and the compare only picks a result, which keeps it off the path from loop.shift too.
+  // We register the floor to keep the configuration input off the update path. The training step is
+  // scaled at the loop shift and at the floor at once, and the compare only picks a result, so it stays
+  // off the path from loop.shift too.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       train_floor_q <= '0;
@@ -88,17 +88,17 @@ module dfy_fe_wander
     end
   end
 
-  assign floor_select = train_mode && (loop.shift < train_floor_q);
+  assign floor_select = loop.shift < train_floor_q;
 
-  // step scalers, the two modes never update together
+  // training step
   dfy_loop_step #(
       .IN_W     (SAMPLE_W),
       .PRE_SHIFT(ACC_FRAC),
       .OUT_W    (STEP_W)
-  ) u_step (
-      .value(loop_error),
+  ) u_shift_step (
+      .value(residual),
       .shift(loop.shift),
-      .step (loop_step)
+      .step (shift_step)
   );
 
   dfy_loop_step #(
@@ -111,7 +111,18 @@ module dfy_fe_wander
       .step (floor_step)
   );
 
-  assign step = floor_select ? floor_step : loop_step;
+  assign train_step = floor_select ? floor_step : shift_step;
+
+  // Slicer step. Each correction has its own scaler, which keeps the mode off both update paths.
+  dfy_loop_step #(
+      .IN_W     (ERR_W),
+      .PRE_SHIFT(ACC_FRAC),
+      .OUT_W    (STEP_W)
+  ) u_slicer_step (
+      .value(err.error),
+      .shift(loop.shift),
+      .step (slicer_step)
+  );
 
   always_comb begin
     force_select = '0;
@@ -131,7 +142,7 @@ module dfy_fe_wander
       .force_valid  (force_select[SEL_TRAIN]),
       .force_data   (loop.force_data),
       .update       (train_update),
-      .step         (step),
+      .step         (train_step),
       .acc          (train_acc),
       .sat_event    (sat_select[SEL_TRAIN])
   );
@@ -149,7 +160,7 @@ module dfy_fe_wander
       .force_valid  (force_select[SEL_SLICER]),
       .force_data   (loop.force_data),
       .update       (slicer_update),
-      .step         (step),
+      .step         (slicer_step),
       .acc          (slicer_acc),
       .sat_event    (sat_select[SEL_SLICER])
   );

@@ -61,5 +61,5 @@ bind dfy_fe_wander dfy_fe_wander_chk #(
     .tail_k1     (tail_k1),
     .residual    (residual),
     .train_update(train_update),
-    .step        (step)
+    .step        (train_step)
 );
