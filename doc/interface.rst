@@ -378,7 +378,7 @@ with a reset are given under Resets.
 A write to a configuration register while its loop runs or its window is open takes effect from cycle A + 1.
 The loop keeps its state and is not restarted, and the sequencer keeps its state and timers. A new limit is
 compared with what has already been counted, so a dwell, timeout, qualification or loss run or leak interval
-that has already reached a lowered limit ends at its next comparison. Three writes have further effects:
+that has already reached a lowered limit ends at its next comparison. Four writes have further effects:
 
 * ``FFE_CFG.MAIN_POS`` moves the anchored main tap. From cycle A + 1 the new position holds ``MAIN_VALUE``,
   and the tap at the old position keeps its value and adapts as an ordinary tap until a restart clears it.
@@ -388,6 +388,8 @@ that has already reached a lowered limit ends at its next comparison. Three writ
   frequency at the integrator's next update, which counts as a saturation event of the timing loop.
 * ``MANUAL_MODE`` and ``CTRL`` reach the loops through the sequencer's output register, so in manual mode the
   new loop modes apply from cycle A + 2. The manual gear applies from cycle A + 1.
+* ``EC_TAIL.K1`` reaches the floor of the training wander shift through a register in the front end, so
+  the training wander steps use the new floor from cycle A + 2.
 
 Forces and saturation events
 ----------------------------

@@ -160,8 +160,14 @@ Missed targets
     parasitics (-0.97 ns estimated after global routing, where the flow's repair could not fix it). The path
     runs from the port ``cfg_ec`` (``tail_k1``) through the wander correction's training floor and about
     11 ns of logic into the accumulators of ``dfy_fe_wander``. With the 4.75 ns input delay it needs a
-    register stage on the setting. Its mean insertion delay is 0.42 ns at the slow and 0.19 ns at the fast
-    corner, outside the 0.30 ns margin of the 0.75 ns figure at both (see the port delays above). Detailed
+    register stage on the setting. The floor is now registered, the training step is scaled at the floor
+    and at the shift in parallel, and the slicer correction has its own scaler (front end document, Size).
+    The unit has not been laid out again. Its synthesis and floorplan in the layout flow, timed with ideal
+    clocks at the slow corner, give a worst setup slack of -1.47 ns before repair and -0.04 ns after
+    OpenROAD's gate sizing on the unplaced netlist, against -1.92 and -0.97 ns for the RTL before the
+    change. The worst path is then the offset loop's shift port through its scaler into the offset
+    accumulator. In the routed run the mean insertion delay was 0.42 ns at the slow and 0.19 ns at the
+    fast corner, outside the 0.30 ns margin of the 0.75 ns figure at both (see the port delays above). Detailed
     routing ended iterations 0 to 3 with 2,636, 1,253, 1,015 and 20 violations, kept 12 from about
     iteration 6 and reached none in its last iteration, 21 minutes in all.
   - Echo canceller at 4 taps (tree aa4f16b) and the register bank (tree 56e9629) did not finish, and the

@@ -231,19 +231,20 @@ The two corrections are separate accumulators. Each mode moves one and holds the
 
 r is the residual register and ``err.error`` the error bus, both in the update cycle. The training shift
 s_t is the loop shift with a floor taken from the echo tail section's pole (see `Training wander and the
-echo tail section`_). With K1 = ``cfg.ec.tail_k1`` in the update cycle,
+echo tail section`_). With K1 = ``cfg.ec.tail_k1`` in the cycle before the update cycle,
 
 .. math::
 
    s_t = \max(s,\ K_1 - 2) \quad (K_1 > 2), \qquad s_t = s \quad (K_1 \le 2)
 
 where 2 is ``EC_TAIL_WANDER_OCTAVES``. K1 is at most 15, so the floor is at most 13. K1 = 0 is the tail
-section switched off, so the floor only acts while the tail gain adapts. The tracking mode always uses s.
-The corrections move by 2^-s_t and 2^-s of their error, in SAMPLE units for bt and Z units for
-``bw_slicer``. Restart clears both. A force loads
-acc_s when ``force_index`` bit 0 is 0 and acc_t when it is 1, and the other accumulator updates as usual.
-``read_data`` shows acc_s when ``read_index`` bit 0 was 0 and acc_t when it was 1. The register bank uses
-index 0, so ``BW`` shows the slicer correction.
+section switched off, so the floor only acts while the tail gain adapts. The floor is kept in a register,
+which is 0 out of reset and otherwise follows ``cfg.ec.tail_k1`` one cycle late, to keep the configuration
+input off the loop's update path. The tracking mode always uses s. The corrections move by 2^-s_t and
+2^-s of their error, in SAMPLE units for bt and Z units for ``bw_slicer``. Restart clears both. A force
+loads acc_s when ``force_index`` bit 0 is 0 and acc_t when it is 1, and the other accumulator updates as
+usual. ``read_data`` shows acc_s when ``read_index`` bit 0 was 0 and acc_t when it was 1. The register bank
+uses index 0, so ``BW`` shows the slicer correction.
 
 The slicer correction has a limit of 3/8 of the slicer level. With L = ``cfg.dfe.slicer_level`` the bound
 is A = 384 L in acc_s units (192 Z at the default L = 512), and an update is outward when acc_s >= A and
@@ -659,8 +660,8 @@ assert:
 * ``bw_slicer`` at or beyond 3/8 of the slicer level (rounded up) does not move further out.
 
 ``dfy_fe_wander_chk``, bound to ``dfy_fe_wander`` in the same file, asserts that every training step equals
-Δ_10(r, s_t) with s_t computed from ``loop.shift`` and ``tail_k1`` (``a_bw_train_step``) and that the
-training correction moves only in TRAIN.
+Δ_10(r, s_t) with s_t computed from ``loop.shift`` and the previous cycle's ``tail_k1``
+(``a_bw_train_step``) and that the training correction moves only in TRAIN.
 
 Size
 ----
@@ -692,11 +693,19 @@ The figures come from Yosys with the slow-corner library, before placement. Each
 five-level barrel shifter with the rounding add) is 240 to 280 cells and each accumulator about 340. The
 loops hold the unit's longest paths, from the sequencer's shift through the scaler, the add and the
 saturation into an accumulator. The slicer wander accumulator is the worst at 3.4 ns of setup slack at the
-slow corner before placement, and the AGC, whose step is registered, has more. The training shift floor puts
-a 5-bit comparison and a multiplexer between the shift and the wander loop's scaler. The rounding of a tie
+slow corner before placement, and the AGC, whose step is registered, has more. The rounding of a tie
 away from zero adds a second bias decode from the shift and a multiplexer on the sign of the value to each
-scaler. Both came after the figures in the table. With both, ``make synth`` gives the front end 4,449 cells,
-and its worst endpoints, the wander accumulators, have 2.27 ns of setup slack at the slow corner.
+scaler. The training shift floor came after the figures in the table as well. With both, ``make synth`` gave
+the front end 4,449 cells, and its worst endpoints, the wander accumulators, had 2.27 ns of setup slack at
+the slow corner.
+
+In the unit layout the inputs arrive 4.65 ns after the edge at the slow corner, and the floor first sat on
+the update path of the training correction, from ``tail_k1`` through the subtraction and the compare with
+the shift. We now keep the floor in a register and scale the residual at the floor and at ``loop.shift`` in
+parallel, so the compare only picks one of the two steps. The slicer correction has a scaler of its own, so
+the loop mode no longer selects the error in front of a shared scaler. The two scalers added about 325 cells
+in the layout flow's synthesis of the unit (4,410 against 4,085). The known issues give the timing estimate
+of the unit, and ``make synth`` has not been run again since this change.
 
 Verification
 ------------
