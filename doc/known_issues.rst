@@ -252,6 +252,9 @@ Features and tests not run
 - With the dwell of 4,096 the stand-alone model still moved a still code in 1 and 3 of 100 runs of 1e5
   symbols at 0.3 X of filtered detector noise (Kd 0.75 and 0.85). The NumPy model gives at most 0.097 X on
   the profiles, where no run moved.
+- No test writes ``EC_TAIL`` while the wander loop trains. Every test programs it after reset, so the
+  cycle from which the training floor follows a new K1 (A + 2 under Requests that meet in the interface
+  specification) is asserted by ``a_bw_train_step`` but never reached.
 - The gate-level datapath test (``dv/gls/datapath.sh``, run by ``make gls`` and ``make pnr``) runs one master
   scenario with fixed coefficients and then tracking, 3,000 symbols in all. The sequencer's automatic
   training, the slave's rotating clock and the slips are not run on a netlist.
