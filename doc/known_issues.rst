@@ -163,8 +163,14 @@ Missed targets
     parasitics (-0.97 ns estimated after global routing, where the flow's repair could not fix it). The path
     runs from the port ``cfg_ec`` (``tail_k1``) through the wander correction's training floor and about
     11 ns of logic into the accumulators of ``dfy_fe_wander``. With the 4.75 ns input delay it needs a
-    register stage on the setting. Its mean insertion delay is 0.42 ns at the slow and 0.19 ns at the fast
-    corner, outside the 0.30 ns margin of the 0.75 ns figure at both (see the port delays above). Detailed
+    register stage on the setting. The floor is now registered, the training step is scaled at the floor
+    and at the shift in parallel, and the slicer correction has its own scaler (front end document, Size).
+    The unit has not been laid out again. Its synthesis and floorplan in the layout flow, timed with ideal
+    clocks at the slow corner, give a worst setup slack of -1.47 ns before repair and -0.04 ns after
+    OpenROAD's gate sizing on the unplaced netlist, against -1.92 and -0.97 ns for the RTL before the
+    change. The worst path is then the offset loop's shift port through its scaler into the offset
+    accumulator. In the routed run the mean insertion delay was 0.42 ns at the slow and 0.19 ns at the
+    fast corner, outside the 0.30 ns margin of the 0.75 ns figure at both (see the port delays above). Detailed
     routing ended iterations 0 to 3 with 2,636, 1,253, 1,015 and 20 violations, kept 12 from about
     iteration 6 and reached none in its last iteration, 21 minutes in all.
   - Echo canceller at 4 taps (tree aa4f16b) and the register bank (tree 56e9629) did not finish, and the
@@ -255,6 +261,9 @@ Features and tests not run
 - With the dwell of 4,096 the stand-alone model still moved a still code in 1 and 3 of 100 runs of 1e5
   symbols at 0.3 X of filtered detector noise (Kd 0.75 and 0.85). The NumPy model gives at most 0.097 X on
   the profiles, where no run moved.
+- No test writes ``EC_TAIL`` while the wander loop trains. Every test programs it after reset, so the
+  cycle from which the training floor follows a new K1 (A + 2 under Requests that meet in the interface
+  specification) is asserted by ``a_bw_train_step`` but never reached.
 - The gate-level datapath test (``dv/gls/datapath.sh``, run by ``make gls`` and ``make pnr``) runs one master
   scenario with fixed coefficients and then tracking, 3,000 symbols in all. The sequencer's automatic
   training, the slave's rotating clock and the slips are not run on a netlist.
