@@ -68,6 +68,28 @@ task automatic expect_first_samples(input longint first_cycle, input int samples
   int decision;
 
   wait_cycles(lag + samples + 4);
+
+  // The p decisions ahead of it come from the cleared delay line
+  for (int j = -main_pos; j < 0; j++) begin
+    slot = reset_ring(first_cycle + lag + j);
+    if (!reset_err_valid[slot] || reset_slicer_in[slot] != 0)
+      fail($sformatf(
+           "decision %0d after the reset: valid %b, slicer input %0d, expected 0 from the cleared line",
+           j + main_pos,
+           reset_err_valid[slot],
+           reset_slicer_in[slot]
+           ));
+    if (!check_rx) continue;
+    slot = reset_ring(first_cycle + lag + j + LAT_RX_OUT);
+    if (!reset_rx_valid[slot] || reset_rx_symbol[slot] != 0)
+      fail($sformatf(
+           "rx_valid %b rx_symbol %0d for decision %0d after the reset, expected a valid 0",
+           reset_rx_valid[slot],
+           reset_rx_symbol[slot],
+           j + main_pos
+           ));
+  end
+
   for (int j = 0; j < samples; j++) begin
     slot = reset_ring(first_cycle + lag + j);
     expected = int'(sat_z(32'(((main_value * reset_adc[reset_ring(first_cycle+j)]) >>> 12))));
