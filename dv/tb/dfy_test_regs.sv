@@ -70,11 +70,13 @@ endfunction
 longint regs_cycle = 0;
 longint regs_clear_access = -1;
 longint regs_w1c_access = -1;
+longint regs_enable_access = -1;
 
 always @(posedge clk) begin
   if (psel && penable && pready && pwrite) begin
     if (paddr == REG_CNT_CLEAR) regs_clear_access = regs_cycle;
     if (paddr == REG_IRQ_STATUS) regs_w1c_access = regs_cycle;
+    if (paddr == REG_IRQ_ENABLE) regs_enable_access = regs_cycle;
   end
   regs_cycle++;
 end
@@ -530,6 +532,231 @@ task automatic regs_first_cycle(input bit soft_reset);
   if (soft_reset) apb_write(REG_AGC_CFG, 32'h0400_0064);
 endtask
 
+// A force whose setup phase is the first cycle after a reset has its access phase in the first
+// SEQ_WAIT cycle, where the start of training restarts every loop. The DFE force wins over that
+// restart, and the FFE and offset restarts win over theirs, which then count nothing.
+task automatic regs_first_cycle_restart(input bit soft_reset);
+  logic [APB_ADDR_W-1:0] dfe_tap = REG_DFE_COEF_BASE + 12'(4 * 3);
+  logic [APB_ADDR_W-1:0] ffe_tap = REG_FFE_COEF_BASE;
+  logic [31:0] dfe_count;
+  logic [31:0] ffe_count;
+  logic [31:0] fe_count;
+  string which = soft_reset ? "soft reset" : "rst_n";
+
+  apb_read(regs_cnt_addr(int'(CNT_SAT_DFE)), dfe_count);
+  regs_leave_reset(soft_reset);
+  apb_write(dfe_tap, 32'h7FFF_FFFF);
+  wait_cycles(4);
+  regs_snapshot();
+  apb_read_expect(dfe_tap, 32'h0007_FFFF);
+  if (!soft_reset) dfe_count = '0;
+  apb_read_expect(regs_cnt_addr(int'(CNT_SAT_DFE)), dfe_count + 1);
+
+  apb_read(regs_cnt_addr(int'(CNT_SAT_FFE)), ffe_count);
+  regs_leave_reset(soft_reset);
+  apb_write(ffe_tap, 32'h7FFF_FFFF);
+  wait_cycles(4);
+  regs_snapshot();
+  apb_read_expect(ffe_tap, '0);
+  if (!soft_reset) ffe_count = '0;
+  apb_read_expect(regs_cnt_addr(int'(CNT_SAT_FFE)), ffe_count);
+
+  apb_read(regs_cnt_addr(int'(CNT_SAT_FE)), fe_count);
+  regs_leave_reset(soft_reset);
+  apb_write(REG_OFFSET, 32'h7FFF_FFFF);
+  wait_cycles(4);
+  apb_read_expect(REG_OFFSET, '0);
+  if (!soft_reset) fe_count = '0;
+  apb_read_expect(regs_cnt_addr(int'(CNT_SAT_FE)), fe_count);
+  $display("regs: first-cycle forces against the restart after %s checked", which);
+endtask
+
+// CMD with RETRAIN and SNAPSHOT in SEQ_WAIT: both act, the shadow holds the coefficients from before
+// the restart, and the retrain keeps the echo taps and the forced AGC gain
+task automatic regs_retrain_with_snapshot();
+  logic [APB_ADDR_W-1:0] echo_tap = REG_EC_COEF_BASE + 12'(4 * 3);
+  logic [APB_ADDR_W-1:0] ffe_tap = REG_FFE_COEF_BASE + 12'(4 * 1);
+  logic [APB_ADDR_W-1:0] dfe_tap = REG_DFE_COEF_BASE + 12'(4 * 2);
+  logic [31:0] status_wait;
+  logic [31:0] sequence_before;
+  logic [31:0] retrains;
+
+  status_wait = 32'(SEQ_WAIT) | 32'(1 << STATUS_RETRAIN_BUSY) |
+      (32'(role_master) << STATUS_ROLE_MASTER);
+  apb_read_expect(REG_STATUS, status_wait);
+  apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 1500));
+  apb_write(echo_tap, 32'h0000_1111);
+  apb_write(ffe_tap, 32'h0000_2222);
+  apb_write(dfe_tap, 32'h0000_3333);
+  apb_write(REG_IRQ_STATUS, 32'(1 << IRQ_SNAP_DONE));
+  apb_read(REG_SNAP_STATUS, sequence_before);
+  apb_read(regs_cnt_addr(int'(CNT_RETRAIN)), retrains);
+
+  apb_write(REG_CMD, 32'((1 << CMD_RETRAIN) | (1 << CMD_SNAPSHOT)));
+  apb_read_expect(REG_SNAP_STATUS, RegsSnapValid | ((sequence_before + 1) & 32'h0000_FFFF));
+  apb_read_expect(REG_IRQ_STATUS, 32'(1 << IRQ_SNAP_DONE), 32'(1 << IRQ_SNAP_DONE));
+  apb_read_expect(echo_tap, 32'h0000_1111);
+  apb_read_expect(ffe_tap, 32'h0000_2222);
+  apb_read_expect(dfe_tap, 32'h0000_3333);
+  apb_read_expect(regs_cnt_addr(int'(CNT_RETRAIN)), retrains + 1);
+  apb_read_expect(REG_STATUS, status_wait);
+  apb_read_expect(REG_AGC_GAIN, 32'd1500);
+
+  // The restart of the retrain, seen in the next snapshot
+  regs_snapshot();
+  apb_read_expect(echo_tap, 32'h0000_1111);
+  apb_read_expect(ffe_tap, '0);
+  apb_read_expect(dfe_tap, '0);
+  apb_write(REG_FORCE_AGC, 32'h0000_0400);
+  apb_write(echo_tap, '0);
+endtask
+
+// CMD.RETRAIN in SEQ_IDLE and SEQ_MANUAL does nothing, and neither start from there is a retrain
+task automatic regs_retrain_ignored();
+  logic [31:0] retrains;
+
+  apb_read(regs_cnt_addr(int'(CNT_RETRAIN)), retrains);
+  apb_write(REG_CTRL, '0);
+  wait_cycles(4);
+  apb_write(REG_CMD, 32'(1 << CMD_RETRAIN));
+  wait_cycles(4);
+  apb_read_expect(REG_STATUS, 32'(SEQ_IDLE), 32'h0000_007F);
+  apb_write(REG_CTRL, RegsCtrlManual);
+  wait_cycles(4);
+  apb_write(REG_CMD, 32'(1 << CMD_RETRAIN));
+  wait_cycles(4);
+  apb_read_expect(REG_STATUS, 32'(SEQ_MANUAL), 32'h0000_005F);
+  apb_write(REG_CTRL, 32'(1 << CTRL_ENABLE));
+  wait_cycles(4);
+  apb_read_expect(REG_STATUS, 32'(SEQ_WAIT), 32'h0000_001F);
+  apb_read_expect(regs_cnt_addr(int'(CNT_RETRAIN)), retrains);
+endtask
+
+// Soft reset keeps every register of the bank. The clearing write leaves ENABLE low, so the read
+// in the first cycle after it shows SEQ_IDLE.
+localparam logic [31:0] RegsKeepPattern = 32'hA5A5_A5A5;
+
+task automatic regs_soft_reset_keeps();
+  regs_rw_t entries[$];
+  logic [31:0] value;
+
+  regs_rw_table(entries);
+  apb_write(REG_CTRL, '0);
+  foreach (entries[i]) begin
+    value = RegsKeepPattern & entries[i].mask;
+    if (entries[i].addr == REG_FORCE_PI) value[31] = 1'b0;
+    apb_write(entries[i].addr, value);
+  end
+  for (int s = 0; s < NUM_SCHED; s++)
+    for (int g = 0; g < GEAR_COUNT; g++)
+      apb_write(regs_gear_addr(s, g), ~RegsKeepPattern & 32'hFFFF_1F1F);
+  apb_write(REG_IRQ_STATUS, 32'h3F);
+  regs_snapshot();
+
+  apb_write(REG_CTRL, RegsCtrlSoft);
+  wait_cycles(4);
+  apb_write(REG_CTRL, '0);
+  apb.back_to_back();
+  apb_read_expect(REG_STATUS, 32'(SEQ_IDLE));
+  cover_apb_first_cycle++;
+
+  foreach (entries[i]) begin
+    value = RegsKeepPattern & entries[i].mask;
+    if (entries[i].addr == REG_FORCE_PI) value[31] = 1'b0;
+    apb_read_expect(entries[i].addr, value);
+  end
+  for (int s = 0; s < NUM_SCHED; s++)
+    for (int g = 0; g < GEAR_COUNT; g++)
+      apb_read_expect(regs_gear_addr(s, g), ~RegsKeepPattern & 32'hFFFF_1F1F);
+  apb_read_expect(REG_IRQ_STATUS, 32'(1 << IRQ_SNAP_DONE), 32'(1 << IRQ_SNAP_DONE));
+  apb_read_expect(REG_CTRL, '0);
+
+  // Back to the reset values
+  foreach (entries[i]) apb_write(entries[i].addr, entries[i].reset_value);
+  for (int s = 0; s < NUM_SCHED; s++)
+    for (int g = 0; g < GEAR_COUNT; g++) apb_write(regs_gear_addr(s, g), regs_gear_reset(s, g));
+  apb_write(REG_IRQ_STATUS, 32'h3F);
+  apb_write(REG_CTRL, 32'(1 << CTRL_ENABLE));
+endtask
+
+// The AGC gain is 1.0 in the first cycle after a soft reset even while FORCE_AGC is set, and the
+// forced gain from the second cycle on
+task automatic regs_first_cycle_forced_gain();
+  apb_write(REG_FORCE_AGC, force_agc_word(1'b1, 1500));
+  regs_leave_reset(1'b1);
+  apb_read_expect(REG_AGC_GAIN, 32'd1024);
+  apb.back_to_back();
+  apb_read_expect(REG_AGC_GAIN, 32'd1500);
+  apb_write(REG_FORCE_AGC, 32'h0000_0400);
+endtask
+
+// Illegal transmit codes in every clock across each reset. A read sees the codes up to two cycles
+// before its access phase, so the read whose setup phase is the first cycle sees nothing of the
+// codes sent in reset, and the read right after it adds the codes of the first two cycles.
+task automatic regs_reset_counts(input bit soft_reset);
+  logic [APB_ADDR_W-1:0] counter = regs_cnt_addr(RegsIllegalCounter);
+  logic [31:0] held = '0;
+
+  u_phy.illegal_every = 1;
+  u_phy.free_run(1'b1, 1'b0);
+  wait_cycles(4);
+  if (soft_reset) begin
+    apb_write(REG_CTRL, RegsCtrlSoft);
+    wait_cycles(4);
+    apb_read(counter, held);
+    wait_cycles(4);
+    apb_write(REG_CTRL, 32'(1 << CTRL_ENABLE));
+  end else begin
+    apply_reset(4);
+  end
+  apb.back_to_back();
+  apb_read_expect(counter, held);
+  apb.back_to_back();
+  apb_read_expect(counter, held + 2);
+  cover_apb_first_cycle++;
+
+  u_phy.illegal_every = 0;
+  u_phy.free_run(1'b0, 1'b0);
+endtask
+
+// An IRQ_ENABLE write whose access phase ends at the edge that sets CNT_SAT: irq is high from the
+// next cycle
+task automatic regs_enable_meets_event();
+  longint saturate_access;
+  logic irq_after[3];
+
+  apb_write(REG_IRQ_ENABLE, '0);
+  apb_write(REG_IRQ_STATUS, 32'h3F);
+  u_phy.illegal_every = 1;
+  u_phy.free_run(1'b1, 1'b0);
+  wait_cycles(20);
+  apb_write(REG_CNT_CLEAR, 32'(1 << RegsIllegalCounter));
+  wait_cycles(1);
+  saturate_access = regs_clear_access + 32'hFFFF;
+  while (regs_cycle < saturate_access - 2) @(negedge clk);
+  apb_write(REG_IRQ_ENABLE, 32'(1 << IRQ_CNT_SAT));
+  for (int c = 0; c < 3; c++) begin
+    @(negedge clk);
+    irq_after[c] = irq;
+  end
+  if (regs_enable_access != saturate_access)
+    fail($sformatf(
+         "IRQ_ENABLE access phase in cycle %0d, wanted %0d", regs_enable_access, saturate_access));
+  if (irq_after[0] !== 1'b1)
+    fail($sformatf(
+         "irq %b %b %b in the three cycles after an IRQ_ENABLE write that met CNT_SAT, expected high",
+         irq_after[0],
+         irq_after[1],
+         irq_after[2]
+         ));
+
+  apb_write(REG_IRQ_ENABLE, '0);
+  apb_write(REG_IRQ_STATUS, 32'h3F);
+  u_phy.illegal_every = 0;
+  u_phy.free_run(1'b0, 1'b0);
+  apb_write(REG_CNT_CLEAR, 32'hFFF);
+endtask
+
 task automatic test_regs();
   // A quiet line: random ADC codes would raise slicer errors and clips that the counters count
   force adc_data = '0;
@@ -552,6 +779,22 @@ task automatic test_regs();
   regs_soft_reset();
   regs_first_cycle(1'b1);
   regs_first_cycle(1'b0);
+  regs_first_cycle_restart(1'b0);
+  regs_first_cycle_restart(1'b1);
+  regs_retrain_with_snapshot();
+  regs_retrain_ignored();
+  regs_soft_reset_keeps();
+  regs_first_cycle_forced_gain();
+  regs_reset_counts(1'b1);
+  regs_reset_counts(1'b0);
+  regs_enable_meets_event();
+
+  // The first STATUS read after rst_n as master
+  role_master = 1'b1;
+  regs_leave_reset(1'b0);
+  apb_read_expect(REG_STATUS, 32'(SEQ_WAIT) | 32'(1 << STATUS_RETRAIN_BUSY) |
+                  32'(1 << STATUS_ROLE_MASTER));
+  role_master = 1'b0;
 
   // rst_n brings back every reset value, and the first access after it is served
   apb_write(REG_MSE_CFG, 32'd3);
