@@ -174,12 +174,12 @@ module dfy_tb
   end
 
   // Reset outputs
-  // rx_valid and link_ok must be low in every cycle that follows a reset edge, whatever the
+  // rx_valid, link_ok and irq must be low in every cycle that follows a reset edge, whatever the
   // initial state, and pready while rst_n stays low.
   logic after_reset_edge = 1'b0;
   always @(posedge clk) begin
-    if (after_reset_edge && (rx_valid !== 1'b0 || link_ok !== 1'b0))
-      fail($sformatf("after a reset edge: rx_valid %b link_ok %b", rx_valid, link_ok));
+    if (after_reset_edge && (rx_valid !== 1'b0 || link_ok !== 1'b0 || irq !== 1'b0))
+      fail($sformatf("after a reset edge: rx_valid %b link_ok %b irq %b", rx_valid, link_ok, irq));
     if (after_reset_edge && reset_edge && pready !== 1'b0) fail("pready high in reset");
     after_reset_edge = reset_edge;
   end
