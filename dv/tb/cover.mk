@@ -1,6 +1,7 @@
 # Directed runs for cover points: sequencer control, failures, manual gears, overrides from every
-# training state and a full output buffer, opposite slips, and slave schedules on short windows
-TB_COVER_CASES := sequencer slips windows
+# training state and a full output buffer, opposite slips, slave schedules on short windows, and a
+# software retrain that meets a link loss
+TB_COVER_CASES := sequencer slips windows retrain_loss
 
 $(TB_BUILD)/cover_%/done: $(TB_BIN)
 	@rm -rf $(@D) && mkdir -p $(@D)

@@ -382,6 +382,7 @@ module dfy_tb
       "cover_sequencer": test_cover_sequencer();
       "cover_slips": test_cover_slips();
       "cover_windows": test_cover_windows();
+      "cover_retrain_loss": test_cover_retrain_loss();
       "leak": test_leak();
       default: fail($sformatf("unknown test %s", test));
     endcase

@@ -252,6 +252,49 @@ task automatic cover_buffer_loss();
   cover_ctrl(1'b0, 1'b0);
 endtask
 
+// CMD.RETRAIN into the single LOSS cycle or into the last LINK_UP cycle, whose edge declares the loss.
+// Either way one retrain starts, and the loss and the retrain each count once. A CMD write acts in its
+// own access phase and a CTRL write one cycle later, so the retrain lands one cycle after the overrides
+// above. The state in the access phase of the write is taken from inside the block only to confirm
+// that the write landed where it was aimed.
+seq_state_e cover_cmd_state = SEQ_IDLE;
+
+always @(posedge clk) begin
+  if (psel && penable && pready && pwrite && paddr == REG_CMD)
+    cover_cmd_state = seq_state_e'(u_dut.cfg_bus.status.state);
+end
+
+task automatic cover_retrain_at_loss(input bit in_loss);
+  int losses_before;
+  int losses_after;
+  int retrains_before;
+  int retrains_after;
+  seq_state_e aimed = in_loss ? SEQ_LOSS : SEQ_LINK_UP;
+  string when = $sformatf("retrain in %s as the loss is declared", aimed.name());
+
+  cover_override_from(1'b1, SEQ_IDLE, 1'b0);
+  startup_read_counter(CNT_LINK_LOSS, losses_before);
+  startup_read_counter(CNT_RETRAIN, retrains_before);
+  apb_write(REG_LEVEL_MIN, CoverLevelMax);
+  wait_cycles(16 * CoverLossTime + 1 + int'(in_loss) - CoverApbCycles);
+  apb_write(REG_CMD, 32'(1 << CMD_RETRAIN));
+  wait_cycles(1);
+  if (cover_cmd_state != aimed)
+    fail($sformatf("%s: the write landed in %s", when, cover_cmd_state.name()));
+  wait_cycles(3);
+  cover_expect_state(SEQ_WAIT, when);
+  startup_read_counter(CNT_LINK_LOSS, losses_after);
+  startup_read_counter(CNT_RETRAIN, retrains_after);
+  if (losses_after != losses_before + 1)
+    fail($sformatf("%s: CNT_LINK_LOSS moved by %0d, expected 1", when, losses_after - losses_before));
+  if (retrains_after != retrains_before + 1)
+    fail($sformatf("%s: CNT_RETRAIN moved by %0d, expected 1", when, retrains_after - retrains_before));
+  if (link_ok) fail($sformatf("%s: link_ok still high", when));
+  apb_write(REG_LEVEL_MIN, 0);
+  u_phy.free_run(1'b0, 1'b0);
+  cover_ctrl(1'b0, 1'b0);
+endtask
+
 // Disable and manual entry, retrains and failures, the master's WAIT rule after a retrain, and every
 // loop mode on every gear in manual mode
 task automatic test_cover_sequencer();
@@ -350,6 +393,20 @@ task automatic test_cover_sequencer();
 
   cover_override_sweep();
   cover_buffer_loss();
+  u_recorder.note("test", test_name);
+endtask
+
+// A software retrain that meets a link loss, on the fast schedule as master
+task automatic test_cover_retrain_loss();
+  if (profile_path.len() == 0) fail("cover_retrain_loss needs +profile=");
+  u_line.load_profile(profile_path);
+  role_master = 1'b1;
+  u_phy.free_run(1'b0, 1'b0);
+  apply_reset();
+  cover_ctrl(1'b0, 1'b0);
+  cover_fast_schedule();
+  cover_retrain_at_loss(1'b1);
+  cover_retrain_at_loss(1'b0);
   u_recorder.note("test", test_name);
 endtask
 
