@@ -294,13 +294,22 @@ phase of the write that clears ``SOFT_RESET``. In that cycle:
 * the AGC gain is 1.0 (1024). From the second cycle it is ``AGC_CFG.GAIN_INIT``, or ``FORCE_AGC.GAIN`` while
   ``FORCE_AGC.ENABLE`` is set;
 * the sequencer is in ``SEQ_IDLE``. It leaves at the edge that ends the cycle, for ``SEQ_WAIT`` when
-  ``CTRL.ENABLE`` = 1 and ``MANUAL`` = 0 and for ``SEQ_MANUAL`` when ``MANUAL`` = 1. The earliest read of
-  ``STATUS`` after ``rst_n`` therefore shows ``STATE`` = ``SEQ_WAIT``, ``RETRAIN_BUSY`` = 1 and
-  ``ROLE_MASTER`` equal to ``role_master`` (0x00000041 for a slave).
+  ``CTRL.ENABLE`` = 1 and ``MANUAL`` = 0 and for ``SEQ_MANUAL`` when both are 1. With ``ENABLE`` = 0 it
+  stays in ``SEQ_IDLE``. The earliest read of ``STATUS`` after ``rst_n`` therefore shows ``STATE`` =
+  ``SEQ_WAIT``, ``RETRAIN_BUSY`` = 1 and ``ROLE_MASTER`` equal to ``role_master`` (0x00000041 for a slave,
+  0x00000061 for a master).
+
+With ``ENABLE`` = 1 and ``MANUAL`` = 0, training starts and the loops restart in the first ``SEQ_WAIT``
+cycle, which is the access phase of a transfer whose setup phase is the first cycle. A force in that
+transfer therefore meets the restart (Requests that meet). The echo canceller and the DFE take the forced
+word, while a force of an FFE coefficient or of ``OFFSET`` is lost and raises no event. A snapshot in that
+transfer holds the coefficients as the reset left them.
 
 For example, a read of ``AGC_GAIN`` whose setup phase is the first cycle returns 0x00000400, a read of the
 coefficient window returns 0 until software takes a snapshot, and a read of ``PI_CODE`` returns 0 after
-``rst_n`` and the held code after a soft reset.
+``rst_n`` and the held code after a soft reset. With an illegal code on ``tx_symbol`` in every cycle, a
+read of ``CNT_ILLEGAL_TX`` whose setup phase is the first cycle returns the count held through the reset (0
+after ``rst_n``), and the read right after it, back to back, returns two more.
 
 APB
 ---
@@ -354,7 +363,8 @@ with a reset are given under Resets.
    * - ``CMD`` with ``RETRAIN`` and ``SNAPSHOT`` both set
      - Both act. The snapshot holds the coefficients from before the restart that the retrain causes in
        cycle A + 1.
-   * - ``CMD.RETRAIN`` and a link loss in cycle A
+   * - ``CMD.RETRAIN`` and a link loss declared at the edge that ends cycle A (the last ``SEQ_LINK_UP``
+       cycle)
      - One retrain starts. It is counted once in ``CNT_RETRAIN`` and the loss once in ``CNT_LINK_LOSS``.
    * - ``CMD.RETRAIN`` and a training failure in cycle A
      - One retrain starts and is counted once. The failure sets its ``TRAIN_FAIL`` bit.
