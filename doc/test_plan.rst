@@ -35,8 +35,9 @@ Testbench
 
 Every test also checks the bus and clock rules throughout: ``pi_code`` moves by at most one code per clock
 outside ``rst_n``, no APB transfer has a wait state, ``pslverr`` is high only with ``pready``, ``prdata`` is
-zero outside the access phase of a read that completes without error, and ``rx_valid`` and ``link_ok`` are low
-in every cycle that follows a reset edge. A watchdog ends a test that runs past four times its symbol count plus 200,000 cycles.
+zero outside the access phase of a read that completes without error, and ``rx_valid``, ``link_ok`` and
+``irq`` are low in every cycle that follows a ``rst_n`` edge. A watchdog ends a test that runs past four times
+its symbol count plus 200,000 cycles.
 
 Clocks and the line
 ~~~~~~~~~~~~~~~~~~~
@@ -107,10 +108,11 @@ check it, and say so where nothing does. ``make test`` runs the unit targets (``
 ``dv/*/unit.mk``) and every top-level target in ``TOP_TESTS``, shortened acceptance runs included. Only
 ``make accept`` runs the records of 1e6 symbols (``steady-*``, ``restart_steady-*``, ``ppm-p200`` and
 ``ppm-m200``), the 28 ERLE runs at mismatched coupling corners that ``make test`` leaves out,
-``test-top-disturb-long``, ``test-top-drift-long`` and ``test-top-disturb-sweep-full``. ``make coverage``
-runs the ``make test`` set again on coverage builds, with shorter records and one acceptance case per role,
-and counts the cover points there. The bound checkers are compiled into the top-level testbench and into the
-echo canceller, DFE and timing recovery testbenches, so their assertions are checked in each of those runs.
+``test-top-disturb-long``, ``test-top-drift-long``, ``test-top-holdover-long`` and
+``test-top-disturb-sweep-full``. ``make coverage`` runs the ``make test`` set again on coverage builds, with
+shorter records and one acceptance case per role, and counts the cover points there. The bound checkers are
+compiled into the top-level testbench and into the echo canceller, DFE and timing recovery testbenches, so
+their assertions are checked in each of those runs.
 
 The state column says what is known of this tree. Met means the test passes in the suite, with the figure
 from the README's measured results where it gives one. A listed miss names its entry in the known issues,
@@ -362,6 +364,159 @@ Corner cases
      -
      - ``make test``
      - Met
+   * - The outcome wherever two requests meet on one register or loop
+     - Every rule of the interface specification's Requests that meet, mapped to its tests in the next
+       section
+     - ``apb_first_cycle``, ``snapshot_*_adapting``
+     - ``make test``, ``make formal``
+     - Met apart from the rules listed there as untested or tested in part
+   * - Register map, access types, reset values and error responses, and the register header
+     - ``regs`` (``test-top-regs``), ``apb_chain`` (``test-top-force``), ``test-regs-header``,
+       ``formal-regs``
+     - ``apb_error``
+     - ``make test``, ``make formal``
+     - Met
+
+Resets and requests that meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interface specification gives a rule for each reset alone and for each pair of requests that can meet
+on one register or loop (sections Resets and Requests that meet). The table maps each rule to what checks
+it. A checker assertion checks its rule in every run with the checkers bound, but only in the cycles where
+the meeting really happens, so a rule with an assertion and no directed test has no stimulus that is known
+to reach it. Everything listed runs in ``make test``, and ``formal-regs`` in ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - Rule
+     - Tests and checks (make target)
+     - State
+   * - ``rst_n`` resets every register, counter and interrupt bit
+     - ``rand_reset`` (``test-top-smoke``, two seeds), ``regs`` (every reset value again after ``rst_n``,
+       ``test-top-regs``)
+     - Met
+   * - Soft reset keeps every register, counter and interrupt bit, ``SNAP_STATUS.VALID`` reads 0
+     - ``soft_reset`` (12 counters, ``LINK_DOWN``, ``test-top-reset``), ``regs`` (soft reset errors, and a
+       pattern in every read-write register and gear word and ``SNAP_DONE`` set before a soft reset, all
+       read back after it)
+     - Met
+   * - Soft reset lasts from the cycle after the setting write to the access phase of the clearing write
+     - ``soft_reset`` (``rx_valid``, ``link_ok`` and ``irq`` by cycle), ``regs`` (illegal codes in every
+       cycle around both writes), ``formal-regs``
+     - Met
+   * - ``pi_code`` loaded with 0 by ``rst_n`` and held in soft reset, also under ``FORCE_PI``
+     - ``soft_reset``, ``pi_force``, ``rand_reset``, the bench's clock checks in every test, ``test-tr``
+     - Met
+   * - Outputs low after a ``rst_n`` edge, ``rx_valid`` and ``link_ok`` low from the second cycle of a soft
+       reset, ``irq`` following ``IRQ_STATUS`` there
+     - The bench's reset rule in every test (``rx_valid``, ``link_ok``, ``irq``), ``soft_reset``,
+       ``a_reset_outputs_low``
+     - Met
+   * - ``adc_data`` and ``tx_symbol`` ignored in either reset
+     - ``soft_reset`` (illegal codes around the soft reset), ``regs`` (an illegal code in every cycle across
+       each reset)
+     - Met
+   * - No transfer completes in ``rst_n``, and a transfer cut in its access phase completes after it with
+       one wait state and acts on the reset values
+     - The bench's bus rule, ``soft_reset`` (``rst_n`` across a write and a read), ``a_ready_low_in_reset``,
+       ``a_one_wait_at_most``
+     - Met
+   * - In soft reset an access that needs a unit fails without effect, every other access is served
+     - ``regs`` (soft reset errors), ``soft_reset``, ``formal-regs``, ``a_nothing_into_soft_reset``
+     - Met
+   * - Events up to the access phase of the setting write are counted, none after it until the soft reset
+       ends
+     - ``soft_reset``, ``regs``
+     - Met
+   * - After a soft reset the sequencer starts from ``SEQ_IDLE`` as a cold start, not counted as a retrain,
+       with ``CTRL`` as the clearing write left it
+     - ``regs`` (first cycle, retrain count, ``SEQ_IDLE`` with ``ENABLE`` = 0), ``soft_reset``
+       (``SEQ_MANUAL``)
+     - Met
+   * - First cycle: an APB setup phase is accepted and completes without a wait state
+     - ``rand_reset``, ``regs``, ``soft_reset``, cover point ``apb_first_cycle``
+     - Met
+   * - First cycle: the ADC sample enters the datapath, and the p decisions ahead of it come from the
+       cleared delay line
+     - ``soft_reset`` (16 samples after the soft reset and 4 after ``rst_n``, each with the p decisions
+       ahead of it), ``test-dfe``
+     - Met
+   * - First cycle: the transmit symbol enters the echo delay line and the illegal-code count
+     - ``regs`` (count), ``ec_reset`` (``test-ec``)
+     - Met
+   * - First cycle: AGC gain 1.0, then ``GAIN_INIT`` or ``FORCE_AGC.GAIN``
+     - ``regs`` (both resets, and ``FORCE_AGC`` across a soft reset), ``agc_loop`` (``test-top-agc``)
+     - Met
+   * - First cycle: sequencer state and the first ``STATUS`` read
+     - ``regs`` (slave and master after ``rst_n``, after a soft reset), ``soft_reset``
+     - Met
+   * - First cycle: a force, snapshot or retrain reaches the units, and a force meets the restart of the
+       training start
+     - ``regs`` (echo, DFE, FFE and offset forces, snapshot and retrain after each reset), ``ec_reset``
+     - Met
+   * - Force and an update or leak step of the same coefficient or loop state
+     - ``snapshot`` (five echo forces, ``test-top-regs``), ``ec_force``, ``test-dfe``, ``a_force_wins``,
+       ``assert_force_wins``, FFE and front-end ``a_force``
+     - Met
+   * - Force and a restart of the same loop
+     - ``regs`` (first cycle), ``ec_force``, ``test-dfe``, FFE and front-end ``a_restart``
+     - Met
+   * - Force of an echo tap and a master slip shift
+     - ``ec_force`` (``test-ec``), ``a_force_wins``
+     - Met in the unit only
+   * - Force while the loop is frozen or in HOLD
+     - ``force`` (``test-top-force``, every loop held), ``a_hold`` of each loop
+     - Met
+   * - ``FREEZE`` write and an update in the same cycle
+     - ``snapshot`` (the echo taps move in exactly the three cycles up to the freeze)
+     - Met
+   * - ``AGC_GAIN`` write, restart or update while ``FORCE_AGC.ENABLE`` is set
+     - ``force`` (write), ``regs`` (the restart of a retrain, and the soft reset), ``a_agc_force``
+     - Met
+   * - ``FORCE_PI`` against the timing loop, the coarse search and ``FREEZE`` bit 6
+     - ``test-tr`` (forces in every mode), ``pi_force``, ``cover_slips``, the slip tests
+     - A search restarting after a force is not checked
+   * - Snapshot and the updates, leak steps, restarts or slip shifts of the same cycle
+     - ``snapshot`` (all 80 echo taps exact), ``ec_snapshot``, ``test-dfe``, FFE ``a_snapshot``
+     - Met
+   * - Snapshot and a later force
+     - ``regs``, ``snapshot``, ``ec_snapshot``
+     - Met
+   * - ``CMD`` with ``RETRAIN`` and ``SNAPSHOT`` both set
+     - ``regs`` (in ``SEQ_WAIT``: both act, the shadow from before the restart, the echo tap kept)
+     - Met
+   * - ``CMD.RETRAIN`` and a link loss
+     - ``cover_retrain_loss`` (``test-top-cover``, the retrain in the ``SEQ_LOSS`` cycle and in the last
+       ``SEQ_LINK_UP`` cycle before it)
+     - Met
+   * - ``CMD.RETRAIN`` and a training failure in the same cycle
+     - None
+     - Not tested
+   * - ``CMD.RETRAIN`` in ``SEQ_IDLE``, ``SEQ_MANUAL`` or ``SEQ_LOSS``
+     - ``regs`` (``SEQ_IDLE`` and ``SEQ_MANUAL``), ``cover_retrain_loss`` (``SEQ_LOSS``)
+     - Met
+   * - ``CTRL.ENABLE`` = 0 or a change of ``MANUAL`` while the sequencer trains or the link is up
+     - ``cover_sequencer`` (every training state, ``SEQ_LOSS`` counted as a loss and no retrain),
+       ``regs`` (no retrain counted)
+     - Met, but the cycle of the move (the edge that ends cycle A + 1) is not checked
+   * - ``CNT_CLEAR`` and an event of that counter
+     - ``regs``, ``formal-regs``, ``a_clear_wins``
+     - Met
+   * - ``IRQ_STATUS`` write of 1 and a new event of that bit
+     - ``regs`` (``CNT_SAT`` at 0xFFFF), ``a_event_sets``
+     - Met
+   * - ``TRAIN_FAIL`` write of 1 and a new failure of that reason
+     - ``a_event_sets`` of the training failures
+     - No directed test
+   * - ``IRQ_ENABLE`` write and an event
+     - ``regs`` (``irq`` in the cycle after a write that meets ``CNT_SAT``), ``a_irq_level``
+     - Met
+   * - A configuration write while its loop runs or its window is open
+     - ``agc_loop`` (``GAIN_INIT`` waits for the restart), FFE ``a_main_tap``
+     - Not checked by cycle. A lowered limit against a run already past it, a lowered ``FREQ_LIMIT`` and
+       the cycle in which ``MANUAL_MODE`` reaches the loops are not tested.
 
 Sign-off
 ~~~~~~~~
@@ -479,8 +634,10 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        reset), and ``rx_symbol`` one cycle later. ``CNT_ILLEGAL_TX`` afterwards equals its earlier value plus
        the illegal codes the testbench sent outside the soft reset. Then ``rst_n`` in mid-traffic with a
        write of ``FORCE_AGC`` and a sample in the first cycle after it: ``pi_code`` = 0, the counter reads 0,
-       and the first four samples reach the error bus as above. Zero symbol errors before, between and after
-       (3,000 symbols each).
+       and the first four samples reach the error bus as above. After both resets the p decisions ahead of
+       the first sample must be valid with a slicer input of 0, from the cleared FFE delay line, and after
+       the soft reset they must leave as valid 0 symbols on ``rx_symbol``. Zero symbol errors before, between
+       and after (3,000 symbols each).
      - Resets
      - DR-3, DR-10
    * - ``soft_reset`` (outputs and counters)
@@ -577,6 +734,24 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        ``CNT_RETRAIN`` and ``STATUS`` reads ``SEQ_WAIT`` again.
      - Resets, first cycle
      - DR-10
+   * - ``regs`` (restarts and meetings)
+     - ``test-top-regs``
+     - After each reset, one force per reset in a transfer whose setup phase is the first cycle: an
+       out-of-range word to ``DFE_COEF[3]`` loads 0x0007FFFF and counts once in ``CNT_SAT_DFE``, while the
+       same word to ``FFE_COEF[0]`` or ``OFFSET`` leaves 0 and counts nothing. In ``SEQ_WAIT``, a ``CMD`` with
+       ``RETRAIN`` and ``SNAPSHOT`` counts one retrain and one snapshot, the shadow keeps the forced echo, FFE
+       and DFE words, the next snapshot shows the FFE and DFE words cleared and the echo word kept, and
+       ``AGC_GAIN`` keeps the ``FORCE_AGC`` gain. ``CMD.RETRAIN`` in ``SEQ_IDLE`` and ``SEQ_MANUAL`` changes
+       neither the state nor ``CNT_RETRAIN``, and neither does the start from ``SEQ_MANUAL``. A pattern in
+       every read-write register and gear word and ``SNAP_DONE`` survive a soft reset, and the first
+       ``STATUS`` read after a soft reset cleared with ``ENABLE`` = 0 returns 0. With ``FORCE_AGC`` set to
+       1500, the first ``AGC_GAIN`` read after a soft reset returns 1024 and the next 1500. With an illegal
+       code in every cycle, the first ``CNT_ILLEGAL_TX`` read after each reset returns the count held in it
+       and the next one two more. An ``IRQ_ENABLE`` write whose access phase ends at the edge where
+       ``CNT_ILLEGAL_TX`` reaches 0xFFFF raises ``irq`` in the next cycle. Last, the first ``STATUS`` read
+       after ``rst_n`` as master returns 0x00000061.
+     - Resets, requests that meet
+     -
    * - ``snapshot``
      - ``test-top-regs``
      - Slave on the fixed chain (``len07_con4``) with the echo canceller, FFE and DFE tracking at gear 1
@@ -1385,8 +1560,9 @@ loop.
 Cover tests
 ~~~~~~~~~~~
 
-``make test-top-cover`` runs three short directed tests on ``len07_con4`` for the points that the other tests
-do not reach. Each checks what it does through the registers.
+``make test-top-cover`` runs four short directed tests on ``len07_con4``, three for the points that the other
+tests do not reach and one for a retrain that meets a link loss. Each checks what it does through the
+registers.
 
 .. list-table::
    :header-rows: 1
@@ -1418,6 +1594,14 @@ do not reach. Each checks what it does through the registers.
        in RESUME must leave RESUME, with ``SEQ_TIMEOUT_QUALIFY`` at 1 the next schedule fails as
        QUALIFY_TIMEOUT, and on the schedule after that the link comes up and a retrain in LINK_UP drops
        ``link_ok`` and enters WAIT.
+   * - ``cover_retrain_loss``
+     - Master on the fast schedule of ``cover_sequencer``, twice brought to LINK_UP. ``LEVEL_MIN`` at its
+       maximum starts a loss run, and ``CMD.RETRAIN`` lands first in the single LOSS cycle and then in the
+       LINK_UP cycle before it, whose edge declares the loss. A ``CMD`` write acts in its own access phase
+       and a ``CTRL`` write one cycle later, so the retrain is written one cycle after the overrides of
+       ``cover_sequencer``. The testbench confirms the state of the access phase from inside the block.
+       Each time ``CNT_LINK_LOSS`` and ``CNT_RETRAIN`` must move by exactly one, ``link_ok`` must fall and
+       ``STATUS`` must read WAIT.
 
 
 Mutants
