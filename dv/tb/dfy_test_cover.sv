@@ -396,7 +396,35 @@ task automatic test_cover_sequencer();
   u_recorder.note("test", test_name);
 endtask
 
-// A software retrain that meets a link loss, on the fast schedule as master
+// A loss time lowered below a loss run that has already lasted longer ends the run at its next
+// comparison, long before the old loss time
+localparam int CoverLongLossTime = 100;
+localparam int CoverLowerAfter = 500;
+
+task automatic cover_lowered_loss_time();
+  int losses_before;
+  int losses_after;
+
+  cover_override_from(1'b1, SEQ_IDLE, 1'b0);
+  startup_read_counter(CNT_LINK_LOSS, losses_before);
+  apb_write(REG_LOSS_TIME, CoverLongLossTime);
+  apb_write(REG_LEVEL_MIN, CoverLevelMax);
+  wait_cycles(CoverLowerAfter);
+  if (!link_ok) fail("link_ok fell before the loss time was lowered");
+  apb_write(REG_LOSS_TIME, CoverLossTime);
+  wait_cycles(2 * 16 * CoverLossTime + 8);
+  if (link_ok) fail("link_ok still high after the loss time was lowered below the loss run");
+  startup_read_counter(CNT_LINK_LOSS, losses_after);
+  if (losses_after != losses_before + 1)
+    fail($sformatf("lowered loss time: CNT_LINK_LOSS moved by %0d, expected 1",
+                   losses_after - losses_before));
+  apb_write(REG_LEVEL_MIN, 0);
+  u_phy.free_run(1'b0, 1'b0);
+  cover_ctrl(1'b0, 1'b0);
+endtask
+
+// A software retrain that meets a link loss, and a loss time lowered during a loss run, on the fast
+// schedule as master
 task automatic test_cover_retrain_loss();
   if (profile_path.len() == 0) fail("cover_retrain_loss needs +profile=");
   u_line.load_profile(profile_path);
@@ -407,6 +435,7 @@ task automatic test_cover_retrain_loss();
   cover_fast_schedule();
   cover_retrain_at_loss(1'b1);
   cover_retrain_at_loss(1'b0);
+  cover_lowered_loss_time();
   u_recorder.note("test", test_name);
 endtask
 
