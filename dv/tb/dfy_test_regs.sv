@@ -615,8 +615,13 @@ endtask
 task automatic regs_retrain_ignored();
   logic [31:0] retrains;
 
+  // A disable in SEQ_WAIT moves at the edge that ends the cycle after the write, so a read whose
+  // setup phase is that cycle already sees SEQ_IDLE
   apb_read(regs_cnt_addr(int'(CNT_RETRAIN)), retrains);
+  apb_read_expect(REG_STATUS, 32'(SEQ_WAIT), 32'h0000_000F);
   apb_write(REG_CTRL, '0);
+  apb.back_to_back();
+  apb_read_expect(REG_STATUS, 32'(SEQ_IDLE), 32'h0000_007F);
   wait_cycles(4);
   apb_write(REG_CMD, 32'(1 << CMD_RETRAIN));
   wait_cycles(4);
