@@ -499,8 +499,9 @@ to reach it. Everything listed runs in ``make test``, and ``formal-regs`` in ``m
      - Met
    * - ``CTRL.ENABLE`` = 0 or a change of ``MANUAL`` while the sequencer trains or the link is up
      - ``cover_sequencer`` (every training state, ``SEQ_LOSS`` counted as a loss and no retrain),
-       ``regs`` (no retrain counted)
-     - Met, but the cycle of the move (the edge that ends cycle A + 1) is not checked
+       ``regs`` (no retrain counted, and a ``STATUS`` read right after a disable in ``SEQ_WAIT`` sees
+       ``SEQ_IDLE``)
+     - Met. That the move comes no earlier than the edge that ends cycle A + 1 cannot be seen over APB.
    * - ``CNT_CLEAR`` and an event of that counter
      - ``regs``, ``formal-regs``, ``a_clear_wins``
      - Met
@@ -514,9 +515,10 @@ to reach it. Everything listed runs in ``make test``, and ``formal-regs`` in ``m
      - ``regs`` (``irq`` in the cycle after a write that meets ``CNT_SAT``), ``a_irq_level``
      - Met
    * - A configuration write while its loop runs or its window is open
-     - ``agc_loop`` (``GAIN_INIT`` waits for the restart), FFE ``a_main_tap``
-     - Not checked by cycle. A lowered limit against a run already past it, a lowered ``FREQ_LIMIT`` and
-       the cycle in which ``MANUAL_MODE`` reaches the loops are not tested.
+     - ``agc_loop`` (``GAIN_INIT`` waits for the restart), ``cover_retrain_loss`` (``LOSS_TIME`` lowered
+       from 100 to 1 after 500 cycles of a loss run, loss within 40 cycles), FFE ``a_main_tap``
+     - In part. A lowered dwell, timeout or qualification time, a lowered ``FREQ_LIMIT`` and the cycle in
+       which ``MANUAL_MODE`` reaches the loops are not tested.
 
 Sign-off
 ~~~~~~~~
@@ -741,8 +743,9 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        same word to ``FFE_COEF[0]`` or ``OFFSET`` leaves 0 and counts nothing. In ``SEQ_WAIT``, a ``CMD`` with
        ``RETRAIN`` and ``SNAPSHOT`` counts one retrain and one snapshot, the shadow keeps the forced echo, FFE
        and DFE words, the next snapshot shows the FFE and DFE words cleared and the echo word kept, and
-       ``AGC_GAIN`` keeps the ``FORCE_AGC`` gain. ``CMD.RETRAIN`` in ``SEQ_IDLE`` and ``SEQ_MANUAL`` changes
-       neither the state nor ``CNT_RETRAIN``, and neither does the start from ``SEQ_MANUAL``. A pattern in
+       ``AGC_GAIN`` keeps the ``FORCE_AGC`` gain. A ``STATUS`` read right after a disable in ``SEQ_WAIT``
+       returns ``SEQ_IDLE``. ``CMD.RETRAIN`` in ``SEQ_IDLE`` and ``SEQ_MANUAL`` changes neither the state nor
+       ``CNT_RETRAIN``, and neither does the start from ``SEQ_MANUAL``. A pattern in
        every read-write register and gear word and ``SNAP_DONE`` survive a soft reset, and the first
        ``STATUS`` read after a soft reset cleared with ``ENABLE`` = 0 returns 0. With ``FORCE_AGC`` set to
        1500, the first ``AGC_GAIN`` read after a soft reset returns 1024 and the next 1500. With an illegal
@@ -1561,7 +1564,7 @@ Cover tests
 ~~~~~~~~~~~
 
 ``make test-top-cover`` runs four short directed tests on ``len07_con4``, three for the points that the other
-tests do not reach and one for a retrain that meets a link loss. Each checks what it does through the
+tests do not reach and one for a retrain that meets a link loss and a loss time lowered during a loss run. Each checks what it does through the
 registers.
 
 .. list-table::
@@ -1601,7 +1604,9 @@ registers.
        and a ``CTRL`` write one cycle later, so the retrain is written one cycle after the overrides of
        ``cover_sequencer``. The testbench confirms the state of the access phase from inside the block.
        Each time ``CNT_LINK_LOSS`` and ``CNT_RETRAIN`` must move by exactly one, ``link_ok`` must fall and
-       ``STATUS`` must read WAIT.
+       ``STATUS`` must read WAIT. Last, on a third link, a loss run under ``LOSS_TIME`` = 100 must keep
+       ``link_ok`` high for 500 cycles, and once ``LOSS_TIME`` is written to 1 the loss must follow within
+       40 cycles and count once.
 
 
 Mutants
