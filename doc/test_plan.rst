@@ -982,8 +982,8 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        wander of 4 codes over 1e5 symbols for 2e5 symbols (``drift-wander``), and a steady drift of 0.05 ppm
        for 1e6 symbols (``drift-slow``, in ``test-top-drift-long``, not part of ``make test``). In every block
        of 5,000 symbols the mean sampling phase stays within the phase error bound of full-duplex tracking
-       of the phase before the drift, (``DEAD_BAND`` + 1/2) / 0.75 + r 4096 + min(r 4096, 1 / 0.75) codes for
-       a round trip moving at up to r codes per symbol (4.06 codes for the wander, 2.05 for the drift), no
+       of the phase before the drift, which the timing recovery document gives with its noise term for a
+       round trip moving at up to r codes per symbol (4.32 codes for the wander, 2.31 for the drift), no
        link loss, zero symbol errors, slicer SNR at least 21 dB and ERLE at least 40 dB at the end.
      - Use case 3
      - DR-7, DR-17
@@ -1008,7 +1008,7 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        Mueller-Muller zero lies 0.3 code above ``pi_code`` (the sampling phase is measured in a block in
        which the code stands still), and then stands still for 2e5 symbols (``drift-hold``) or 2e7
        (``drift-hold-long``, in ``test-top-drift-long``). The wander of ``drift-wander`` follows for 2e5
-       symbols, judged against the model's lock point with the same bound (4.06 codes). ``FREQ`` is read
+       symbols, judged against the model's lock point with the same bound (4.32 codes). ``FREQ`` is read
        every 500 symbols from the link on and must never differ from its first read, because the frequency
        holds in TRACK_FD. ``CNT_SAT_TR`` must not move, and the link, symbol error, SNR and ERLE figures are
        those of ``drift-wander``. The code changes in the still part are reported.
@@ -1020,8 +1020,8 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        window 2 (``drift-crossing-lock10``). On this profile the search lands above the lock point, so the
        far end starts with its pulse peak on code 124 (lock point 114.65 codes from the model), and 1,000
        symbols into acquisition the round trip moves the lock point up by 22.35 codes over 6,000 symbols to
-       code 9, which is 137 counted upward from 0. The code climbs to the wrap in TRACK. With a hysteresis
-       of 4 it crosses there, and with the earlier 8 it is held at 127 and walks in window 3. In 6e4 symbols
+       code 9, which is 137 counted upward from 0. The code climbs to the wrap in TRACK. With the default
+       hysteresis of 3 it crosses there, and with the earlier 8 it is held at 127 and walks in window 3. In 6e4 symbols
        of window 4 the code must not change (counted from the start of window 4, because every step moves
        away from the echo trained in window 3), and the ERLE of the snapshot against the applied echo must
        be at least 40 dB. Link, symbol error and SNR figures as in ``drift-wander``. The code at the start
