@@ -20,6 +20,10 @@ module dfy_tr_tb;
   localparam real CodesPerPpm = 1.0e-6 * real'(PI_STEPS);
   localparam int Block = 5000;
   localparam int DuplexSymbols = 100000;
+  localparam real FreezeLevel = 2.0;
+  localparam int FreezeDwell = 2000;
+  localparam int FreezeCycles = 20000;
+  localparam int EntryFreezeCycles = 5000;
   localparam logic [PI_W-1:0] CodeMax = PI_W'(PI_STEPS - 1);
 
   // Gears used by the tests (kp_shift, ki_shift), fast to slow
@@ -995,10 +999,15 @@ module dfy_tr_tb;
     logic signed [FREQ_W-1:0] held;
     logic signed [PHASE_FRAC_W+FREQ_FRAC_W+PI_W-1:0] filtered;
     logic [TR_BAND_DWELL_W-1:0] dwell;
+    logic [PI_W-1:0] code;
+    logic signed [PI_W:0] band;
     longint changes;
     longint ups;
     longint downs;
     longint waited;
+    longint counted;
+    longint restarts;
+    longint expected_wait;
     real expected;
     $display("-- freeze in TRACK_FD");
     set_far_end(0.0, 0.3);
@@ -1008,38 +1017,66 @@ module dfy_tr_tb;
     acquire(8192);
     timing_bus.mode <= MODE_TRACK_FD;
     wait_cycles(2);
-    place_lock_point(2.2 / (model_slope() / 0.75));
+    place_lock_point(FreezeLevel / model_slope());
     changes = code_changes;
-    waited  = 0;
-    while (dut.u_loop_filter.level <= $signed(
-        {1'b0, TR_DEAD_BAND_DEF}
-    ) && waited < 40000) begin
+
+    // Our own dwell count of the level beyond the band, read one cycle at a time
+    band = $signed({1'b0, TR_DEAD_BAND_DEF});
+    counted = 0;
+    restarts = 0;
+    waited = 0;
+    @(posedge clk);
+    #1;
+    while (counted < FreezeDwell && waited < 40000) begin
+      if (dut.u_loop_filter.level > band) begin
+        counted++;
+      end else begin
+        if (counted != 0) restarts++;
+        counted = 0;
+      end
       @(posedge clk);
+      #1;
       waited++;
     end
-    if (waited >= 40000) fail("freeze: filtered error never left the band");
-    wait_cycles(2000);
+    if (counted < FreezeDwell) fail("freeze: filtered error never stayed beyond the band");
     if (code_changes != changes) fail("freeze: code moved before the freeze");
+
+    // Frozen from this cycle on
     timing_bus.freeze <= 1'b1;
-    wait_cycles(2);
     held = timing_bus.freq;
+    code = timing_bus.pi_code;
     filtered = dut.u_loop_filter.filtered_error;
     dwell = dut.u_loop_filter.dwell_count;
-    wait_cycles(20000);
-    $display("  master: level %0d, dwell %0d, %0d code changes in 20000 frozen cycles",
-             dut.u_loop_filter.level, dwell, code_changes - changes);
+    if (longint'(dwell) != counted)
+      fail($sformatf("freeze: dwell count %0d, %0d cycles beyond the band", dwell, counted));
+    repeat (FreezeCycles) @(posedge clk);
+    #1;
+    $display(
+        "  master: level %0d, dwell %0d (%0d restarts before it), %0d code changes in %0d frozen cycles",
+        dut.u_loop_filter.level, dwell, restarts, code_changes - changes, FreezeCycles);
     if (code_changes != changes) fail("freeze: master code moved in TRACK_FD");
     if (dut.u_loop_filter.filtered_error != filtered || dut.u_loop_filter.dwell_count != dwell)
       fail("freeze: filtered error or dwell count moved");
     if (timing_bus.freq != held) fail("freeze: master frequency moved");
+
+    // The dwell goes on from the held count, so the step comes in the (4,096 - count)th cycle after
+    // the release, and the code shows it two edges later (reference, then slew limiter)
     timing_bus.freeze <= 1'b0;
+    expected_wait = longint'(TR_BAND_DWELL) - counted + 1;
     waited = 0;
-    while (code_changes == changes && waited < 20000) begin
+    while (timing_bus.pi_code == code && waited < 20000) begin
+      if (waited < expected_wait - 1 && dut.u_loop_filter.level <= band)
+        fail($sformatf("freeze: level back in the band %0d cycles after the release", waited));
       @(posedge clk);
+      #1;
       waited++;
     end
-    $display("  master: first step %0d cycles after the freeze", waited);
-    if (code_changes == changes) fail("freeze: no step after the freeze");
+    $display("  master: first step %0d cycles after the release (%0d expected)", waited,
+             expected_wait);
+    if (timing_bus.pi_code == code) fail("freeze: no step after the freeze");
+    if (waited != expected_wait)
+      fail($sformatf(
+           "freeze: step %0d cycles after the release, %0d expected", waited, expected_wait));
 
     // Slave at +200 ppm: the reference turns the code while frozen, and nothing else moves
     set_far_end(200.0, 0.62);
@@ -1067,6 +1104,82 @@ module dfy_tr_tb;
       fail("freeze: slave reference did not turn the code at freq");
     timing_bus.freeze <= 1'b0;
     timing_bus.mode   <= MODE_TRACK;
+  endtask
+
+  // Freeze in the first TRACK_FD cycle: the entry still puts the reference on the code of that edge
+  // and the rest of the phase into the filtered error, and the freeze holds them from there
+  task automatic test_duplex_freeze_entry();
+    logic [PHASE_FRAC_W+FREQ_FRAC_W+PI_W-1:0] phase;
+    logic [PHASE_FRAC_W+FREQ_FRAC_W+PI_W-1:0] reference;
+    logic signed [PHASE_FRAC_W+FREQ_FRAC_W+PI_W-1:0] rest;
+    logic signed [FREQ_W-1:0] held;
+    logic [PI_W-1:0] code;
+    logic master;
+    longint changes;
+    longint ups;
+    longint downs;
+    real expected;
+    for (int role = 0; role < 2; role++) begin
+      master = (role == 0);
+      if (master) $display("-- freeze in the first TRACK_FD cycle, master");
+      else $display("-- freeze in the first TRACK_FD cycle, slave at +200 ppm");
+      set_far_end(master ? 0.0 : 200.0, master ? 0.3 : 0.62);
+      timing_bus.role_master <= master;
+      timing_bus.mode <= MODE_TRACK;
+      block_reset();
+      acquire(master ? 8192 : 40000);
+      @(posedge clk);
+      #1;
+
+      // Entry and freeze in the same cycle
+      timing_bus.mode   <= MODE_TRACK_FD;
+      timing_bus.freeze <= 1'b1;
+      phase = dut.u_loop_filter.phase;
+      @(posedge clk);
+      #1;
+      code = timing_bus.pi_code;
+      held = timing_bus.freq;
+      rest = phase - {code, (PHASE_FRAC_W + FREQ_FRAC_W)'(0)};
+      $display("  entry on code %0d, rest of the phase %0.4f code", code, real'(rest) / FreqScale);
+      if (rest == '0) fail("freeze at entry: the phase had no rest to carry over");
+      if (dut.u_loop_filter.phase != {code, (PHASE_FRAC_W + FREQ_FRAC_W)'(0)})
+        fail("freeze at entry: reference not on the code of the entry edge");
+      if (dut.u_loop_filter.filtered_error != rest)
+        fail("freeze at entry: filtered error is not the rest of the phase");
+      if (dut.u_loop_filter.dwell_count != '0) fail("freeze at entry: dwell count not cleared");
+
+      // Frozen: the master's reference stands, the slave's turns at freq
+      changes = code_changes;
+      ups = code_ups;
+      downs = code_downs;
+      repeat (EntryFreezeCycles) @(posedge clk);
+      #1;
+      ups = code_ups - ups;
+      downs = code_downs - downs;
+      reference = {code, (PHASE_FRAC_W + FREQ_FRAC_W)'(0)} +
+          (master ? '0 : (PHASE_FRAC_W + FREQ_FRAC_W + PI_W)'(longint'(EntryFreezeCycles) * longint'(held)));
+      expected = master ? 0.0 : real'(EntryFreezeCycles) * real'(held) / FreqScale;
+      $display("  %0d steps up and %0d down in %0d frozen cycles (%0.1f from freq)", ups, downs,
+               EntryFreezeCycles, expected);
+      if (dut.u_loop_filter.phase != reference) fail("freeze at entry: reference off its rule");
+      if (dut.u_loop_filter.filtered_error != rest || dut.u_loop_filter.dwell_count != '0)
+        fail("freeze at entry: filtered error or dwell count moved");
+      if (timing_bus.freq != held) fail("freeze at entry: frequency moved");
+      if (master && code_changes != changes) fail("freeze at entry: master code moved");
+      if (real'(ups - downs) > expected + 1.0 || real'(ups - downs) < expected - 1.0)
+        fail("freeze at entry: slave reference did not turn the code at freq");
+
+      // Released: the master's reference keeps a zero fraction and its code stands
+      timing_bus.freeze <= 1'b0;
+      changes = code_changes;
+      wait_cycles(20000);
+      #1;
+      $display("  %0d code changes in the 20000 cycles after the release", code_changes - changes);
+      if (master && dut.u_loop_filter.phase[PHASE_FRAC_W+FREQ_FRAC_W-1:0] != '0)
+        fail("freeze at entry: master reference left a fraction");
+      if (master && code_changes != changes) fail("freeze at entry: master code moved after it");
+      timing_bus.mode <= MODE_TRACK;
+    end
   endtask
 
   // Slave frequency nudge: a gear-3 estimate 28.6 ppm off settles, and a far end that moves by
@@ -1364,6 +1477,7 @@ module dfy_tr_tb;
     test_saturation();
     test_freq_window();
     test_duplex_freeze();
+    test_duplex_freeze_entry();
     test_duplex_nudge();
     test_duplex_entry();
 
