@@ -18,6 +18,8 @@ from dfy_timing import (  # noqa: E402
     CODES,
     DEAD_BAND,
     HOLD,
+    PHASE_FRAC,
+    PHASE_MASK,
     TR_BAND_DWELL,
     TR_FREQ_NUDGE,
     TR_ONE_WAY_FREQ,
@@ -29,6 +31,7 @@ from dfy_timing import (  # noqa: E402
     phase_code,
     run_timing,
     sampling_phase,
+    signed_phase,
     timing_gears,
 )
 from dfy_receiver import (  # noqa: E402
@@ -1026,9 +1029,9 @@ def check_freeze(report):
 
 
 def check_exit(report):
-    """A step in the last TRACK_FD cycle nudges freq in a TRACK cycle after it, with inc zero there."""
+    """A step in the last TRACK_FD cycle nudges freq in the TRACK or HOLD cycle after it, with inc zero there."""
     freq = int(round(20 * FREQ_PER_PPM))
-    for mode, gets in ((TRACK, True), (HOLD, False)):
+    for mode in (TRACK, HOLD):
         loop = rule_loop(False, freq)
         run_cycles(loop, 1, TRACK_FD)
         while loop.step == 0:
@@ -1036,9 +1039,70 @@ def check_exit(report):
         step = loop.step
         before = loop.freq
         run_cycles(loop, 1, mode, error=1000)
-        expected = before + (TR_FREQ_NUDGE * step if gets else 0)
+        expected = before + TR_FREQ_NUDGE * step
         report.figure(f"freq change in {mode} after the step", loop.freq - before, f"{expected - before} LSB",
                       loop.freq == expected, "")
+
+
+def check_registered_step(report):
+    """The step of the last update reaches the loop in the first HOLD or frozen cycle, with the shifts of its
+    own cycle, and the first cycle after HOLD or freeze has no step."""
+    error = 40
+    gears = {gear: RULE_GEARS[gear][:2] for gear in (0, 3)}
+    freq = int(round(20 * FREQ_PER_PPM))
+    for mode, freeze in ((HOLD, False), (TRACK, True)):
+        name = "HOLD" if mode == HOLD else "freeze"
+        loop = rule_loop(False, freq)
+        kp, ki = gears[3]
+        for _ in range(10):
+            loop.clock(TRACK, kp, ki, error)
+        kp, ki = gears[0]
+        loop.clock(TRACK, kp, ki, error)
+
+        # First HOLD or frozen cycle: the step of the gear-0 cycle before, on the gear-3 shifts of this one
+        phase, before = loop.phase, loop.freq
+        prop = (error << PHASE_FRAC) >> kp
+        inc = (error << PHASE_FRAC) >> ki
+        loop.clock(mode, *gears[3], error, freeze=freeze)
+        kept = loop.freq == before + inc and loop.phase == (phase + before + prop) & PHASE_MASK
+        report.figure(f"last update lost in the first {name} cycle", 0 if kept else 1, "0", kept, "")
+
+        # Later cycles advance by freq alone, and so does the first cycle after
+        loop.clock(mode, *gears[3], error, freeze=freeze)
+        phase, before = loop.phase, loop.freq
+        loop.clock(TRACK, *gears[3], error)
+        quiet = loop.freq == before and loop.phase == (phase + before) & PHASE_MASK
+        report.figure(f"step in the first cycle after {name}", 0 if quiet else 1, "0", quiet, "")
+        phase, before = loop.phase, loop.freq
+        loop.clock(TRACK, *gears[3], error)
+        prop = (error << PHASE_FRAC) >> gears[3][0]
+        inc = (error << PHASE_FRAC) >> gears[3][1]
+        resumed = loop.freq == before + inc and loop.phase == (phase + before + prop) & PHASE_MASK
+        report.figure(f"step missing in the second cycle after {name}", 0 if resumed else 1, "0", resumed, "")
+
+
+def check_entry_freeze(report):
+    """Freeze in the first TRACK_FD cycle: the entry aligns, then the freeze holds what it aligned."""
+    for master, ppm in ((True, 0), (False, 200)):
+        role = "master" if master else "slave"
+        loop = rule_loop(master, int(round(ppm * FREQ_PER_PPM)))
+        run_cycles(loop, 100, TRACK, error=3)
+        phase = loop.phase
+        run_cycles(loop, 1, TRACK_FD, error=3, freeze=True)
+        rest = signed_phase(phase - loop.code * CODE_ONE)
+        aligned = loop.phase == loop.code * CODE_ONE and loop.filtered == rest and rest != 0 and loop.count == 0
+        report.figure(f"{role} entry under freeze off the entry rule", 0 if aligned else 1, "0", aligned, "")
+
+        # Frozen after the entry, then released
+        reference, freq = loop.phase, loop.freq
+        run_cycles(loop, 1000, TRACK_FD, error=3, freeze=True)
+        held = (loop.filtered, loop.count, loop.freq) == (rest, 0, freq)
+        held = held and loop.phase == (reference + 1000 * (0 if master else freq)) & PHASE_MASK
+        report.figure(f"{role} state moves under freeze after the entry", 0 if held else 1, "0", held, "")
+        if master:
+            run_cycles(loop, 1000, TRACK_FD, error=3)
+            fraction = loop.phase & (CODE_ONE - 1)
+            report.figure("master reference fraction after the release", fraction, "0", fraction == 0, "")
 
 
 def check_entry(report):
@@ -1070,7 +1134,9 @@ def command_timing_rules(args):
     check_clear_int(report)
     check_freeze(report)
     check_exit(report)
+    check_registered_step(report)
     check_entry(report)
+    check_entry_freeze(report)
     return report.finish()
 
 

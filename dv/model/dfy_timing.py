@@ -77,8 +77,8 @@ class TimingLoop:
     TRACK_FD the phase is a reference that advances by freq in the slave and stands in the master, the
     filtered error follows the detector error over 2^kp symbols, and a code step of the reference is due when
     its rounded level leaves the dead band at once or for TR_BAND_DWELL cycles on one side. Each such step
-    nudges the slave's freq by TR_FREQ_NUDGE one cycle later, also in a TRACK cycle right after TRACK_FD,
-    where inc is zero instead.
+    nudges the slave's freq by TR_FREQ_NUDGE one cycle later, also in a TRACK or HOLD cycle right after
+    TRACK_FD, where inc is zero instead. Only a held code drops it.
     """
 
     def __init__(self, master, limit, dead_band=DEAD_BAND, dwell=TR_BAND_DWELL, hysteresis=HYSTERESIS, code=0):
@@ -96,7 +96,9 @@ class TimingLoop:
         self.side = 0
         self.nudge = 0
         self.step = 0
+        self.update = False
         self.kp = 0
+        self.ki = 0
         self.held = False
         self.full_duplex = False
         self.steps_due = 0
@@ -122,11 +124,14 @@ class TimingLoop:
         return 0
 
     def clock(self, mode, kp, ki, error, freeze=False, clear_int=False, cold_start=False):
-        """One edge: error is the detector error whose registered steps reach the loop now, None for none."""
-        if mode == HOLD or freeze:
-            error = None
-        prop = saturate((error << PHASE_FRAC) >> kp, PHASE_BITS) if error is not None else 0
-        inc = saturate((error << PHASE_FRAC) >> ki, FREQUENCY_BITS) if error is not None else 0
+        """One edge: error is the detector error whose registered steps reach the loop now, None for none.
+
+        The steps were registered at the edge before, so the mode, freeze and shifts of the cycle before decide
+        them. The last update before HOLD or freeze still reaches the loop, and the first cycle after it has none.
+        """
+        registered = error is not None and self.update
+        prop = saturate((error << PHASE_FRAC) >> self.kp, PHASE_BITS) if registered else 0
+        inc = saturate((error << PHASE_FRAC) >> self.ki, FREQUENCY_BITS) if registered else 0
 
         # Slew limiter toward the phase code of this cycle
         target = phase_code(self.phase)
@@ -179,7 +184,7 @@ class TimingLoop:
                 self.phase = (self.phase + prop - leak) & PHASE_MASK
             else:
                 self.phase = (self.phase + freq + prop) & PHASE_MASK
-            if not (held or mode == HOLD or freeze):
+            if not held:
                 self.freq = self.clip(freq + inc + self.nudge)
 
         # Integrator clear and the window centre
@@ -192,7 +197,9 @@ class TimingLoop:
             self.centre = freq
         self.nudge = TR_FREQ_NUDGE * step if mode == TRACK_FD and not (cold_start or self.master) else 0
         self.step = step
+        self.update = mode != HOLD and not freeze
         self.kp = kp
+        self.ki = ki
         self.held = kept
         self.code = code_next
         return code_next
