@@ -1323,7 +1323,8 @@ Only the hardest units have a testbench of their own. The others are tested at t
        convergence on a known postcursor set
    * - ``test-tr``
      - Timing recovery: detector S-curve, master search, slave acquisition, holdover, dead band, wrap
-       hysteresis and wrap modes, forced slips, saturation and the frequency limit, resets and forces
+       hysteresis and wrap modes, forced slips, saturation and the frequency limit, resets and forces,
+       freeze in full-duplex tracking (the step at the held dwell count) and in its first cycle
    * - ``test-loop-step``
      - The shared loop step scaler: every input at every shift 0 to 31 against the rounding rule (nearest,
        ties away from zero) computed in the test, and a zero step sum for a symmetric zero-mean error at
@@ -1335,7 +1336,8 @@ Only the hardest units have a testbench of their own. The others are tested at t
        frequency 2 ppm and 28.6 ppm too large (nudged to within 0.24 ppm of the far end), master one code
        off the lock point, and master two codes off with ``freeze`` in the dwell (filtered error and dwell
        count held, no step). Directed cases on the loop alone check ``clear_int`` in each role, freeze in
-       the slave, the nudge after the last TRACK_FD cycle and the entry at every offset at +/-20 and
+       the slave, the nudge after the last TRACK_FD cycle, the step of the last update before HOLD and
+       ``freeze``, freeze in the first TRACK_FD cycle and the entry at every offset at +/-20 and
        +/-200 ppm
    * - ``test-regs-header``
      - The C register header against the register map of the package

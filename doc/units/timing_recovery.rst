@@ -131,7 +131,11 @@ per clock (+/-3906 ppm). With kp = ``kp_shift`` and ki = ``ki_shift`` (0 to 31) 
 where sat31 clips to [-2^30, 2^30 - 1] (+/-64 codes) and sat24 to [-2^23, 2^23 - 1]. The floor is an
 arithmetic right shift. Both are registered and are zero in a cycle without an update, and inc is also
 zero in the cycle after a TRACK_FD cycle. An update happens
-when ``det_valid`` is high and the mode table allows one.
+when ``det_valid`` is high and the mode table allows one. The steps take the shifts of the cycle they are
+registered in, and they reach the loop in the next cycle whatever its mode. So the step of the last update
+before HOLD or ``freeze`` still reaches the phase and the frequency in the first HOLD or frozen cycle, and the
+first cycle after HOLD or ``freeze`` has no step. In TRACK_FD that last step is lost, because the freeze holds
+the filtered error.
 
 In the next cycle the frequency and the phase take their new values. Let held be the registered flag from
 the slew limiter (below), and dev the signed 31-bit value of (phase - pi_code * 2^24) mod 2^31. Outside
@@ -293,7 +297,8 @@ the cycle before was not a TRACK_FD cycle. In the master it is always 0. We regi
 decision does not start a path into the frequency adder and its clip, and we zero inc after a TRACK_FD
 cycle so that the adder takes one or the other without the mode in its path. Because the centre follows
 the frequency in TRACK_FD, only the full range can clip a nudge in practice. A step in the last TRACK_FD
-cycle gets its nudge in the next cycle if the frequency integrates there (TRACK), and loses it otherwise.
+cycle gets its nudge in the next cycle, in TRACK or HOLD alike, unless the frequency holds there (a force,
+the search or a held code).
 
 With ``freeze`` a TRACK_FD cycle makes no step and holds the filtered error and the dwell count::
 
@@ -309,7 +314,15 @@ phase <- code_next * 2^24 and filtered <- (phase - code_next * 2^24) as a signed
 code_next is the code that the slew limiter moves to at that edge. The code takes at most that one step,
 which TRACK had already asked for, and then stays, and the rest of the phase carries over into the filtered
 error. That value is in codes rather than X, but it is normally below half a code and decays with the leak. No step is
-due in that cycle, and the frequency holds. Leaving TRACK_FD clears the filtered error and the dwell count,
+due in that cycle, and the frequency holds.
+
+The entry also wins over ``freeze`` in that cycle. The reference still moves to code_next and the rest of the
+phase still goes into the filtered error, and from the next cycle the freeze holds that filtered error and a
+dwell count of 0 while the slave's reference turns at ``freq``. We chose this order because no later cycle
+aligns again. If the freeze won, the master's reference would keep its fraction for the whole of TRACK_FD, and
+the checker's entry and zero-fraction assertions would both fail.
+
+Leaving TRACK_FD clears the filtered error and the dwell count,
 and the phase goes on from the reference under the rules of the next mode. ``cold_start`` in a TRACK_FD
 cycle sets phase <- code_next * 2^24, clears the filtered error, the dwell count and the nudge, and clears
 the frequency. ``clear_int`` acts as in every other mode.
@@ -646,7 +659,8 @@ direction of the step of the cycle before; that with ``freeze`` the filtered err
 and no step is made; that the centre follows the frequency exactly in the cycles listed above and that
 ``clear_int`` reloads the slave's frequency from it; that a step of the reference comes only with level
 beyond the band (at once only beyond ``dead_band`` + 1); that the first TRACK_FD cycle loads the reference
-with the code of the same edge; that the master's reference keeps a zero fraction in TRACK_FD; and that the
+with the code of the same edge, also under ``freeze``; that the master's reference keeps a zero fraction in
+TRACK_FD; and that the
 slave's code never steps against the sign of a frequency of 2^16 LSB or more in TRACK_FD.
 
 Size
@@ -747,19 +761,29 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
        the full range for ``freq_limit`` 0
      - 647 events in gear 0 (the pull-ins at +/-200 ppm), none later; 63 clips; peaks 524,288 and
        8,388,608 LSB
-   * - Freeze in TRACK_FD: master with its lock point 1.4 codes off (level 2), frozen 2,000 cycles after
-       the level left the band, 20,000 cycles; slave at +200 ppm, 20,000 cycles
-     - master: no code change, filtered error, dwell count and frequency unchanged, a step after the
-       freeze; slave: frequency and filtered error unchanged, the code turns at ``freq`` (+/- 1)
-     - 0 changes, first step 6,181 cycles after the freeze; 512 steps down against 512.7
+   * - Freeze in TRACK_FD: master with its lock point 2.0 / Kd codes off (a filtered error of 2.0 X, level
+       2), frozen for 20,000 cycles once the testbench's own count of cycles beyond the band reaches
+       2,000; slave at +200 ppm, 20,000 cycles
+     - master: dwell count 2,000 at the freeze, no code change, filtered error, dwell count and frequency
+       unchanged; the level stays beyond the band after the release and the code steps exactly 4,096 -
+       2,000 + 1 cycles after it (the step in the 2,096th cycle, shown by the code two edges later);
+       slave: frequency and filtered error unchanged, the code turns at ``freq`` (+/- 1)
+     - 0 changes, step 2,097 cycles after the release; 512 steps down against 512.0
+   * - Freeze in the first TRACK_FD cycle, master at 0 ppm and slave at +200 ppm, 5,000 frozen cycles,
+       then 20,000 cycles
+     - reference on the code of the entry edge, filtered error equal to the rest of the phase, dwell
+       count 0; under the freeze all three held (the slave's reference advanced by exactly 5,000
+       ``freq``) and the frequency unchanged; after the release the master's reference has no fraction
+       and its code stands
+     - rest -0.48 and +0.39 code; 0 and 128 steps (128.0 from ``freq``); master 0 changes
    * - Slave acquired at -228.6 ppm, far end then at -200 ppm in TRACK_FD for 250,000 symbols, then
        2 ppm faster for 200,000
      - frequency within 0.2 ppm of the far end by 200,000 symbols, worst block mean over the last 100,000
        within the slave's bound; after the change within 0.3 ppm by 150,000 symbols
-     - within 0.2 ppm from symbol 131,539 (-0.077 ppm at the end); 2 ppm followed from symbol 54,681
-       (0.017 ppm at the end)
+     - within 0.2 ppm from symbol 153,145 (-0.031 ppm at the end); 2 ppm followed from symbol 66,379
+       (-0.176 ppm at the end)
    * - Slave at +20 ppm entering TRACK_FD 400 times, at every offset to its TRACK steps
      - no step back within 60 cycles of an entry
      - 0 of 400
 
-The run covers 3.79 million cycles and 1,348 wraps with the checker bound, in about 16 s of CPU time.
+The run covers 3.90 million cycles and 1,382 wraps with the checker bound, in about 18 s of CPU time.
