@@ -18,10 +18,12 @@ way, by one reviewer with the requirements and the specification and a cycle mod
 (DR-35 to DR-44). The rules that fixed those (the slave's nudge, the reload on ACQ_TIMEOUT, freeze holding the
 dead band, the hysteresis of 3 and the aligned entry) were reviewed once more by one reviewer with the
 requirements, the specification and the reference model, who worked the cases in the timing model
-(DR-45 to DR-51). Those seven findings are open. Their fixes are proposals, not yet made in RTL or
-specification, and they are listed in the known issues. Every other fix is part of the specification. The last column names the
-test or run that covers the case, and says so plainly where that test is not written yet. The runs of
-``make accept`` that it names have not been run on this tree (known issues).
+(DR-45 to DR-51). DR-45 to DR-48 are open. Their fixes are proposals, not yet made in RTL or
+specification, and they are listed in the known issues. DR-49 to DR-51 needed no RTL change and are fixed in
+the tests, the reference model and the timing recovery document. Every other fix is part of the
+specification. The last column names the test or run that covers the case, and says so plainly where that
+test is not written yet. The runs of ``make accept`` that it names have not been run on this tree (known
+issues).
 
 .. list-table::
    :header-rows: 1
@@ -443,7 +445,8 @@ test or run that covers the case, and says so plainly where that test is not wri
      - With ``freeze`` a TRACK_FD cycle holds the filtered error and the dwell count and makes no step. The
        slave's reference keeps advancing by ``freq``.
      - ``test-tr`` (freeze in TRACK_FD: master with the level beyond the band, no code change in 20,000
-       frozen cycles and the step 2,096 cycles after it; slave at +200 ppm turning at ``freq``).
+       frozen cycles, and the code step exactly 4,096 - 2,000 + 1 cycles after the release; slave at +200 ppm
+       turning at ``freq``).
        ``dfy_timing_recovery_chk`` (``a_duplex_freeze``, ``a_duplex_freeze_hold``).
    * - DR-37
      - The drift bound was given twice with different values. The timing recovery document gave 4.06
@@ -585,24 +588,41 @@ test or run that covers the case, and says so plainly where that test is not wri
        while the rule gives 2,096 cycles after the release (a held count of 2,000 at a steady level). The
        check only asks for a step after the freeze, so it passes either way.
      - low
-     - Proposed, not made: the case checks the step at 4,096 cycles minus the count at the freeze, and the
-       difference is explained.
-     - Not written yet (``test-tr``).
+     - The old case placed the lock point for 1.65 X, within two sigma of the 1.5 X threshold, so the level
+       fell back into the band and the dwell restarted. The count was 102 at the freeze, not 2,000, and
+       it restarted again after the release, which gave 6,181. The RTL holds the count as the rule says.
+       The case now places the lock point for 2.0 X, freezes when the testbench's own count of cycles
+       beyond the band reaches 2,000, fails if the level returns into the band before the step, and
+       expects the code to move exactly 4,096 - 2,000 + 1 cycles after the release (the step two edges
+       before the code). No tolerance is needed, because noise cannot move a step while the level stays
+       beyond the band. The unit document records 2,097.
+     - ``test-tr`` (freeze in TRACK_FD, master).
    * - DR-50
      - A freeze in the first TRACK_FD cycle is claimed by both the entry rule (align the reference and the
        filtered error) and the freeze rule (hold the filtered error). Either choice breaks one of the
        checker's assertions, and the model applies the entry rule.
      - low
-     - Proposed, not made: the timing recovery document states which rule wins in that cycle, and the
-       checker and the model follow.
-     - Not written yet.
+     - The entry wins, as the RTL, the model and the checker already did. The cycle aligns the reference to
+       code_next and moves the rest of the phase into the filtered error, and the freeze holds them from
+       the next cycle, with a dwell count of 0. No later cycle aligns, so with the freeze winning the
+       master's reference would keep a fraction and ``a_duplex_align`` and ``a_master_reference_still``
+       would fail. ``a_duplex_freeze_hold`` leaves out the first TRACK_FD cycle, so it holds with this
+       order. The timing recovery document (full-duplex tracking) states the rule.
+     - ``test-tr`` (freeze in the first TRACK_FD cycle, master and slave at +200 ppm).
+       ``test-model-timing`` (``timing-rules``, entry under freeze in each role).
+       ``dfy_timing_recovery_chk`` (``a_duplex_align``).
    * - DR-51
      - The step of the last update before a freeze or HOLD reaches the phase and frequency in the first
        frozen or HOLD cycle by the specification (the loop filter and the interface's meeting table), but
        the reference model drops it and applies the first step after HOLD one cycle early.
      - low
-     - Proposed, not made: the model follows the specification.
-     - Not written yet (``test-model-timing``).
+     - The model registers the steps as the RTL does. The mode, freeze and shifts of the cycle before decide
+       whether a step reaches the loop, so the last update reaches the phase and the frequency in the
+       first HOLD or frozen cycle and the first cycle after has none. The model also kept the nudge of a
+       step in the last TRACK_FD cycle from HOLD, where the loop filter equations, the RTL and
+       ``a_freq_no_wrap`` apply it. The timing recovery document (loop filter) now states both once.
+     - ``test-model-timing`` (``timing-rules``: the last update into HOLD and into ``freeze`` at a gear
+       change, the first and second cycle after each, and the nudge in HOLD).
    * - R2-1
      - The master trains at code 3 and the round trip then shrinks by 12 codes. The code wraps from 0 to 127,
        one far-end symbol is never sampled and the PCS loses its alignment with nothing marked at the ports.

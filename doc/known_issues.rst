@@ -246,15 +246,15 @@ Features and tests not run
 - The fixes of DR-25 to DR-28 were reviewed again (DR-35 to DR-44), and the rules that fixed those (the
   hysteresis of 3, the held dead band under ``freeze``, the slave's frequency nudge, the reload of the slave's
   frequency on ``clear_int`` with ``clear_int`` on every ACQ_TIMEOUT, and the entry on the code of the same
-  edge) were reviewed once more in the timing model. That review's seven findings, DR-45 to DR-51 in the
-  design review, are open, with their cases and proposed fixes there. Two are medium. A slave that enters
+  edge) were reviewed once more in the timing model. That review's seven findings are DR-45 to DR-51 in the
+  design review. DR-49 to DR-51 needed no RTL change and are fixed, and DR-45 to DR-48 are open, with their
+  cases and proposed fixes there. Two are medium. A slave that enters
   full-duplex tracking more than about 30 ppm off the far end, on the side where its sampling drifts early,
   slips whole UIs in the model (DR-45), and the slave's sweep across its dead band moves the master's round
   trip far enough that the master steps away from its trained echo 5 to 14 times in 1.5e6 symbols of a
   two-unit model run (DR-46). Neither has been run in RTL, because the top-level testbench's far end has no
-  dead band. The five low findings are a stale dwell count after a freeze, a fixed offset after the slave's
-  entry, a freeze test that does not check the cycle the rule gives, and two cycles where the specification
-  and the model do not settle or do not agree.
+  dead band. The two open low findings are a stale dwell count after a freeze (DR-47) and a fixed offset
+  after the slave's entry (DR-48).
 - A phase jump of the far end now also moves the slave's frequency, because every step of the dead band
   nudges it by 0.24 ppm. A jump of 3 codes against the frequency leaves up to 0.7 ppm that the later steps
   take back over about 32,768 symbols, with a few extra steps of the code on the way.
