@@ -21,8 +21,21 @@ RUN_TEST := $(PYTHON) dv/scripts/run_test.py
 # Reduced top for layout, same sources and constraints
 REDUCED_PARAMS := -GEC_TAP_COUNT=16 -GFFE_TAP_COUNT=8
 
+# Every simulation build counts line, branch and cover property coverage, so make coverage merges the data of
+# the make test runs. Each run writes its coverage.dat into a folder of its own under COV_RUNS.
+VERILATOR_COV_FLAGS := --coverage-line --coverage-user
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
-	-CFLAGS -O1 --build-jobs $(JOBS)
+	$(VERILATOR_COV_FLAGS) --output-groups 0 -CFLAGS -O1 --build-jobs $(JOBS)
+COV_BUILD := $(BUILD)/cov
+COV_RUNS := $(abspath $(COV_BUILD))/run
+export DFY_COVERAGE_DIR := $(COV_RUNS)
+
+# Compiler cache for the Verilator C++ builds. The mutant copies inherit the folder, so their builds reuse
+# every object that their one-line fault leaves unchanged. Output groups stay off at any JOBS, because a
+# group would put the changed file and many unchanged ones into one object.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
 
 UNIT_TESTS :=
 TOP_TESTS :=
@@ -75,33 +88,17 @@ formal: $(FORMAL_TARGETS)
 MUTANT_UNITS ?= ec,dfe,tr,regs,seq,fe,ffe
 MUTANT_EQUIVALENT := M02:dfy_pnr_frontend,M20:dfy_fe_agc_flat,M32:dfy_fe_agc_flat
 
-# JOBS mutants at once, each building and running its test with JOBS=2
+# JOBS mutants at once, each building and running its test with JOBS=2 through the compiler cache
 mutants:
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS) --equivalent $(MUTANT_EQUIVALENT) \
 		--waived M10
 
-# Coverage: every test once more on coverage builds with shorter runs, then lines and branches of rtl/
-# The acceptance sets run one case per role there, and the holdover, loss and leakage sets without their
-# cases at far-end offsets and on a second profile, because their figures are judged in make test. The
-# model's own tests cover no RTL and run in make test only.
-COV_BUILD := $(BUILD)/cov
-COV_SHORT := TB_FIXED_SYMBOLS=20000 TB_PPM_SHORT_SYMBOLS=50000 TB_STEADY_SHORT_SYMBOLS=60000 \
-	'ACC_STEADY_TEST_CASES=master-len07_con4 slave-len10_con3' \
-	'ACC_ERLE_TEST_CASES=master-len07_con4 slave-len10_con3-corner_p20' \
-	TB_DRIFT_HOLD_SYMBOLS=10000 TB_DRIFT_LOCK_SYMBOLS=25000 'TB_HOLDOVER_CASES=p1 m1' \
-	'TB_DISTURB_CASES=burst open echo_step none burst-master open-master echo_step-master none-master burst-m200' \
-	TB_LEAK_PPM_CASES=slave-len05_con2-p200
-COV_TESTS := $(filter-out test-model-%,$(UNIT_TESTS)) $(TOP_TESTS)
-
+# Coverage: lines and branches of rtl/ and the cover points, merged from the runs of make test, which runs
+# first when it has not run in this build folder. The model's own tests cover no RTL and leave no data.
 coverage:
-	@rm -rf $(COV_BUILD)/run && mkdir -p $(COV_BUILD)
-	-DFY_COVERAGE_DIR=$(abspath $(COV_BUILD))/run $(MAKE) --no-print-directory -k -j$(JOBS) \
-		BUILD=$(COV_BUILD) $(COV_SHORT) \
-		VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS) --coverage-line --coverage-user" \
-		$(COV_TESTS) > $(COV_BUILD)/tests.log 2>&1
-	@awk '/^CPU /{s+=$$3} END{printf "coverage: test runs took %.1f core-minutes\n", s/60}' $(COV_BUILD)/tests.log
-	verilator_coverage --write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/run/*/coverage.dat
-	$(PYTHON) dv/scripts/coverage.py $(COV_BUILD)/coverage.info $(COV_BUILD)/tb
+	@[ -f $(BUILD)/logs/test.status ] || { $(MAKE) --no-print-directory test || true; }
+	verilator_coverage --write-info $(COV_BUILD)/coverage.info $(COV_RUNS)/*/coverage.dat
+	$(PYTHON) dv/scripts/coverage.py $(COV_BUILD)/coverage.info $(BUILD)/tb $(COV_RUNS)
 
 synth:
 	@mkdir -p $(BUILD)/synth

@@ -107,9 +107,9 @@ check it, and say so where nothing does. ``make test`` runs the unit targets (``
 ``dv/*/unit.mk``) and every top-level target in ``TOP_TESTS``, shortened acceptance runs included. Only
 ``make accept`` runs the records of 1e6 symbols (``steady-*``, ``restart_steady-*``, ``ppm-p200`` and
 ``ppm-m200``), the 28 ERLE runs at mismatched coupling corners that ``make test`` leaves out,
-``test-top-disturb-long``, ``test-top-drift-long`` and ``test-top-disturb-sweep-full``. ``make coverage``
-runs the ``make test`` set again on coverage builds, with shorter records and one acceptance case per role,
-and counts the cover points there. The bound checkers are compiled into the top-level testbench and into the
+``test-top-disturb-long``, ``test-top-drift-long`` and ``test-top-disturb-sweep-full``. Every simulation
+build counts line, branch and cover property coverage, and ``make coverage`` merges the data of the
+``make test`` runs, so every test runs once at its ``make test`` length. The bound checkers are compiled into the top-level testbench and into the
 echo canceller, DFE and timing recovery testbenches, so their assertions are checked in each of those runs.
 
 The state column says what is known of this tree. Met means the test passes in the suite, with the figure
@@ -389,7 +389,7 @@ Sign-off
      - ``cover_sequencer`` (``test-top-cover``) with its fast schedule
      - ``wait_to_idle`` to ``loss_to_idle``, ``wait_to_manual`` to ``loss_to_manual``, ``loss_buffer_full``
      - ``make test``, ``make coverage``
-     - Reached in a coverage build of the cover and far tests
+     - Reached in the cover and far tests
    * - 30 mutants killed, proved equivalent or waived
      - ``dv/mutants/run.py`` on the mutant table
      -

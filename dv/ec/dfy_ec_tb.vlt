@@ -7,3 +7,6 @@ lint_off -rule BLKSEQ -file "*dv/ec/*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/ec/*"
 lint_off -rule PROCASSINIT -file "*dv/ec/*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/dfy_tb_pkg.sv"
+// Coverage counts the RTL only
+coverage_off -file "*dv/ec/*"
+coverage_off -file "*dv/tb/*"

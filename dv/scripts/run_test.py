@@ -41,6 +41,8 @@ def main():
             link = run_dir / entry.name
             if not link.exists():
                 link.symlink_to(entry)
+        # A run that stops before writing its data must not leave the data of an earlier run behind
+        (run_dir / "coverage.dat").unlink(missing_ok=True)
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             cwd=run_dir)
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)

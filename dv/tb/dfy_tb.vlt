@@ -9,3 +9,5 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/*"
 lint_off -rule UNUSEDPARAM -file "*dv/tb/*"
 lint_off -rule DECLFILENAME -file "*dv/tb/*"
 lint_off -rule PROCASSINIT -file "*dv/tb/*"
+// Coverage counts the RTL only. The testbench's own line counters cost build and run time for no figure.
+coverage_off -file "*dv/tb/*"

@@ -10,3 +10,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/dfy_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dfy_pkg.sv"
 // Only the interface members that the timing unit reads are driven here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"
+// Coverage counts the RTL only
+coverage_off -file "*dv/tr/*"

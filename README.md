@@ -71,7 +71,7 @@ make lint elab formal test coverage mutants
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | Unit and top-level tests, with the closing line `N passed, N failed` |
 | `make formal` | SymbiYosys proofs (look-ahead DFE, output buffer, slew limiter, register bank) |
-| `make coverage` | The tests again on coverage builds: line and branch coverage of `rtl/` and the test plan's cover points |
+| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, merged from the runs of `make test` |
 | `make mutants` | Planted one-line faults (deliberate test bugs) applied to copies, each against its test |
 | `make accept` | The acceptance runs of 1e6 symbols and the ERLE runs at mismatched corners, with the list of missed figures |
 | `make synth` | Full-size synthesis and static timing at the slow and fast corners |
@@ -92,8 +92,12 @@ have (`make accept JOBS=8`). `make test` keeps a shortened run of each of them: 
 symbols (`steady_short-*`, `ppm_short-*`, `loss_none`), the ERLE runs at the programmed corner on every
 profile and six cases of the sweep (`test-top-disturb-sweep`). Both targets end with a list of the missed figures of every failing test. Measured with `time` on a
 shared 8-core machine, a `steady_short` case takes about 40 s, an ERLE case 26 s and a `ppm_short` case 15 s,
-so these sets add about 17 core-minutes to `make test`, and their one-case-per-role versions about 4 to `make
-coverage`.
+so these sets add about 17 core-minutes to `make test`.
+
+Every simulation build is a coverage build, so `make test` runs each test once and `make coverage` only merges
+the data those runs left in the build folder. It runs `make test` first when the folder holds no test results.
+The C++ of each build goes through ccache, whose cache sits in the build folder and is shared with the mutant
+copies of `make mutants`.
 
 ## Measured results
 
