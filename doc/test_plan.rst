@@ -109,8 +109,9 @@ check it, and say so where nothing does. ``make test`` runs the unit targets (``
 ``ppm-m200``), the 28 ERLE runs at mismatched coupling corners that ``make test`` leaves out,
 ``test-top-disturb-long``, ``test-top-drift-long`` and ``test-top-disturb-sweep-full``. Every simulation
 build counts line, branch and cover property coverage, and ``make coverage`` merges the data of the
-``make test`` runs, so every test runs once at its ``make test`` length. The bound checkers are compiled into the top-level testbench and into the
-echo canceller, DFE and timing recovery testbenches, so their assertions are checked in each of those runs.
+``make test`` runs, so every test runs once at its ``make test`` length. The bound checkers are compiled into
+the top-level testbench and into the echo canceller, DFE and timing recovery testbenches, so their assertions
+are checked in each of those runs.
 
 The state column says what is known of this tree. Met means the test passes in the suite, with the figure
 from the README's measured results where it gives one. A listed miss names its entry in the known issues,
