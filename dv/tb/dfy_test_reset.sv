@@ -46,6 +46,33 @@ always @(posedge clk) begin
   reset_cycle++;
 end
 
+// rx_symbol in every cycle with rx_valid low, from the first reset edge on. Gaps are the cycles with
+// rx_valid low right after a valid one, which includes a forward-slip bubble.
+longint rx_idle_cycles = 0;
+longint rx_idle_nonzero = 0;
+longint rx_idle_gaps = 0;
+bit rx_idle_armed = 1'b0;
+logic rx_valid_last = 1'b0;
+
+always @(posedge clk) begin
+  if (rx_idle_armed && rx_valid === 1'b0) begin
+    rx_idle_cycles++;
+    if (rx_valid_last) rx_idle_gaps++;
+    if (rx_symbol !== SYM_ZERO) rx_idle_nonzero++;
+  end
+  if (!rst_n) rx_idle_armed = 1'b1;
+  rx_valid_last = rx_valid;
+end
+
+task automatic expect_rx_idle_zero(input bit with_gaps);
+  $display("rx_symbol with rx_valid low: %0d cycles, %0d after a valid cycle, %0d not 0", rx_idle_cycles,
+           rx_idle_gaps, rx_idle_nonzero);
+  if (rx_idle_cycles == 0 || (with_gaps && rx_idle_gaps == 0))
+    fail("no cycle with rx_valid low where the test needs one");
+  if (rx_idle_nonzero != 0)
+    fail($sformatf("rx_symbol not 0 in %0d cycles with rx_valid low", rx_idle_nonzero));
+endtask
+
 function automatic int reset_ring(input longint cycle);
   return int'(cycle % ResetRing);
 endfunction
@@ -362,6 +389,7 @@ task automatic test_soft_reset();
 
   restart_traffic();
   expect_clean_run(symbols, "after rst_n");
+  expect_rx_idle_zero(1'b1);
 endtask
 
 // Every walk is checked by the clock generator, which fails on a step of more than one code
@@ -382,4 +410,69 @@ task automatic test_pi_force();
   if (pi_code !== held_code) fail("pi_code moved in soft reset");
   apb_write(REG_CTRL, 32'((1 << CTRL_MANUAL) | (1 << CTRL_ENABLE)));
   wait_cycles(100);
+  lowered_freq_limit();
+endtask
+
+// A FREQ_LIMIT lowered below the frequency that the loop holds clamps it at the next update, which
+// counts in CNT_SAT_TR. The far end moves to +200 ppm and the slave's loop pulls in on gears 0 and 1
+// around a centre of 0, which the forced code of the setup leaves.
+localparam real FreqLimitPpm = 200.0;
+localparam int FreqLimitGear0 = 2048;
+localparam int FreqLimitGear1 = 16384;
+localparam int FreqLimitStep = 1 << 17;
+localparam int FreqLimitQuiet = 200;
+
+task automatic lowered_freq_limit();
+  loop_mode_e modes[NUM_LOOPS];
+  logic [31:0] word;
+  logic [31:0] count_before;
+  logic [31:0] count_after;
+  int freq_before;
+  int freq_after;
+  int window_edge;
+
+  configure_manual(scenario_ofs_mode != 0);
+  wait_code(scenario_pi_code);
+  u_line.retime(FreqLimitPpm);
+  foreach (modes[k]) modes[k] = MODE_HOLD;
+  if (scenario_ofs_mode != 0) modes[LOOP_OFS] = MODE_TRACK;
+  modes[LOOP_TR] = MODE_TRACK;
+  apb_write(REG_FORCE_PI, force_pi_word(1'b0, scenario_pi_code));
+  apb_write(REG_MANUAL_MODE, manual_word(modes, 0));
+  wait_cycles(FreqLimitGear0);
+  apb_write(REG_MANUAL_MODE, manual_word(modes, 1));
+  wait_cycles(FreqLimitGear1);
+
+  apb_read(REG_FREQ, word);
+  freq_before = int'($signed(word));
+  // The far end's +200 ppm reads as a negative FREQ
+  window_edge = (freq_before < 0) ? -FreqLimitStep : FreqLimitStep;
+  if (freq_before <= FreqLimitStep + FreqLimitStep / 4 && freq_before >= -FreqLimitStep - FreqLimitStep / 4)
+    fail($sformatf("FREQ %0d after the pull-in to %.0f ppm, not above the lowered limit of %0d",
+                   freq_before, FreqLimitPpm, FreqLimitStep));
+  // Inside the old window the loop clamps nothing
+  apb_read(REG_CNT_BASE + 4 * CNT_SAT_TR, count_before);
+  wait_cycles(FreqLimitQuiet);
+  apb_read(REG_CNT_BASE + 4 * CNT_SAT_TR, count_after);
+  if (count_after != count_before)
+    fail($sformatf("CNT_SAT_TR moved from %0d to %0d inside the old frequency window", count_before,
+                   count_after));
+  apb.update(REG_TR_CFG, 32'(((1 << TR_FREQ_LIMIT_W) - 1) << TR_CFG_FREQ_LIMIT_LSB),
+             32'(1 << TR_CFG_FREQ_LIMIT_LSB));
+  wait_cycles(8);
+  apb_read(REG_FREQ, word);
+  freq_after = int'($signed(word));
+  apb_read(REG_CNT_BASE + 4 * CNT_SAT_TR, count_after);
+  $display("FREQ_LIMIT lowered to 1: FREQ %0d before, %0d after, CNT_SAT_TR %0d to %0d", freq_before,
+           freq_after, count_before, count_after);
+  // The loop still pushes outwards, so FREQ stays at the edge apart from the steps back since the clamp
+  if (freq_after > FreqLimitStep || freq_after < -FreqLimitStep ||
+      (window_edge - freq_after) * (window_edge < 0 ? -1 : 1) > FreqLimitStep / 8)
+    fail($sformatf("FREQ %0d after FREQ_LIMIT was lowered to 1, expected near the window edge %0d",
+                   freq_after, window_edge));
+  if (count_after <= count_before) fail("no CNT_SAT_TR count after FREQ_LIMIT clamped FREQ");
+
+  u_line.retime(0.0);
+  apb.update(REG_TR_CFG, 32'(((1 << TR_FREQ_LIMIT_W) - 1) << TR_CFG_FREQ_LIMIT_LSB),
+             32'(4 << TR_CFG_FREQ_LIMIT_LSB));
 endtask
