@@ -762,6 +762,216 @@ task automatic regs_enable_meets_event();
   apb_write(REG_CNT_CLEAR, 32'hFFF);
 endtask
 
+// Checks of the meetings below: every mismatch is reported, and the test fails at its end
+int regs_meeting_misses = 0;
+
+task automatic regs_meeting_expect(input logic [APB_ADDR_W-1:0] address, input logic [31:0] expected,
+                                   input string what, input logic [31:0] mask = '1);
+  logic [31:0] word;
+  apb_read(address, word);
+  if (((word ^ expected) & mask) != 0) begin
+    regs_meeting_misses++;
+    $display("regs: MISS %s: 0x%03h reads 0x%08h, expected 0x%08h", what, address, word, expected);
+  end
+endtask
+
+// Training started by a CTRL write in SEQ_IDLE or SEQ_MANUAL with access phase A. The sequencer
+// leaves at the edge that ends A + 1, and the first SEQ_WAIT cycle A + 2 restarts the loops as a
+// retrain does. A force in A + 2 meets that restart, one in A + 3 comes after it.
+localparam logic [31:0] RegsCtrlEnable = 32'(1 << CTRL_ENABLE);
+localparam logic [31:0] RegsProbeWord = 32'h0000_4444;
+localparam logic [31:0] RegsFrontEndWord = 32'h0000_0100;
+localparam logic [31:0] RegsAgcWord = 32'd2000;
+
+longint regs_ctrl_access = -1;
+longint regs_write_access = -1;
+
+always @(posedge clk) begin
+  if (psel && penable && pready && pwrite) begin
+    if (paddr == REG_CTRL) regs_ctrl_access = regs_cycle;
+    regs_write_access = regs_cycle;
+  end
+end
+
+// Writes ctrl_to after ctrl_from and a force of address, whose access phase lands gap cycles after
+// that of the CTRL write
+task automatic regs_force_after_ctrl(input logic [31:0] ctrl_from, input logic [31:0] ctrl_to,
+                                     input logic [APB_ADDR_W-1:0] address, input int gap);
+  apb_write(REG_CTRL, ctrl_from);
+  wait_cycles(4);
+  apb_write(REG_CTRL, ctrl_to);
+  if (gap == 2) apb.back_to_back();
+  apb_write(address, RegsProbeWord);
+  wait_cycles(4);
+  if (regs_write_access - regs_ctrl_access != longint'(gap))
+    fail($sformatf("force 0x%03h landed %0d cycles after the CTRL write, wanted %0d", address,
+                   regs_write_access - regs_ctrl_access, gap));
+  regs_snapshot();
+endtask
+
+// Loop states forced before a start or a manual entry
+task automatic regs_force_loop_states(input bit with_offset);
+  apb_write(REG_EC_COEF_BASE + 12'(4 * 3), 32'h0000_1111);
+  apb_write(REG_FFE_COEF_BASE + 12'(4 * 1), 32'h0000_2222);
+  apb_write(REG_DFE_COEF_BASE + 12'(4 * 2), 32'h0000_3333);
+  apb_write(REG_AGC_GAIN, RegsAgcWord);
+  apb_write(REG_BW, RegsFrontEndWord);
+  apb_write(REG_BW_TRAIN, RegsFrontEndWord);
+  if (with_offset) apb_write(REG_OFFSET, RegsFrontEndWord);
+endtask
+
+// Reads them back after a snapshot, as kept or as restarted. The echo tap is kept either way.
+task automatic regs_expect_loop_states(input bit kept, input bit with_offset, input string when);
+  regs_meeting_expect(REG_EC_COEF_BASE + 12'(4 * 3), 32'h0000_1111, {when, ", echo tap"});
+  regs_meeting_expect(REG_FFE_COEF_BASE + 12'(4 * 1), kept ? 32'h0000_2222 : '0, {when, ", FFE tap"});
+  regs_meeting_expect(REG_DFE_COEF_BASE + 12'(4 * 2), kept ? 32'h0000_3333 : '0, {when, ", DFE tap"});
+  regs_meeting_expect(REG_AGC_GAIN, kept ? RegsAgcWord : 32'(AGC_GAIN_INIT_DEF), {when, ", AGC gain"});
+  regs_meeting_expect(REG_BW, kept ? RegsFrontEndWord : '0, {when, ", BW"});
+  regs_meeting_expect(REG_BW_TRAIN, kept ? RegsFrontEndWord : '0, {when, ", BW_TRAIN"});
+  if (with_offset) regs_meeting_expect(REG_OFFSET, kept ? RegsFrontEndWord : '0, {when, ", OFFSET"});
+endtask
+
+task automatic regs_clear_loop_states();
+  apb_write(REG_EC_COEF_BASE + 12'(4 * 3), '0);
+  apb_write(REG_FFE_COEF_BASE + 12'(4 * 1), '0);
+  apb_write(REG_DFE_COEF_BASE + 12'(4 * 2), '0);
+  apb_write(REG_FFE_COEF_BASE, '0);
+  apb_write(REG_DFE_COEF_BASE + 12'(4 * 4), '0);
+  apb_write(REG_AGC_GAIN, 32'(AGC_GAIN_INIT_DEF));
+  apb_write(REG_BW, '0);
+  apb_write(REG_BW_TRAIN, '0);
+  apb_write(REG_OFFSET, '0);
+endtask
+
+task automatic regs_start_restart(input bit from_manual);
+  logic [31:0] source = from_manual ? RegsCtrlManual : '0;
+  logic [APB_ADDR_W-1:0] ffe_tap = REG_FFE_COEF_BASE;
+  logic [APB_ADDR_W-1:0] dfe_tap = REG_DFE_COEF_BASE + 12'(4 * 4);
+  logic [31:0] retrains;
+  string which = from_manual ? "SEQ_MANUAL" : "SEQ_IDLE";
+
+  apb_read(regs_cnt_addr(int'(CNT_RETRAIN)), retrains);
+
+  // The loops restart in A + 2: the FFE force there is lost, the DFE force wins
+  apb_write(REG_CTRL, source);
+  wait_cycles(4);
+  regs_force_loop_states(1'b1);
+  regs_force_after_ctrl(source, RegsCtrlEnable, ffe_tap, 2);
+  regs_meeting_expect(ffe_tap, '0, {"FFE force in A + 2 of a start from ", which});
+  regs_expect_loop_states(1'b0, 1'b1, {"start from ", which});
+
+  regs_force_after_ctrl(source, RegsCtrlEnable, dfe_tap, 2);
+  regs_meeting_expect(dfe_tap, RegsProbeWord, {"DFE force in A + 2 of a start from ", which});
+
+  // One cycle later the restart is over
+  regs_force_after_ctrl(source, RegsCtrlEnable, ffe_tap, 3);
+  regs_meeting_expect(ffe_tap, RegsProbeWord, {"FFE force in A + 3 of a start from ", which});
+  regs_meeting_expect(REG_STATUS, 32'(SEQ_WAIT), {"state after a start from ", which}, 32'h0000_000F);
+  regs_meeting_expect(regs_cnt_addr(int'(CNT_RETRAIN)), retrains, {"retrains after starts from ", which});
+  regs_clear_loop_states();
+  $display("regs: training start from %s restarts the loops in A + 2", which);
+endtask
+
+// Manual entry from SEQ_IDLE and from SEQ_WAIT restarts no loop. WAIT runs the offset loop, so the
+// offset is forced only in SEQ_IDLE.
+task automatic regs_manual_keeps(input bit from_wait);
+  logic [31:0] source = from_wait ? RegsCtrlEnable : '0;
+  string which = from_wait ? "SEQ_WAIT" : "SEQ_IDLE";
+
+  apb_write(REG_CTRL, source);
+  wait_cycles(4);
+  regs_force_loop_states(!from_wait);
+  regs_force_after_ctrl(source, RegsCtrlManual, REG_FFE_COEF_BASE, 2);
+  regs_meeting_expect(REG_STATUS, 32'(SEQ_MANUAL), {"state after manual entry from ", which},
+                      32'h0000_000F);
+  regs_meeting_expect(REG_FFE_COEF_BASE, RegsProbeWord,
+                      {"FFE force in A + 2 of a manual entry from ", which});
+  regs_expect_loop_states(1'b1, !from_wait, {"manual entry from ", which});
+  regs_clear_loop_states();
+  apb_write(REG_CTRL, RegsCtrlEnable);
+  $display("regs: manual entry from %s keeps every loop state", which);
+endtask
+
+// AGC_GAIN, BW and BW_TRAIN forces in the first cycle after a reset meet the restart of the training
+// start, which wins. The words are out of range, so an applied force would count in CNT_SAT_FE.
+task automatic regs_first_cycle_front_end(input bit soft_reset);
+  logic [APB_ADDR_W-1:0] targets[3] = '{REG_AGC_GAIN, REG_BW, REG_BW_TRAIN};
+  logic [31:0] restarted[3] = '{32'(AGC_GAIN_INIT_DEF), '0, '0};
+  logic [31:0] count;
+  string which = soft_reset ? "soft reset" : "rst_n";
+
+  foreach (targets[i]) begin
+    apb_read(regs_cnt_addr(int'(CNT_SAT_FE)), count);
+    regs_leave_reset(soft_reset);
+    apb_write(targets[i], 32'h7FFF_FFFF);
+    wait_cycles(4);
+    regs_meeting_expect(targets[i], restarted[i], {"first-cycle force after ", which});
+    if (!soft_reset) count = '0;
+    regs_meeting_expect(regs_cnt_addr(int'(CNT_SAT_FE)), count,
+                        {"CNT_SAT_FE after a first-cycle force after ", which});
+  end
+endtask
+
+// MANUAL_MODE reaches the loops in A + 2. In TRACK the offset loop pulls a forced offset towards the
+// quiet line's 0 by nearly the same amount in every update, which TRACK pulses of three and two cycles
+// measure. An OFFSET force in A + 2 of the TRACK write then meets the first update and wins, so with
+// the HOLD write in A + 4 the offset keeps exactly three updates, those of A + 3 to A + 5.
+localparam logic [31:0] RegsOffsetStart = 32'h0040_0000;
+
+task automatic regs_offset_pulse(input logic [31:0] tracking, input logic [31:0] held,
+                                 input bit back_to_back, input bit force_in_pulse, output int pulled);
+  logic [31:0] word;
+
+  apb_write(REG_OFFSET, RegsOffsetStart);
+  apb_write(REG_MANUAL_MODE, tracking);
+  if (force_in_pulse) begin
+    apb.back_to_back();
+    apb_write(REG_OFFSET, RegsOffsetStart);
+  end
+  if (back_to_back) apb.back_to_back();
+  apb_write(REG_MANUAL_MODE, held);
+  wait_cycles(4);
+  apb_read(REG_OFFSET, word);
+  pulled = int'(RegsOffsetStart) - int'($signed(word));
+endtask
+
+task automatic regs_manual_mode_cycle();
+  loop_mode_e modes[NUM_LOOPS];
+  logic [31:0] held;
+  logic [31:0] tracking;
+  int three;
+  int two;
+  int after_force;
+  int updates;
+
+  foreach (modes[k]) modes[k] = MODE_HOLD;
+  held = manual_word(modes, 0);
+  modes[LOOP_OFS] = MODE_TRACK;
+  tracking = manual_word(modes, 0);
+  apb_write(REG_MANUAL_MODE, held);
+  apb_write(REG_CTRL, RegsCtrlManual);
+  wait_cycles(4);
+
+  regs_offset_pulse(tracking, held, 1'b0, 1'b0, three);
+  regs_offset_pulse(tracking, held, 1'b1, 1'b0, two);
+  regs_offset_pulse(tracking, held, 1'b1, 1'b1, after_force);
+  updates = (three > 0) ? (6 * after_force + three) / (2 * three) : -1;
+  $display("regs: offset pulled by %0d in three TRACK cycles, %0d in two, %0d after a force in A + 2",
+           three, two, after_force);
+  if (three <= 0 || 2 * three - 3 * two > three / 50 + 2 || 3 * two - 2 * three > three / 50 + 2) begin
+    regs_meeting_misses++;
+    $display("regs: MISS offset pulses of three and two cycles pulled by %0d and %0d", three, two);
+  end
+  if (updates != 3) begin
+    regs_meeting_misses++;
+    $display("regs: MISS %0d offset updates after a force in A + 2 of a MANUAL_MODE write, expected 3",
+             updates);
+  end
+
+  apb_write(REG_OFFSET, '0);
+  apb_write(REG_CTRL, RegsCtrlEnable);
+endtask
+
 task automatic test_regs();
   // A quiet line: random ADC codes would raise slicer errors and clips that the counters count
   force adc_data = '0;
@@ -793,6 +1003,15 @@ task automatic test_regs();
   regs_reset_counts(1'b1);
   regs_reset_counts(1'b0);
   regs_enable_meets_event();
+  regs_start_restart(1'b0);
+  regs_start_restart(1'b1);
+  regs_manual_keeps(1'b0);
+  regs_manual_keeps(1'b1);
+  regs_first_cycle_front_end(1'b1);
+  regs_first_cycle_front_end(1'b0);
+  regs_manual_mode_cycle();
+  if (regs_meeting_misses != 0)
+    fail($sformatf("%0d checks of meetings missed (lines marked MISS)", regs_meeting_misses));
 
   // The first STATUS read after rst_n as master
   role_master = 1'b1;
