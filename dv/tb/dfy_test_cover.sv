@@ -114,9 +114,9 @@ task automatic cover_override_loss(input bit manual);
   apb_write(REG_LEVEL_MIN, 0);
 endtask
 
-// Runs the fast schedule from IDLE or MANUAL as far as the source state and overrides it there. With
-// SEQ_IDLE as the source it stops in LINK_UP.
-task automatic cover_override_from(input bit master, input seq_state_e source, input bit manual);
+// Runs the fast schedule from IDLE or MANUAL as far as the target state. With SEQ_IDLE or SEQ_LOSS as
+// the target it stops in LINK_UP.
+task automatic cover_run_to(input bit master, input seq_state_e target);
   role_master = master;
   u_phy.free_run(1'b0, 1'b0);
   wait_cycles(2 * TX_ACTIVE_WINDOW);
@@ -126,51 +126,33 @@ task automatic cover_override_from(input bit master, input seq_state_e source, i
   apb_write(REG_FAR_END_THRESH, CoverThreshMax);
   cover_ctrl(1'b1, 1'b0);
   cover_expect_state(SEQ_WAIT, "fast schedule start");
-  if (source == SEQ_WAIT) begin
-    cover_override(source, manual);
-    return;
-  end
+  if (target == SEQ_WAIT) return;
 
   // Windows 1 and 2
   if (master) begin
     u_phy.free_run(1'b1, 1'b0);
     cover_wait_state(SEQ_ECHO_TRAIN, CoverStateLimit, "fast window 1");
-    if (source == SEQ_ECHO_TRAIN) begin
-      cover_override(source, manual);
-      return;
-    end
+    if (target == SEQ_ECHO_TRAIN) return;
     u_phy.free_run(1'b0, 1'b1);
     apb_write(REG_FAR_END_THRESH, CoverFarThresh);
     cover_wait_state(SEQ_SEARCH, CoverStateLimit, "fast search");
-    if (source == SEQ_SEARCH) begin
-      cover_override(source, manual);
-      return;
-    end
+    if (target == SEQ_SEARCH) return;
   end else begin
     u_phy.free_run(1'b0, 1'b1);
     apb_write(REG_FAR_END_THRESH, CoverFarThresh);
   end
   cover_wait_state(SEQ_ACQ_BLIND, CoverStateLimit, "fast blind acquisition");
-  if (source == SEQ_ACQ_BLIND) begin
-    cover_override(source, manual);
-    return;
-  end
+  if (target == SEQ_ACQ_BLIND) return;
   apb_write(REG_DD_THRESH, CoverThreshMax);
   cover_wait_state(SEQ_ACQ_DD, CoverStateLimit, "fast decision-directed acquisition");
-  if (source == SEQ_ACQ_DD) begin
-    cover_override(source, manual);
-    return;
-  end
+  if (target == SEQ_ACQ_DD) return;
   wait_cycles(CoverGearSettle);
 
   // Echo training of window 3 (master) or 2 (slave)
   apb_write(REG_FAR_END_THRESH, CoverThreshMax);
   u_phy.free_run(1'b1, 1'b0);
   cover_wait_state(master ? SEQ_ECHO_TRAIN : SEQ_HOLDOVER, CoverStateLimit, "fast echo training");
-  if (source == SEQ_HOLDOVER) begin
-    cover_override(source, manual);
-    return;
-  end
+  if (target == SEQ_HOLDOVER) return;
   wait_cycles(CoverQuietHoldoff + CoverGearSettle);
   if (master) begin
     u_phy.free_run(1'b1, 1'b1);
@@ -179,28 +161,24 @@ task automatic cover_override_from(input bit master, input seq_state_e source, i
     u_phy.free_run(1'b0, 1'b1);
     apb_write(REG_FAR_END_THRESH, CoverFarThresh);
     cover_wait_state(SEQ_RESUME, CoverStateLimit, "fast resume");
-    if (source == SEQ_RESUME) begin
-      cover_override(source, manual);
-      return;
-    end
+    if (target == SEQ_RESUME) return;
     wait_cycles(2 * TX_ACTIVE_WINDOW);
     u_phy.free_run(1'b1, 1'b1);
   end
 
   // Window 4
   cover_wait_state(SEQ_QUALIFY, CoverStateLimit, "fast qualification");
-  if (source == SEQ_QUALIFY) begin
-    cover_override(source, manual);
-    return;
-  end
+  if (target == SEQ_QUALIFY) return;
   apb_write(REG_QUAL_THRESH, CoverThreshMax);
   cover_wait_state(SEQ_LINK_UP, CoverStateLimit, "fast link up");
   if (!link_ok) fail("fast schedule: LINK_UP without link_ok");
-  if (source == SEQ_LINK_UP) begin
-    cover_override(source, manual);
-  end else if (source == SEQ_LOSS) begin
-    cover_override_loss(manual);
-  end
+endtask
+
+// Runs the fast schedule as far as the source state and overrides it there
+task automatic cover_override_from(input bit master, input seq_state_e source, input bit manual);
+  cover_run_to(master, source);
+  if (source == SEQ_LOSS) cover_override_loss(manual);
+  else if (source != SEQ_IDLE) cover_override(source, manual);
 endtask
 
 // A disable and a manual entry from every training state: the master's path through windows 1 to
@@ -393,6 +371,7 @@ task automatic test_cover_sequencer();
 
   cover_override_sweep();
   cover_buffer_loss();
+  expect_rx_idle_zero(1'b1);
   u_recorder.note("test", test_name);
 endtask
 
@@ -423,6 +402,290 @@ task automatic cover_lowered_loss_time();
   cover_ctrl(1'b0, 1'b0);
 endtask
 
+// Checks of the meetings and lowered limits below: every miss is reported, and the test fails at
+// its end
+int cover_misses = 0;
+
+task automatic cover_check(input bit ok, input string what);
+  if (ok) return;
+  cover_misses++;
+  $display("cover: MISS %s", what);
+endtask
+
+// Cycle log for the failure meetings: the access phases of CTRL, CMD and TRAIN_FAIL writes, the last
+// echo training cycle before WAIT and the cycle with ECHO_TIMEOUT on the status bus. The state and the
+// event are taken from inside the block only to find the failure's cycle and to confirm that a write
+// landed there. The outcomes are read over APB.
+longint cover_cycle = 0;
+longint cover_ctrl_access = -1;
+longint cover_cmd_access = -1;
+longint cover_fail_write_access = -1;
+longint cover_train_last = -1;
+longint cover_fail_event = -1;
+seq_state_e cover_state_last = SEQ_IDLE;
+
+always @(posedge clk) begin
+  seq_state_e state;
+  state = seq_state_e'(u_dut.cfg_bus.status.state);
+  if (psel && penable && pready && pwrite) begin
+    if (paddr == REG_CTRL) cover_ctrl_access = cover_cycle;
+    if (paddr == REG_CMD) cover_cmd_access = cover_cycle;
+    if (paddr == REG_TRAIN_FAIL) cover_fail_write_access = cover_cycle;
+  end
+  if (cover_state_last == SEQ_ECHO_TRAIN && state == SEQ_WAIT) cover_train_last = cover_cycle - 1;
+  if (u_dut.cfg_bus.status.fail_event[FAIL_ECHO_TIMEOUT]) cover_fail_event = cover_cycle;
+  cover_state_last = state;
+  cover_cycle++;
+end
+
+// Starts window 1 from IDLE with our transmitter on and writes address so that its access phase is
+// delay cycles after that of the CTRL write. A write returns at the edge that ends its access phase,
+// where the log has not yet seen it, and the next one has its access phase three cycles later, or two
+// back to back.
+task automatic cover_start_and_write(input longint delay, input logic [APB_ADDR_W-1:0] address,
+                                     input logic [31:0] data, output longint start);
+  apb_write(REG_CTRL, 32'(1 << CTRL_ENABLE));
+  @(negedge clk);
+  start = cover_ctrl_access;
+  if (delay == 2) apb.back_to_back();
+  else if (delay > 2) wait_cycles(delay - 3);
+  else fail($sformatf("no write can land %0d cycles after the CTRL write", delay));
+  apb_write(address, data);
+endtask
+
+// A training failure at a known cycle: window 1 with SEQ_TIMEOUT_ECHO at 1 ends in ECHO_TIMEOUT 16
+// cycles after it starts, before echo_quiet can end it. The first run measures the cycles from the
+// CTRL write that starts training to the last ECHO_TRAIN cycle and to the failure event, and the later
+// runs aim a CMD.RETRAIN and TRAIN_FAIL writes of 1 there. A write of 1 one cycle after the event
+// clears the bit, which shows the aim.
+localparam int CoverFailTimeout = 1;
+
+task automatic cover_failure_meetings();
+  longint start;
+  longint last_delay;
+  longint event_delay;
+  logic [31:0] fail_word;
+  logic [31:0] irq_word;
+  int retrains_before;
+  int retrains_after;
+
+  role_master = 1'b1;
+  cover_ctrl(1'b0, 1'b0);
+  apb_write(REG_SEQ_TIMEOUT_ECHO, CoverFailTimeout);
+  apb_write(REG_FAR_END_THRESH, CoverThreshMax);
+  u_phy.free_run(1'b1, 1'b0);
+  wait_cycles(2 * TX_ACTIVE_WINDOW);
+
+  // Failure alone
+  apb_write(REG_TRAIN_FAIL, 32'h1F);
+  startup_read_counter(CNT_RETRAIN, retrains_before);
+  apb_write(REG_CTRL, 32'(1 << CTRL_ENABLE));
+  @(negedge clk);
+  start = cover_ctrl_access;
+  wait_cycles(16 * CoverFailTimeout + CoverSettle);
+  last_delay = cover_train_last - start;
+  event_delay = cover_fail_event - start;
+  $display("cover: echo timeout alone, last ECHO_TRAIN cycle %0d and event %0d cycles after the CTRL write",
+           last_delay, event_delay);
+  if (cover_train_last < start || cover_fail_event < start) fail("window 1 did not end in ECHO_TIMEOUT");
+  cover_expect_fail(FAIL_ECHO_TIMEOUT, "echo timeout alone");
+  startup_read_counter(CNT_RETRAIN, retrains_after);
+  cover_check(retrains_after == retrains_before + 1,
+              $sformatf("echo timeout alone: CNT_RETRAIN moved by %0d, expected 1",
+                        retrains_after - retrains_before));
+  cover_ctrl(1'b0, 1'b0);
+
+  // CMD.RETRAIN in the last ECHO_TRAIN cycle, whose edge declares the failure
+  apb_write(REG_IRQ_STATUS, 32'h3F);
+  startup_read_counter(CNT_RETRAIN, retrains_before);
+  cover_start_and_write(last_delay, REG_CMD, 32'(1 << CMD_RETRAIN), start);
+  wait_cycles(4);
+  if (cover_cmd_access != start + last_delay || cover_cmd_state != SEQ_ECHO_TRAIN ||
+      cover_train_last != cover_cmd_access || cover_fail_event != cover_cmd_access + 1)
+    fail($sformatf("retrain aimed at the failure: CMD in cycle %0d (%s), last ECHO_TRAIN %0d, event %0d",
+                   cover_cmd_access - start, cover_cmd_state.name(), cover_train_last - start,
+                   cover_fail_event - start));
+  startup_read_counter(CNT_RETRAIN, retrains_after);
+  apb_read(REG_TRAIN_FAIL, fail_word);
+  apb_read(REG_IRQ_STATUS, irq_word);
+  $display("cover: retrain meets the failure: CNT_RETRAIN +%0d, TRAIN_FAIL 0x%02h, IRQ_STATUS 0x%02h",
+           retrains_after - retrains_before, fail_word, irq_word);
+  cover_check(retrains_after == retrains_before + 1,
+              $sformatf("retrain meets failure: CNT_RETRAIN moved by %0d, expected 1",
+                        retrains_after - retrains_before));
+  cover_check(fail_word == 32'(1 << FAIL_ECHO_TIMEOUT),
+              $sformatf("retrain meets failure: TRAIN_FAIL 0x%02h, expected ECHO_TIMEOUT alone",
+                        fail_word));
+  cover_check(irq_word[IRQ_TRAIN_FAIL], "retrain meets failure: IRQ_STATUS.TRAIN_FAIL clear");
+  cover_expect_state(SEQ_WAIT, "retrain meets failure");
+  cover_ctrl(1'b0, 1'b0);
+
+  // TRAIN_FAIL write of 1 in the cycle that the new failure reaches the bank, the bit still set
+  // from the run before
+  apb_write(REG_IRQ_STATUS, 32'h3F);
+  cover_start_and_write(event_delay, REG_TRAIN_FAIL, 32'(1 << FAIL_ECHO_TIMEOUT), start);
+  wait_cycles(4);
+  if (cover_fail_write_access != cover_fail_event)
+    fail($sformatf("TRAIN_FAIL write in cycle %0d, failure event in %0d", cover_fail_write_access - start,
+                   cover_fail_event - start));
+  apb_read(REG_TRAIN_FAIL, fail_word);
+  apb_read(REG_IRQ_STATUS, irq_word);
+  $display("cover: TRAIN_FAIL write meets the failure: TRAIN_FAIL 0x%02h, IRQ_STATUS 0x%02h", fail_word,
+           irq_word);
+  cover_check(fail_word == 32'(1 << FAIL_ECHO_TIMEOUT),
+              $sformatf("TRAIN_FAIL write meets failure: TRAIN_FAIL 0x%02h, expected ECHO_TIMEOUT",
+                        fail_word));
+  cover_check(irq_word[IRQ_TRAIN_FAIL], "TRAIN_FAIL write meets failure: IRQ_STATUS.TRAIN_FAIL clear");
+  cover_ctrl(1'b0, 1'b0);
+
+  // One cycle later the write clears the bit that the failure has just set
+  apb_write(REG_IRQ_STATUS, 32'h3F);
+  cover_start_and_write(event_delay + 1, REG_TRAIN_FAIL, 32'(1 << FAIL_ECHO_TIMEOUT), start);
+  wait_cycles(4);
+  cover_check(cover_fail_write_access == cover_fail_event + 1,
+              $sformatf("late TRAIN_FAIL write in cycle %0d, event in %0d", cover_fail_write_access - start,
+                        cover_fail_event - start));
+  apb_read(REG_TRAIN_FAIL, fail_word);
+  apb_read(REG_IRQ_STATUS, irq_word);
+  $display("cover: TRAIN_FAIL write one cycle after the failure: TRAIN_FAIL 0x%02h, IRQ_STATUS 0x%02h",
+           fail_word, irq_word);
+  cover_check(fail_word == '0,
+              $sformatf("TRAIN_FAIL write after the failure: TRAIN_FAIL 0x%02h, expected 0", fail_word));
+  cover_check(irq_word[IRQ_TRAIN_FAIL], "TRAIN_FAIL write after the failure: IRQ_STATUS.TRAIN_FAIL clear");
+
+  apb_write(REG_IRQ_STATUS, 32'h3F);
+  apb_write(REG_SEQ_TIMEOUT_ECHO, 0);
+  u_phy.free_run(1'b0, 1'b0);
+  cover_ctrl(1'b0, 1'b0);
+endtask
+
+// Limits lowered below what has already been counted end the run at its next comparison, long before
+// the old limit. Each runs the fast schedule as master with a long limit, waits CoverLowerAfter cycles
+// and writes a limit that the count has passed.
+localparam int CoverLongLimit = 1000;
+localparam int CoverLongGearDwell = 256;
+localparam int CoverLowerWithin = 2 * 16 + 8;
+localparam int CoverQuietCycles = 200;
+
+// SEARCH_DWELL and SEQ_TIMEOUT_ACQ, in the search and then in the blind acquisition after it
+task automatic cover_lowered_search_limits();
+  logic [31:0] word;
+  logic [PI_W-1:0] code;
+  bit still = 1'b1;
+  bit moved = 1'b0;
+
+  apb_read(REG_TR_CFG, word);
+  word[TR_CFG_SEARCH_DWELL_LSB+:TR_SEARCH_DWELL_W] = '1;
+  apb_write(REG_TR_CFG, word);
+  apb_write(REG_SEQ_TIMEOUT_ACQ, CoverLongLimit);
+  apb_write(REG_TRAIN_FAIL, 32'h1F);
+  cover_run_to(1'b1, SEQ_SEARCH);
+
+  // The search holds its phase for the long dwell and moves on once the dwell is lowered
+  wait_cycles(CoverLowerAfter);
+  code = pi_code;
+  repeat (CoverQuietCycles) begin
+    @(posedge clk);
+    if (pi_code != code) still = 1'b0;
+  end
+  word[TR_CFG_SEARCH_DWELL_LSB+:TR_SEARCH_DWELL_W] = TR_SEARCH_DWELL_W'(CoverSearchDwell);
+  apb_write(REG_TR_CFG, word);
+  repeat (CoverLowerWithin) begin
+    @(posedge clk);
+    if (pi_code != code) moved = 1'b1;
+  end
+  $display("cover: search dwell lowered: code %0d still %b before, moved %b after", code, still, moved);
+  cover_check(still, "the search phase moved under the long dwell");
+  cover_check(moved, $sformatf("the search phase did not move within %0d cycles of the lowered dwell",
+                               CoverLowerWithin));
+
+  // The blind acquisition holds on DD_THRESH at 0 and ends in ACQ_TIMEOUT once the timeout is lowered.
+  // The search of the retrain then fails on the same short timeout (SEARCH).
+  cover_wait_state(SEQ_ACQ_BLIND, CoverStateLimit, "search after the lowered dwell");
+  wait_cycles(CoverLowerAfter);
+  apb_read(REG_TRAIN_FAIL, word);
+  cover_check(word == '0, $sformatf("TRAIN_FAIL 0x%02h before the acquisition timeout was lowered", word));
+  cover_expect_state(SEQ_ACQ_BLIND, "blind acquisition under the long timeout");
+  apb_write(REG_SEQ_TIMEOUT_ACQ, 1);
+  wait_cycles(CoverLowerWithin);
+  apb_read(REG_TRAIN_FAIL, word);
+  $display("cover: acquisition timeout lowered: TRAIN_FAIL 0x%02h", word);
+  cover_check(word[FAIL_ACQ_TIMEOUT],
+              $sformatf("TRAIN_FAIL 0x%02h within %0d cycles of the lowered acquisition timeout", word,
+                        CoverLowerWithin));
+
+  apb_write(REG_TRAIN_FAIL, 32'h1F);
+  apb_write(REG_SEQ_TIMEOUT_ACQ, 0);
+  apb_read(REG_TR_CFG, word);
+  word[TR_CFG_SEARCH_DWELL_LSB+:TR_SEARCH_DWELL_W] = TR_SEARCH_DWELL_W'(CoverSearchDwell);
+  apb_write(REG_TR_CFG, word);
+  u_phy.free_run(1'b0, 1'b0);
+  cover_ctrl(1'b0, 1'b0);
+endtask
+
+// QUAL_TIME lowered during a qualification run
+task automatic cover_lowered_qual_time();
+  cover_run_to(1'b1, SEQ_QUALIFY);
+  apb_write(REG_QUAL_TIME, CoverLongLimit);
+  apb_write(REG_QUAL_THRESH, CoverThreshMax);
+  wait_cycles(CoverLowerAfter);
+  cover_check(!link_ok, "link_ok rose under the long qualification time");
+  cover_expect_state(SEQ_QUALIFY, "qualification under the long qualification time");
+  apb_write(REG_QUAL_TIME, 1);
+  wait_cycles(CoverLowerWithin);
+  $display("cover: qualification time lowered: link_ok %b", link_ok);
+  cover_check(link_ok, $sformatf("link_ok low %0d cycles after the qualification time was lowered",
+                                 CoverLowerWithin));
+  apb_write(REG_QUAL_TIME, 0);
+  u_phy.free_run(1'b0, 1'b0);
+  cover_ctrl(1'b0, 1'b0);
+endtask
+
+// A gear dwell lowered in ACQ_DD. The master's acquisition is done only with the FFE on gear 3, so with
+// a long FFE gear 0 our transmitter ends it in ACQ_TIMEOUT, and once that dwell is lowered it moves on
+// to the echo training of window 3.
+task automatic cover_lowered_gear_dwell();
+  logic [APB_ADDR_W-1:0] address = REG_GEAR_BASE + APB_ADDR_W'(GEAR_SCHED_STRIDE * int'(SCHED_FFE));
+  logic [31:0] word;
+  logic [31:0] long_word;
+  logic [31:0] fail_word;
+  logic [31:0] status;
+
+  apb_read(address, word);
+  long_word = word;
+  long_word[GEAR_DWELL_LSB+:DWELL_W] = DWELL_W'(CoverLongGearDwell);
+  for (int lowered = 0; lowered < 2; lowered++) begin
+    apb_write(REG_TRAIN_FAIL, 32'h1F);
+    apb_write(address, long_word);
+    cover_run_to(1'b1, SEQ_ACQ_DD);
+    wait_cycles(CoverLowerAfter);
+    if (lowered != 0) begin
+      apb_write(address, word | 32'(1 << GEAR_DWELL_LSB));
+      wait_cycles(CoverLowerWithin);
+    end
+    apb_write(REG_FAR_END_THRESH, CoverThreshMax);
+    u_phy.free_run(1'b1, 1'b0);
+    wait_cycles(2 * TX_ACTIVE_WINDOW);
+    apb_read(REG_TRAIN_FAIL, fail_word);
+    apb_read(REG_STATUS, status);
+    $display("cover: gear dwell %s: TRAIN_FAIL 0x%02h, state %0d", lowered ? "lowered" : "long", fail_word,
+             status[STATUS_STATE_LSB+:STATUS_STATE_W]);
+    if (lowered != 0) begin
+      cover_check(fail_word == '0,
+                  $sformatf("lowered gear dwell: TRAIN_FAIL 0x%02h, expected none", fail_word));
+      cover_check(seq_state_e'(status[STATUS_STATE_LSB+:STATUS_STATE_W]) == SEQ_ECHO_TRAIN,
+                  "lowered gear dwell: no echo training of window 3");
+    end else begin
+      cover_check(fail_word == 32'(1 << FAIL_ACQ_TIMEOUT),
+                  $sformatf("long gear dwell: TRAIN_FAIL 0x%02h, expected ACQ_TIMEOUT", fail_word));
+    end
+    u_phy.free_run(1'b0, 1'b0);
+    cover_ctrl(1'b0, 1'b0);
+  end
+  apb_write(address, word);
+  apb_write(REG_TRAIN_FAIL, 32'h1F);
+endtask
+
 // A software retrain that meets a link loss, and a loss time lowered during a loss run, on the fast
 // schedule as master
 task automatic test_cover_retrain_loss();
@@ -436,6 +699,11 @@ task automatic test_cover_retrain_loss();
   cover_retrain_at_loss(1'b1);
   cover_retrain_at_loss(1'b0);
   cover_lowered_loss_time();
+  cover_failure_meetings();
+  cover_lowered_search_limits();
+  cover_lowered_qual_time();
+  cover_lowered_gear_dwell();
+  if (cover_misses != 0) fail($sformatf("%0d checks missed (lines marked MISS)", cover_misses));
   u_recorder.note("test", test_name);
 endtask
 
@@ -474,6 +742,7 @@ task automatic test_cover_slips();
   apb_read(REG_IRQ_STATUS, word);
   if (!word[IRQ_SLIP]) fail("IRQ_STATUS.SLIP not set after four slips");
   apb_write(REG_FORCE_PI, '0);
+  expect_rx_idle_zero(1'b1);
   u_recorder.note("test", test_name);
 endtask
 
