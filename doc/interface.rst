@@ -50,7 +50,7 @@ Ports
    * - ``rx_symbol``
      - out
      - 2
-     - Decision, same encoding. Meaningful while ``rx_valid`` is high.
+     - Decision, same encoding, while ``rx_valid`` is high. 0 in every cycle with ``rx_valid`` low.
    * - ``rx_valid``
      - out
      - 1
@@ -302,8 +302,9 @@ phase of the write that clears ``SOFT_RESET``. In that cycle:
 With ``ENABLE`` = 1 and ``MANUAL`` = 0, training starts and the loops restart in the first ``SEQ_WAIT``
 cycle, which is the access phase of a transfer whose setup phase is the first cycle. A force in that
 transfer therefore meets the restart (Requests that meet). The echo canceller and the DFE take the forced
-word, while a force of an FFE coefficient or of ``OFFSET`` is lost and raises no event. A snapshot in that
-transfer holds the coefficients as the reset left them.
+word, while a force of an FFE coefficient, ``AGC_GAIN``, ``OFFSET``, ``BW`` or ``BW_TRAIN`` is lost and raises
+no event. The AGC gain then follows the list above, and ``OFFSET``, ``BW`` and ``BW_TRAIN`` read 0. A snapshot
+in that transfer holds the coefficients as the reset left them.
 
 For example, a read of ``AGC_GAIN`` whose setup phase is the first cycle returns 0x00000400, a read of the
 coefficient window returns 0 until software takes a snapshot, and a read of ``PI_CODE`` returns 0 after
@@ -366,8 +367,10 @@ with a reset are given under Resets.
    * - ``CMD.RETRAIN`` and a link loss declared at the edge that ends cycle A (the last ``SEQ_LINK_UP``
        cycle)
      - One retrain starts. It is counted once in ``CNT_RETRAIN`` and the loss once in ``CNT_LINK_LOSS``.
-   * - ``CMD.RETRAIN`` and a training failure in cycle A
-     - One retrain starts and is counted once. The failure sets its ``TRAIN_FAIL`` bit.
+   * - ``CMD.RETRAIN`` and a training failure declared at the edge that ends cycle A (the last cycle of the
+       training state)
+     - One retrain starts and is counted once. The failure sets its ``TRAIN_FAIL`` bit and
+       ``IRQ_STATUS.TRAIN_FAIL``.
    * - ``CMD.RETRAIN`` while the sequencer is in ``SEQ_IDLE``, ``SEQ_MANUAL`` or ``SEQ_LOSS``
      - No effect and no error. From ``SEQ_LOSS`` the retrain of the loss follows anyway.
    * - ``CTRL.ENABLE`` = 0, or a change of ``CTRL.MANUAL``, while the sequencer trains or the link is up
@@ -375,13 +378,24 @@ with a reset are given under Resets.
        ``link_ok`` falls, which sets ``IRQ_STATUS.LINK_DOWN``. Nothing is counted in ``CNT_LINK_LOSS`` or
        ``CNT_RETRAIN``, and neither is the training that starts when the sequencer leaves ``SEQ_IDLE`` or
        ``SEQ_MANUAL``.
+   * - ``CTRL`` write that starts training from ``SEQ_IDLE`` or ``SEQ_MANUAL``
+     - The sequencer enters ``SEQ_WAIT`` at the edge that ends cycle A + 1, and in A + 2, its first
+       ``SEQ_WAIT`` cycle, the loops restart as for a retrain (Training schedule). A force sent back to back
+       with the ``CTRL`` write has its access phase in A + 2 and meets that restart. A force from A + 3 on is
+       applied as usual.
+   * - ``CTRL`` write that enters ``SEQ_MANUAL``
+     - No loop restarts. Every loop keeps its state, forced values included, and runs in the mode that
+       ``MANUAL_MODE`` gives it.
    * - ``CNT_CLEAR`` and an event of that counter in cycle A
      - The clear wins. The counter is 0 in cycle A + 1 and the event of cycle A is not counted, so a clear
        that meets the count to 0xFFFF does not set ``IRQ_STATUS.CNT_SAT``.
    * - ``IRQ_STATUS`` write of 1 and a new event of that bit in cycle A
      - The event wins and the bit stays set.
-   * - ``TRAIN_FAIL`` write of 1 and a new failure of that reason in cycle A
-     - The failure wins. The bit stays set and ``IRQ_STATUS.TRAIN_FAIL`` is set as well.
+   * - ``TRAIN_FAIL`` write of 1 and a new failure of that reason, with A the first ``SEQ_WAIT`` cycle of
+       the retrain that the failure starts
+     - The failure wins. The bit stays set and ``IRQ_STATUS.TRAIN_FAIL`` is set as well. The failure reaches
+       ``TRAIN_FAIL`` at the edge that ends that cycle, so a write of 1 whose access phase is the next cycle
+       clears the bit.
    * - ``IRQ_ENABLE`` write and an event in cycle A
      - Both take effect, and ``irq`` follows the new status and enable bits from cycle A + 1.
 
