@@ -291,13 +291,9 @@ Features and tests not run
   20,000-symbol burst in window 3 is the case nearest its limit: its echo training ended in
   ``ECHO_TIMEOUT``, the schedule was lost, and ``link_ok`` returned 140,956 symbols after the burst against
   150,000.
-- Two meetings of the interface document have no test: ``CMD.RETRAIN`` with a training failure in the same
-  cycle, and a ``TRAIN_FAIL`` write of 1 that meets a new failure (an assertion only). Some are tested in part:
-  an echo force meeting a slip shift only in the unit testbench, the restart of the coarse search after
-  ``FORCE_PI`` not at all, and lowered dwell, timeout, qualification and ``FREQ_LIMIT`` values and the cycle
-  in which ``MANUAL_MODE`` reaches the loops not at all (test plan, resets and requests that meet). The
-  interface document does not yet say in which cycle the loops restart when training starts from a ``CTRL``
-  write in ``SEQ_IDLE`` or ``SEQ_MANUAL``, whether entering manual mode restarts them, what an ``AGC_GAIN`` or
-  wander force in the first cycle after a reset meets, or what ``rx_symbol`` holds while ``rx_valid`` is low.
+- Three meetings of the interface document are not fully tested. An echo force meeting a slip shift is
+  tested only in the unit testbench, the restart of the coarse search after ``FORCE_PI`` not at all, and of
+  the ``MANUAL_MODE`` timing only the modes in A + 2, not the gear in A + 1 (test plan, resets and requests
+  that meet).
 - After the link returns, the disturbance sweep checks only that ``link_ok`` holds for 5,000 symbols and, at
   a far-end offset, ``FREQ`` against the far end. It counts no symbol errors and measures no SNR there.

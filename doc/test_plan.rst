@@ -414,6 +414,11 @@ to reach it. Everything listed runs in ``make test``, and ``formal-regs`` in ``m
      - The bench's reset rule in every test (``rx_valid``, ``link_ok``, ``irq``), ``soft_reset``,
        ``a_reset_outputs_low``
      - Met
+   * - ``rx_symbol`` 0 in every cycle with ``rx_valid`` low
+     - ``soft_reset`` (both resets and the cycles before the fixed link), ``cover_sequencer`` (every
+       training state, ``SEQ_LOSS`` and the overrides), ``cover_slips`` (a forward-slip bubble in manual
+       mode), all in ``test-top-reset`` and ``test-top-cover``
+     - Met
    * - ``adc_data`` and ``tx_symbol`` ignored in either reset
      - ``soft_reset`` (illegal codes around the soft reset), ``regs`` (an illegal code in every cycle across
        each reset)
@@ -454,7 +459,8 @@ to reach it. Everything listed runs in ``make test``, and ``formal-regs`` in ``m
      - Met
    * - First cycle: a force, snapshot or retrain reaches the units, and a force meets the restart of the
        training start
-     - ``regs`` (echo, DFE, FFE and offset forces, snapshot and retrain after each reset), ``ec_reset``
+     - ``regs`` (echo, DFE, FFE, ``AGC_GAIN``, ``OFFSET``, ``BW`` and ``BW_TRAIN`` forces, snapshot and
+       retrain after each reset), ``ec_reset``
      - Met
    * - Force and an update or leak step of the same coefficient or loop state
      - ``snapshot`` (five echo forces, ``test-top-regs``), ``ec_force``, ``test-dfe``, ``a_force_wins``,
@@ -492,8 +498,8 @@ to reach it. Everything listed runs in ``make test``, and ``formal-regs`` in ``m
        ``SEQ_LINK_UP`` cycle before it)
      - Met
    * - ``CMD.RETRAIN`` and a training failure in the same cycle
-     - None
-     - Not tested
+     - ``cover_retrain_loss`` (the retrain in the last cycle of a window 1 that ends in ``ECHO_TIMEOUT``)
+     - Met
    * - ``CMD.RETRAIN`` in ``SEQ_IDLE``, ``SEQ_MANUAL`` or ``SEQ_LOSS``
      - ``regs`` (``SEQ_IDLE`` and ``SEQ_MANUAL``), ``cover_retrain_loss`` (``SEQ_LOSS``)
      - Met
@@ -502,6 +508,13 @@ to reach it. Everything listed runs in ``make test``, and ``formal-regs`` in ``m
        ``regs`` (no retrain counted, and a ``STATUS`` read right after a disable in ``SEQ_WAIT`` sees
        ``SEQ_IDLE``)
      - Met. That the move comes no earlier than the edge that ends cycle A + 1 cannot be seen over APB.
+   * - A ``CTRL`` write that starts training from ``SEQ_IDLE`` or ``SEQ_MANUAL`` restarts the loops in
+       A + 2
+     - ``regs`` (forces in A + 2 and A + 3 from either state, and what the start keeps)
+     - Met
+   * - A ``CTRL`` write that enters ``SEQ_MANUAL`` restarts no loop
+     - ``regs`` (from ``SEQ_IDLE`` and ``SEQ_WAIT``, seven loop states and a force in A + 2)
+     - Met
    * - ``CNT_CLEAR`` and an event of that counter
      - ``regs``, ``formal-regs``, ``a_clear_wins``
      - Met
@@ -509,16 +522,18 @@ to reach it. Everything listed runs in ``make test``, and ``formal-regs`` in ``m
      - ``regs`` (``CNT_SAT`` at 0xFFFF), ``a_event_sets``
      - Met
    * - ``TRAIN_FAIL`` write of 1 and a new failure of that reason
-     - ``a_event_sets`` of the training failures
-     - No directed test
+     - ``cover_retrain_loss`` (the write in the first ``SEQ_WAIT`` cycle after ``ECHO_TIMEOUT``, and one
+       cycle later, where it clears the bit), ``a_event_sets``
+     - Met
    * - ``IRQ_ENABLE`` write and an event
      - ``regs`` (``irq`` in the cycle after a write that meets ``CNT_SAT``), ``a_irq_level``
      - Met
    * - A configuration write while its loop runs or its window is open
-     - ``agc_loop`` (``GAIN_INIT`` waits for the restart), ``cover_retrain_loss`` (``LOSS_TIME`` lowered
-       from 100 to 1 after 500 cycles of a loss run, loss within 40 cycles), FFE ``a_main_tap``
-     - In part. A lowered dwell, timeout or qualification time, a lowered ``FREQ_LIMIT`` and the cycle in
-       which ``MANUAL_MODE`` reaches the loops are not tested.
+     - ``agc_loop`` (``GAIN_INIT`` waits for the restart), ``cover_retrain_loss`` (``LOSS_TIME``,
+       ``QUAL_TIME``, ``SEQ_TIMEOUT_ACQ``, ``SEARCH_DWELL`` and an FFE gear dwell lowered below what has
+       been counted), ``pi_force`` (``FREQ_LIMIT`` lowered from 4 to 1 at about 196 ppm, ``test-top-reset``),
+       ``regs`` (``MANUAL_MODE`` in A + 2, seen through an offset force), FFE ``a_main_tap``
+     - Met, apart from the manual gear in A + 1, which is not tested
 
 Sign-off
 ~~~~~~~~
@@ -639,7 +654,8 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        and the first four samples reach the error bus as above. After both resets the p decisions ahead of
        the first sample must be valid with a slicer input of 0, from the cleared FFE delay line, and after
        the soft reset they must leave as valid 0 symbols on ``rx_symbol``. Zero symbol errors before, between
-       and after (3,000 symbols each).
+       and after (3,000 symbols each). ``rx_symbol`` must be 0 in every cycle of the run with ``rx_valid``
+       low.
      - Resets
      - DR-3, DR-10
    * - ``soft_reset`` (outputs and counters)
@@ -670,7 +686,12 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      - ``test-top-reset``
      - Slave on the fixed chain, PI forced to 1, 40, 64 and 100 in turn, then a soft reset. The clock
        generator fails the test on any step of more than one code, and ``pi_code`` must hold in soft reset.
-     - Code slew
+       Then the far end moves to +200 ppm and the timing loop pulls in, in TRACK on gear 0 for 2,048 symbols
+       and gear 1 for 16,384, to a ``FREQ`` beyond 1.25 x 2^17 LSB. ``CNT_SAT_TR`` must hold for 200
+       cycles, and once ``FREQ_LIMIT`` is lowered from 4 to 1, ``FREQ`` must lie within 2^17 of the
+       centre of 0 and within 2^14 of that window's edge 8 cycles later, and ``CNT_SAT_TR`` must have
+       counted.
+     - Code slew, requests that meet
      - DR-3
    * - ``ppm``
      - ``make accept``, ``test-top-ppm``
@@ -751,8 +772,17 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        1500, the first ``AGC_GAIN`` read after a soft reset returns 1024 and the next 1500. With an illegal
        code in every cycle, the first ``CNT_ILLEGAL_TX`` read after each reset returns the count held in it
        and the next one two more. An ``IRQ_ENABLE`` write whose access phase ends at the edge where
-       ``CNT_ILLEGAL_TX`` reaches 0xFFFF raises ``irq`` in the next cycle. Last, the first ``STATUS`` read
-       after ``rst_n`` as master returns 0x00000061.
+       ``CNT_ILLEGAL_TX`` reaches 0xFFFF raises ``irq`` in the next cycle. A ``CTRL`` write that starts
+       training from ``SEQ_IDLE`` or ``SEQ_MANUAL`` loses an FFE force sent back to back (A + 2) and keeps a
+       DFE force there and an FFE force in A + 3. The start clears the FFE and DFE taps, the wander
+       corrections and the offset forced before it, returns ``AGC_GAIN`` to ``GAIN_INIT``, keeps the echo
+       tap and counts no retrain. A manual entry from ``SEQ_IDLE`` or ``SEQ_WAIT`` keeps them all and an
+       FFE force in A + 2. The offset is forced only in ``SEQ_IDLE``, because ``SEQ_WAIT`` runs its loop. After each reset, forces of 0x7FFFFFFF to ``AGC_GAIN``, ``BW`` and ``BW_TRAIN``
+       in the first cycle leave 1024, 0 and 0 and count nothing in ``CNT_SAT_FE``. In manual mode the offset
+       loop in TRACK pulls a forced offset towards 0 by the same amount in each update. A three-cycle and a
+       two-cycle TRACK pulse measure it, and an ``OFFSET`` force back to back with the TRACK write, with
+       the HOLD write back to back after it, must leave exactly three updates, so the mode reaches the
+       loop in A + 2. Last, the first ``STATUS`` read after ``rst_n`` as master returns 0x00000061.
      - Resets, requests that meet
      -
    * - ``snapshot``
@@ -1564,8 +1594,8 @@ Cover tests
 ~~~~~~~~~~~
 
 ``make test-top-cover`` runs four short directed tests on ``len07_con4``, three for the points that the other
-tests do not reach and one for a retrain that meets a link loss and a loss time lowered during a loss run. Each checks what it does through the
-registers.
+tests do not reach and one for the retrains and failures that meet and the limits lowered during a run.
+Each checks what it does through the registers.
 
 .. list-table::
    :header-rows: 1
@@ -1587,11 +1617,13 @@ registers.
        disable or a manual entry there must read IDLE or MANUAL in ``STATUS``. The two overrides of LOSS
        are timed to land in its single cycle, so ``CNT_LINK_LOSS`` must count one loss and
        ``CNT_RETRAIN`` none. Four backward slips forced in LINK_UP must then fill the output buffer:
-       ``CNT_SLIP_BWD`` counts at least four, ``CNT_LINK_LOSS`` one, and ``link_ok`` falls.
+       ``CNT_SLIP_BWD`` counts at least four, ``CNT_LINK_LOSS`` one, and ``link_ok`` falls. ``rx_symbol``
+       must be 0 in every cycle of the run with ``rx_valid`` low.
    * - ``cover_slips``
      - Master in MANUAL with every loop held, code forced across the wrap: a backward slip and a forward
        slip 10 cycles later, then a walk up to the wrap and a forward slip followed by a backward one.
-       ``CNT_SLIP_FWD`` and ``CNT_SLIP_BWD`` read 2 and ``IRQ_STATUS.SLIP`` is set.
+       ``CNT_SLIP_FWD`` and ``CNT_SLIP_BWD`` read 2 and ``IRQ_STATUS.SLIP`` is set. ``rx_symbol`` must be
+       0 in the bubble of the second forward slip and in every other cycle with ``rx_valid`` low.
    * - ``cover_windows``
      - Slave on windows of 14,000, 20,000 and 3,000 symbols with a window-4 restart after 6,000. A retrain
        in RESUME must leave RESUME, with ``SEQ_TIMEOUT_QUALIFY`` at 1 the next schedule fails as
@@ -1606,7 +1638,19 @@ registers.
        Each time ``CNT_LINK_LOSS`` and ``CNT_RETRAIN`` must move by exactly one, ``link_ok`` must fall and
        ``STATUS`` must read WAIT. Last, on a third link, a loss run under ``LOSS_TIME`` = 100 must keep
        ``link_ok`` high for 500 cycles, and once ``LOSS_TIME`` is written to 1 the loss must follow within
-       40 cycles and count once.
+       40 cycles and count once. Then, from IDLE with our transmitter on and ``SEQ_TIMEOUT_ECHO`` at 1,
+       window 1 ends in ``ECHO_TIMEOUT`` a fixed number of cycles after the ``CTRL`` write. A first run
+       measures that cycle, and the next runs aim writes at it. ``CMD.RETRAIN`` in the last ``ECHO_TRAIN``
+       cycle must move ``CNT_RETRAIN`` by exactly one and leave ``TRAIN_FAIL`` = ``ECHO_TIMEOUT`` and
+       ``IRQ_STATUS.TRAIN_FAIL`` set. A ``TRAIN_FAIL`` write of 1 in the first ``SEQ_WAIT`` cycle, where the
+       new failure reaches the bank, must leave the bit set and ``IRQ_STATUS.TRAIN_FAIL`` set, and the same
+       write one cycle later must clear it. Last, four limits are lowered below what has been counted, each
+       500 cycles into a fast schedule that holds under the long limit: ``SEARCH_DWELL`` from 65,535 to 8
+       (the search code, still for 200 cycles, must move within 40), ``SEQ_TIMEOUT_ACQ`` from 1,000 to 1 in
+       ``SEQ_ACQ_BLIND`` (``ACQ_TIMEOUT`` within 40 cycles), ``QUAL_TIME`` from 1,000 to 1 in
+       ``SEQ_QUALIFY`` (``link_ok`` within 40 cycles), and the FFE gear 0 dwell from 256 to 1 in
+       ``SEQ_ACQ_DD``, after which our transmitter must lead to window 3 and not to the ``ACQ_TIMEOUT`` that
+       it gives under the long dwell.
 
 
 Mutants
