@@ -295,5 +295,10 @@ Features and tests not run
   tested only in the unit testbench, the restart of the coarse search after ``FORCE_PI`` not at all, and of
   the ``MANUAL_MODE`` timing only the modes in A + 2, not the gear in A + 1 (test plan, resets and requests
   that meet).
+- In manual mode with a quiet line and the AGC gain forced to its maximum, two TRAIN cycles of the AGC (from
+  a ``MANUAL_MODE`` write in cycle A, so A + 2 and A + 3) raised one saturation count in ``CNT_SAT_FE``
+  instead of two, and four raised three, while six raised five. The offset loop in the same probe updated in
+  exactly the cycles the interface gives. The AGC's first TRAIN update may have a zero step, which the
+  interface document does not state. This was seen in a probe outside the suite and has not been followed up.
 - After the link returns, the disturbance sweep checks only that ``link_ok`` holds for 5,000 symbols and, at
   a far-end offset, ``FREQ`` against the far end. It counts no symbol errors and measures no SNR there.
