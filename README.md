@@ -249,7 +249,7 @@ must match the RTL cycle for cycle (test plan, gate-level datapath test).
 | DFE and slicer (12 taps) | 601bb39 | 15,673 | 195,024 um2, 52.4 % | +0.18, +6.22 ns | +0.60, +0.12 ns | 0, 0 | 1,564 in clock-tree synthesis | not measured, port delays from the ideal edge | passed | `make pnr` |
 | FFE (8 taps) | 6306796 | stopped in the antenna repair's routing, no sign-off figure (known issues) | | | | | | | | `make pnr` |
 | Echo canceller (4 taps) | | not laid out on the present RTL | | | | | | | | `make pnr` |
-| Front end | 6306796 | 5,714 | 68,621 um2, 55.0 % | -0.26, +5.60 ns (missed) | +0.78, +0.13 ns | 0, 0 | 430 | 0.42, 0.19 ns (outside the margin) | passed | `make pnr` |
+| Front end | 38d2ac9 | 5,866 | 69,199 um2, 52.0 % | +0.12, +5.82 ns | +0.38, +0.14 ns | 0, 0 | 279 | 0.42, 0.19 ns | passed | `make pnr` |
 | Timing recovery | 7f32a31 | 7,668 | 103,101 um2, 55.0 % | +0.40, +5.96 ns | +0.39, +0.14 ns | 0, 0 | 1,003 | 0.48, 0.22 ns | passed | `make pnr` |
 | Start-up sequencer | | not run | | | | | | | | `make pnr` |
 | APB register bank | | not run | | | | | | | | `make pnr` |
