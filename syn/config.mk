@@ -48,6 +48,8 @@ export CORE_UTILIZATION = 20
 endif
 ifeq ($(DFY_UNIT),apb_regs)
 export CORE_UTILIZATION = 15
+export PRE_CTS_TCL = $(DFY_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(DFY_ROOT)/syn/hold_buffers.tcl
 endif
 export PLACE_DENSITY = 0.50
 export HOLD_SLACK_MARGIN = 0.2
