@@ -247,7 +247,7 @@ must match the RTL cycle for cycle (test plan, gate-level datapath test).
 | Unit | Commit | Cells | Area, utilization | Setup slow, fast | Hold slow, fast | DRC, unrouted | Hold buffers | Insertion delay slow, fast (mean) | Reset check | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | DFE and slicer (12 taps) | 601bb39 | 15,673 | 195,024 um2, 52.4 % | +0.18, +6.22 ns | +0.60, +0.12 ns | 0, 0 | 1,564 in clock-tree synthesis | not measured, port delays from the ideal edge | passed | `make pnr` |
-| FFE (8 taps) | 6306796 | stopped in the antenna repair's routing, no sign-off figure (known issues) | | | | | | | | `make pnr` |
+| FFE (8 taps) | 7f32a31 | 18,934 | 234,065 um2, 47.8 % | +0.25, +5.90 ns | +0.32, +0.13 ns | 0, 0 | 946 | 0.63, 0.31 ns | passed | `make pnr` |
 | Echo canceller (4 taps) | | not laid out on the present RTL | | | | | | | | `make pnr` |
 | Front end | 38d2ac9 | 5,866 | 69,199 um2, 52.0 % | +0.12, +5.82 ns | +0.38, +0.14 ns | 0, 0 | 279 | 0.42, 0.19 ns | passed | `make pnr` |
 | Timing recovery | 7f32a31 | 7,668 | 103,101 um2, 55.0 % | +0.40, +5.96 ns | +0.39, +0.14 ns | 0, 0 | 1,003 | 0.48, 0.22 ns | passed | `make pnr` |
