@@ -99,82 +99,38 @@ Missed targets
   one AND-OR per bit (428 cells per tap instead of 486). The rest of the bank is the update adder, the 24 flops
   of each tap and the snapshot shadow with its enable multiplexers. The FFE is 31.1k cells against about 13k.
 - Layout. ``make pnr`` lays out the seven units one at a time (see the README), because no top the parameters
-  allow is near 40k cells. Only the DFE and slicer has a finished sign-off. The runs below were made on
-  a shared 8-core machine with three or four cores each and at most two at a time.
+  allow is near 40k cells. The timing recovery, the FFE at 8 taps, the front end and the sequencer are signed
+  off on this tree's RTL. The echo canceller, the register bank and the DFE and slicer are not. The runs were
+  made on a shared 8-core machine, two to four cores each and up to five at a time, next to a ``.ci/run``.
 
-  - DFE and slicer (tree 601bb39) is signed off (README). Detailed routing reached no violation in
-    iteration 27, and the antenna repair after it routed clean. Iterations 0 to 6 ended with 15,011, 8,869, 8,312, 1,136, 56, 9 and 8 violations, 92 % of
-    those of iteration 0 Metal2 spacing and shorts, and eight Metal3 spacing violations stayed until
-    iteration 26. The global route used 34 % of Metal2 and Metal3 and under 2 % of Metal4 and Metal5, with no
-    overflow, on a 647 um square die at 40 % utilization with 199 port bits, so the first iterations were
-    crowded by pin access on Metal2 above the Metal1 cell pins and not by the ports or the die size. The
-    earlier run, stopped in iteration 1 after 26,152 violations in iteration 0, had 17,607 cells from the
-    flow's own ABC scripts at 45 % utilization, against 11,806 cells now.
-  - FFE. The first run gave -0.32 ns of setup slack after global routing (estimated parasitics) on the path
-    from the leakage interval in ``cfg_ffe`` through the interval compare, the leakage subtraction and the
-    clamp into the coefficient accumulators, with 2.8 ns of buffers chained by timing repair on it. It was
-    stopped and the leakage settings were registered in ``dfy_ffe_adapt``. In the second run the same path,
-    now from ``leak_count_q``, left +0.05 ns after clock-tree synthesis, with 1.8 ns of hold delay cells on
-    it, and that run was stopped too. The interval is now compared with the next count a clock ahead, so the
-    update path starts at ``leak_due_q``. The third run (tree 56e9629) did not finish. Its worst path after
-    clock-tree synthesis (+0.23 ns) ran from the ``loop_mode`` port through the update enable (``active``)
-    into the accumulators, with 1.2 ns of hold delay cells at the flop inputs. These came from the ports'
-    0.5 ns minimum input delay against about 1 ns of clock-tree latency.
-    The fourth run (tree 6931ed5, 16 taps) had the port delays with the insertion delay (README). After
-    clock-tree synthesis it had +0.53 ns of setup slack, and the mean clock arrival over its 1,596 register
-    clock pins was 1.04 ns at the slow and 0.63 ns at the fast corner (placement parasitics). Hold repair
-    there inserted 1,651 buffers, of which one follows a port and the others follow flops and logic inside
-    the unit, where the tree's 0.46 ns of skew adds to the 0.3 ns uncertainty and the flow's 0.2 ns hold
-    margin. Global routing used 29 % of Metal2 and 32 % of Metal3 with no overflow. The setup repair after
-    it started from -0.57 ns and built a chain of 30 ``buf_1`` (3.4 ns) between ``loop_mode`` and the
-    coefficients, which left -0.24 ns of setup slack (estimated parasitics) and led to the change of the
-    setup repair in the README. The first detailed-routing iteration started 25 minutes after global
-    routing and was at 10 % after 3.5 minutes and still there 6 minutes in, so the run was stopped and the
-    FFE is now laid out at 8 taps.
-    The DFE adaptation (``dfy_dfe_adapt``) has the same leakage and update-enable structure and has not been
-    changed.
-  - Timing recovery (tree 63dbfb6) stopped in clock-tree synthesis: hold repair inserted 973 buffers into
-    about 4,000 cells and the flow ended with RSZ-0060, maximum buffer count reached. Nearly every path from
-    a port to a flop needs hold repair, because the ports' 0.5 ns minimum input delay is below the roughly
-    1 ns of clock-tree latency. The unit port delays now carry the neighbours' insertion delay (README), but
-    the timing recovery has not been laid out again, because its RTL is still changing.
-  - Port delays of the unit layouts. One insertion delay figure (0.75 ns) stands for every neighbour at
-    both corners, but a tree's insertion delay at the fast corner is only 45 to 60 % of that at the slow
-    corner, and a small unit's tree is shorter than a large one's. The mean arrival over the register clock pins was
-    1.04 and 0.63 ns (slow and fast) in the whole FFE and 0.78 and 0.46 ns at 8 taps, both after clock-tree
-    synthesis with placement parasitics, and 0.42 and 0.19 ns in the routed front end. The front end is
-    therefore outside the 0.30 ns margin at both corners. Its hold repair inserted 430 buffers, mostly on
-    its outputs at the fast corner, where the constraints clock the neighbour about 0.5 ns later than the
-    front end's own flops. A CTS-only run with the delays from the ideal edge inserted 314. A chip-level
-    tree would bring every unit to one insertion delay, which the figure stands for, but a unit laid out
-    alone has no such balancing. The flow reads one SDC for both corners, so the delays cannot differ by
-    corner. Port delays given with ``-reference_pin`` on a register clock pin of the unit, which would
-    follow the unit's own tree at each corner, have not been tried.
-  - FFE at 8 taps (tree 6306796, four cores) has 15,550 cells after synthesis and 18,933 after global
-    routing on a 736 um square die. After clock-tree synthesis it had +0.12 ns of setup slack and 978 hold
-    buffers, none of them behind a port, and the mean clock arrival over its 852 register clock pins was
-    0.78 ns at the slow and 0.46 ns at the fast corner (placement parasitics). After global routing it had
-    +0.005 ns of setup and +0.20 ns of hold slack (estimated parasitics), with one more hold buffer.
-    Detailed routing ended iterations 0 to 5 with 13,047, 6,933, 6,282, 608, 1 and 0 violations, the first
-    four taking 7 to 12 minutes each on four cores after 20 minutes of pin access. The run ended with the
-    session while the antenna repair after it was routing again, so it gave no sign-off figure.
-  - Front end (tree 6306796, three cores) is routed without DRC violations and passes the reset check, but
-    fails the sign-off (README). Its setup slack at the slow corner is -0.26 ns with the extracted
-    parasitics (-0.97 ns estimated after global routing, where the flow's repair could not fix it). The path
-    runs from the port ``cfg_ec`` (``tail_k1``) through the wander correction's training floor and about
-    11 ns of logic into the accumulators of ``dfy_fe_wander``. With the 4.75 ns input delay it needs a
-    register stage on the setting. The floor is now registered, the training step is scaled at the floor
-    and at the shift in parallel, and the slicer correction has its own scaler (front end document, Size).
-    The unit has not been laid out again. Its synthesis and floorplan in the layout flow, timed with ideal
-    clocks at the slow corner, give a worst setup slack of -1.47 ns before repair and -0.04 ns after
-    OpenROAD's gate sizing on the unplaced netlist, against -1.92 and -0.97 ns for the RTL before the
-    change. The worst path is then the offset loop's shift port through its scaler into the offset
-    accumulator. In the routed run the mean insertion delay was 0.42 ns at the slow and 0.19 ns at the
-    fast corner, outside the 0.30 ns margin of the 0.75 ns figure at both (see the port delays above). Detailed
-    routing ended iterations 0 to 3 with 2,636, 1,253, 1,015 and 20 violations, kept 12 from about
-    iteration 6 and reached none in its last iteration, 21 minutes in all.
-  - Echo canceller at 4 taps (tree aa4f16b) and the register bank (tree 56e9629) did not finish, and the
-    sequencer has not been started. None of them has been laid out with the present port delays.
+  - DFE and slicer. Its sign-off row in the README (tree 601bb39) came from RTL before the shared step
+    scaler and from port delays taken from the ideal edge, so it no longer counts. The run on this tree's
+    RTL (two cores) had +0.02 ns of setup slack after global routing (estimated parasitics) and 1,387 hold
+    buffers from clock-tree synthesis. Detailed routing ended iteration 0 with 12,691 violations and was
+    stopped in iteration 1, after about an hour, to give its cores to the other units, so it gave no
+    sign-off figure. The earlier run needed 27 iterations, and eight Metal3 spacing violations stayed until
+    iteration 26.
+  - Echo canceller at 4 taps (two cores). Detailed routing ended iteration 0 with 11,279 violations, and the
+    run had not finished when this was written (see the README's layout table for its final state).
+  - Register bank. Its first run stopped in clock-tree synthesis with RSZ-0060: hold repair reached the
+    resizer's budget of 20 % of the instances (2,533 buffers) with -0.054 ns of hold slack left. Nearly
+    every configuration flop keeps its value through a feedback multiplexer, and that short loop needs a
+    hold buffer against the 0.3 ns uncertainty and the flow's 0.2 ns hold margin. The register bank's
+    layout now gives hold repair a budget of 50 % (``syn/hold_buffers.tcl``). The second run (two cores)
+    passed clock-tree synthesis, and detailed routing ended iteration 0 with 14,240 violations (see the
+    README's layout table for its final state).
+  - Port delays of the unit layouts. A tree's insertion delay at the fast corner is about half of that at
+    the slow corner, so the unit port delays take one figure per corner (README). The signed-off units have
+    mean insertion delays of 0.42 to 0.63 ns at the slow and 0.19 to 0.31 ns at the fast corner, inside the
+    0.30 ns margin of 0.65 and 0.35 ns. Internal hold repair stays large (946 buffers in the 8-tap FFE,
+    1,003 in the timing recovery), because every short flop-to-flop path must cover the 0.3 ns uncertainty
+    and the 0.2 ns hold margin.
+  - Front end. The first run (tree 6306796) missed setup by -0.26 ns on the path from ``cfg_ec``
+    (``tail_k1``) through the wander training floor. The floor is now registered, the training step is
+    scaled at the floor and at the shift in parallel, and the slicer correction has its own scaler (front end
+    document, Size). The second run signed off with +0.12 ns at the slow corner, although global routing
+    had left -0.52 ns (estimated parasitics) on the offset and wander accumulators, fed from the loop shift
+    ports. Those paths have the shape of every loop's update, so they are the first to watch.
 
   The gate-level testbench connects the routed netlists by port name and does not use the flat-port
   adapters, because Icarus Verilog 13 does not take interface ports.
