@@ -143,22 +143,22 @@ comes from a run of 1e6 symbols.
 | Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.5 %, 96.9 %, all 172 | `make coverage` |
 | Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | 30 of 30 (26 killed, M02, M20 and M32 proved equivalent, M10 waived) | `make mutants` |
 | `.ci/run` on a clean clone with an empty HOME: wall time on eight cores, CPU time | < 30 min, <= 190 core-minutes | not run since one test run serves both `make test` and `make coverage` and the builds use ccache. In a fresh clone on an 8-core machine shared with layouts, `make test coverage JOBS=4` took 121.1 core-minutes and 41.7 min (154 passed, 9 known, coverage as below), and `make mutants JOBS=4` after it 29.1 core-minutes and 9.5 min (30 of 30). Lint, elab and formal were not timed. The last full run took 64.9 min and 311.5 core-minutes on a shared machine (missed) | `.ci/run` |
-| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 134,773 cells, 12,731 flops (missed) | `make synth` |
-| Echo canceller cells per tap, tail section included | <= 740 | 831 (missed) | `make synth` |
-| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.14 ns | `make synth` |
+| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 135,758 cells, 12,736 flops (missed) | `make synth` |
+| Echo canceller cells per tap, tail section included | <= 740 | 836 (missed) | `make synth` |
+| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.07 ns | `make synth` |
 | Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns before layout, after layout see below | `make synth`, `make pnr` |
 
-Cells per unit from `make synth`: echo canceller 66,494, FFE 31,111, DFE and slicer 11,772, register bank
-8,089, sequencer 7,460, timing recovery 5,470, front end 4,450.
+Cells per unit from `make synth`: echo canceller 66,913, FFE 31,111, DFE and slicer 11,772, register bank
+8,089, sequencer 7,460, timing recovery 5,470, front end 5,016.
 
 ### Layout
 
 No top the parameters allow comes near the 40,000 cells up to which the requirements ask for a whole layout,
 because the tail section, register bank, sequencer, front end and timing recovery do not shrink with the tap
-counts. One-off Yosys runs with the `make synth` recipe gave 72,208 cells at 16 echo and 8 FFE taps, 59,290 at 8
-echo, 4 FFE and 12 DFE taps, and 49,751 at 4, 4 and 4. `make pnr` therefore lays out one unit at a time, all
-from `syn/config.mk` and `syn/constraint.sdc`. Every unit is laid out at full size except the echo canceller
-and the FFE. The echo canceller is 66,494 cells whole and is laid out at 4 taps, which keep the full logic of a
+counts. The layout flow's synthesis of the reduced top at 16 echo and 8 FFE taps gives 73,423 cells (`make pnr
+PNR_UNITS=top`), and the front end, DFE and slicer, timing recovery, sequencer and register bank alone are
+37,807 cells in `make synth`. `make pnr` therefore lays out one unit at a time, all from `syn/config.mk` and `syn/constraint.sdc`. Every unit is laid out at full size except the echo canceller
+and the FFE. The echo canceller is 66,913 cells whole and is laid out at 4 taps, which keep the full logic of a
 tap (chain stage and coefficient bank), the whole tail section and the slip correction at its output. The FFE
 is laid out at 8 taps, which keep the full logic of a tap (filter stage and coefficient adaptation). Whole, it
 is 30,418 cells in the flow's synthesis, and the first iteration of its detailed routing was on course for more
@@ -239,8 +239,7 @@ in the final constraints, and its routed netlist, run in Icarus from X with inpu
 every control output known at the end of reset and every output known after 500 cycles of random inputs.
 `syn/signoff_table.py` prints one row per unit and fails on a missing unit, report or figure and on a sign-off
 line it cannot parse. Its hold buffer count is the sum of the flow's hold repair after clock-tree synthesis and
-after global routing. The reduced top at 16 and 8 taps is only synthesized by the same flow, 71,872 cells against
-72,208 from the `make synth` recipe. Its netlist runs the same check, followed by APB reads of five reset values
+after global routing. The reduced top at 16 and 8 taps is only synthesized by the same flow. Its netlist runs the same check, followed by APB reads of five reset values
 from the register map and a write and readback of `IRQ_ENABLE`, and then by the gate-level datapath test, which
 must match the RTL cycle for cycle (test plan, gate-level datapath test).
 
@@ -253,7 +252,7 @@ must match the RTL cycle for cycle (test plan, gate-level datapath test).
 | Timing recovery | 7f32a31 | 7,668 | 103,101 um2, 55.0 % | +0.40, +5.96 ns | +0.39, +0.14 ns | 0, 0 | 1,003 | 0.48, 0.22 ns | passed | `make pnr` |
 | Start-up sequencer | 01f7edd | 10,115 | 130,299 um2, 27.1 % | +0.43, +5.14 ns | +0.30, +0.13 ns | 0, 0 | 84 | 0.52, 0.24 ns | passed | `make pnr` |
 | APB register bank | 3f1bf8e | in detailed routing when this was written, no sign-off figure (known issues) | | | | | | | | `make pnr` |
-| Reduced top, synthesized only | 2038d8e | 71,872 | | | | | | | passed, register reads as specified | `make pnr PNR_UNITS=top` |
+| Reduced top, synthesized only | 16f7dc1 | 73,423 | | | | | | | passed, register reads as specified, datapath test passed (3,296 cycles) | `make pnr PNR_UNITS=top` |
 
 The timing recovery, the FFE at 8 taps, the front end and the sequencer are signed off. Each row names the
 commit whose RTL and wrapper it ran on, and none of those units' RTL, wrappers or constraints has changed since.
