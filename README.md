@@ -157,8 +157,9 @@ No top the parameters allow comes near the 40,000 cells up to which the requirem
 because the tail section, register bank, sequencer, front end and timing recovery do not shrink with the tap
 counts. The layout flow's synthesis of the reduced top at 16 echo and 8 FFE taps gives 73,423 cells (`make pnr
 PNR_UNITS=top`), and the front end, DFE and slicer, timing recovery, sequencer and register bank alone are
-37,807 cells in `make synth`. `make pnr` therefore lays out one unit at a time, all from `syn/config.mk` and `syn/constraint.sdc`. Every unit is laid out at full size except the echo canceller
-and the FFE. The echo canceller is 66,913 cells whole and is laid out at 4 taps, which keep the full logic of a
+37,807 cells in `make synth`, before the tail section and any echo or FFE tap. `make pnr` therefore lays out
+one unit at a time, all from `syn/config.mk` and `syn/constraint.sdc`. Every unit is laid out at full size
+except the echo canceller and the FFE. The echo canceller is 66,913 cells whole and is laid out at 4 taps, which keep the full logic of a
 tap (chain stage and coefficient bank), the whole tail section and the slip correction at its output. The FFE
 is laid out at 8 taps, which keep the full logic of a tap (filter stage and coefficient adaptation). Whole, it
 is 30,418 cells in the flow's synthesis, and the first iteration of its detailed routing was on course for more
