@@ -103,22 +103,25 @@ Missed targets
   off on this tree's RTL. The echo canceller, the register bank and the DFE and slicer are not. The runs were
   made on a shared 8-core machine, two to four cores each and up to five at a time, next to a ``.ci/run``.
 
-  - DFE and slicer. Its sign-off row in the README (tree 601bb39) came from RTL before the shared step
-    scaler and from port delays taken from the ideal edge, so it no longer counts. The run on this tree's
-    RTL (two cores) had +0.02 ns of setup slack after global routing (estimated parasitics) and 1,387 hold
+  - DFE and slicer. Its earlier sign-off (tree 601bb39) came from RTL before the shared step scaler and from
+    port delays taken from the ideal edge, so it was taken out of the README's table. The run on this tree's
+    RTL (tree a48faac, two cores) had +0.02 ns of setup slack after global routing (estimated parasitics) and 1,387 hold
     buffers from clock-tree synthesis. Detailed routing ended iteration 0 with 12,691 violations and was
     stopped in iteration 1, after about an hour, to give its cores to the other units, so it gave no
     sign-off figure. The earlier run needed 27 iterations, and eight Metal3 spacing violations stayed until
     iteration 26.
-  - Echo canceller at 4 taps (two cores). Detailed routing ended iteration 0 with 11,279 violations, and the
-    run had not finished when this was written (see the README's layout table for its final state).
+  - Echo canceller at 4 taps (tree 26c3988, two cores). Global routing left -1.22 ns of setup slack at the
+    slow corner (estimated parasitics) after repair, so the unit would miss setup unless detailed routing
+    and the final repair recover it, and the path was not looked at. Clock-tree synthesis added 136 hold
+    buffers. Detailed routing ended iterations 0 and 1 with 11,279 and 5,943 violations, and the run was
+    stopped in iteration 2 to free the machine for the CI measurement, so it gave no sign-off figure.
   - Register bank. Its first run stopped in clock-tree synthesis with RSZ-0060: hold repair reached the
-    resizer's budget of 20 % of the instances (2,533 buffers) with -0.054 ns of hold slack left. Nearly
-    every configuration flop keeps its value through a feedback multiplexer, and that short loop needs a
-    hold buffer against the 0.3 ns uncertainty and the flow's 0.2 ns hold margin. The register bank's
-    layout now gives hold repair a budget of 50 % (``syn/hold_buffers.tcl``). The second run (two cores)
-    passed clock-tree synthesis, and detailed routing ended iteration 0 with 14,240 violations (see the
-    README's layout table for its final state).
+    resizer's budget of 20 % of the instances (2,533 buffers) with -0.054 ns of hold slack left, mostly at
+    configuration flops that keep their value through a feedback multiplexer. The register bank's layout
+    now gives hold repair a budget of 50 % (``syn/hold_buffers.tcl``). In the second run (tree 3f1bf8e, two
+    cores) clock-tree synthesis added only 335 hold buffers, why so many fewer than in the first run was not
+    found, and global routing left +1.18 ns of setup slack. Detailed routing ended iterations 0 and 1 with
+    14,240 and 8,432 violations, and the run was stopped in iteration 2 for the same reason.
   - Port delays of the unit layouts. A tree's insertion delay at the fast corner is about half of that at
     the slow corner, so the unit port delays take one figure per corner (README). The signed-off units have
     mean insertion delays of 0.42 to 0.63 ns at the slow and 0.19 to 0.31 ns at the fast corner, inside the

@@ -248,11 +248,11 @@ must match the RTL cycle for cycle (test plan, gate-level datapath test).
 |---|---|---|---|---|---|---|---|---|---|---|
 | DFE and slicer (12 taps) | a48faac | stopped in detailed routing, no sign-off figure (known issues) | | | | | | | | `make pnr` |
 | FFE (8 taps) | 7f32a31 | 18,934 | 234,065 um2, 47.8 % | +0.25, +5.90 ns | +0.32, +0.13 ns | 0, 0 | 946 | 0.63, 0.31 ns | passed | `make pnr` |
-| Echo canceller (4 taps) | 26c3988 | in detailed routing when this was written, no sign-off figure (known issues) | | | | | | | | `make pnr` |
+| Echo canceller (4 taps) | 26c3988 | stopped in detailed routing, no sign-off figure (known issues) | | | | | | | | `make pnr` |
 | Front end | 38d2ac9 | 5,866 | 69,199 um2, 52.0 % | +0.12, +5.82 ns | +0.38, +0.14 ns | 0, 0 | 279 | 0.42, 0.19 ns | passed | `make pnr` |
 | Timing recovery | 7f32a31 | 7,668 | 103,101 um2, 55.0 % | +0.40, +5.96 ns | +0.39, +0.14 ns | 0, 0 | 1,003 | 0.48, 0.22 ns | passed | `make pnr` |
 | Start-up sequencer | 01f7edd | 10,115 | 130,299 um2, 27.1 % | +0.43, +5.14 ns | +0.30, +0.13 ns | 0, 0 | 84 | 0.52, 0.24 ns | passed | `make pnr` |
-| APB register bank | 3f1bf8e | in detailed routing when this was written, no sign-off figure (known issues) | | | | | | | | `make pnr` |
+| APB register bank | 3f1bf8e | stopped in detailed routing, no sign-off figure (known issues) | | | | | | | | `make pnr` |
 | Reduced top, synthesized only | 16f7dc1 | 73,423 | | | | | | | passed, register reads as specified, datapath test passed (3,296 cycles) | `make pnr PNR_UNITS=top` |
 
 The timing recovery, the FFE at 8 taps, the front end and the sequencer are signed off. Each row names the
