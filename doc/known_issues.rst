@@ -182,16 +182,14 @@ Missed targets
 Features and tests not run
 --------------------------
 
-- CI time. ``.ci/run`` passed on a clean clone of this tree with an empty HOME in 64.9 minutes and 311.5
-  core-minutes of CPU, on an 8-core machine that two layouts shared for its first 40 minutes (load 12 to 14).
-  The target is under 30 minutes and at most 190 core-minutes on an idle machine. Neither idle figure was
-  measured. The test runs took 87.4 core-minutes in ``make test`` and 55.0 in ``make coverage``, and the rest
-  went to the testbench builds, the 30 mutants (15 of which build the top-level testbench again), the proofs
-  and lint. The cases added here (about 8 core-minutes in ``make test``) came with cuts in ``make coverage``
-  only (the holdover, loss and leakage cases at far-end offsets and on a second profile, shorter drift-hold
-  and lock runs, and no model tests there), and how the total compares with the earlier tree on an idle
-  machine is not known. The load alone inflates user time, so the 311.5 core-minutes overstate the idle
-  figure by an amount that was not measured.
+- CI time. ``.ci/run`` passed on a clean clone of this tree with an empty HOME in 36.3 minutes and 229.8
+  core-minutes of CPU (223.6 user, 6.3 system) on an otherwise idle 8-core machine, against under 30 minutes
+  and at most 190 core-minutes. ``make test`` took 28 minutes of that, its test runs 121.7 core-minutes, and
+  ``make mutants`` 10 minutes. One test run now serves both ``make test`` and ``make coverage``, and the
+  builds go through ccache. The same tree on the machine shared with four layouts (load about 16, ``nice``)
+  took 128.7 minutes and 252.0 core-minutes. Cuts not yet made: one ``restart_steady_short`` case per role
+  in ``make test`` and the other 14 (8.9 core-minutes) in ``make accept`` only, and the ERLE runs on two
+  profiles per role with the rest (about 16 core-minutes) in ``make accept``.
 
 - ``make accept`` was run in full once, on the tree before the loop changes of DR-17 to DR-24 and the new
   ERLE measurement. It gave 51 passed, 4 failed and 15 known: ``steady-master-len03_con3`` and
