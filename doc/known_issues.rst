@@ -116,8 +116,9 @@ Missed targets
     buffers. Detailed routing ended iterations 0 and 1 with 11,279 and 5,943 violations, and the run was
     stopped in iteration 2 to free the machine for the CI measurement, so it gave no sign-off figure.
   - Register bank. Its first run stopped in clock-tree synthesis with RSZ-0060: hold repair reached the
-    resizer's budget of 20 % of the instances (2,533 buffers) with -0.054 ns of hold slack left, mostly at
-    configuration flops that keep their value through a feedback multiplexer. The register bank's layout
+    resizer's budget of 20 % of the instances (2,533 buffers) with -0.054 ns of hold slack left. The worst
+    endpoints it reported were configuration and counter flops, and why their paths needed so many buffers
+    was not looked at. The register bank's layout
     now gives hold repair a budget of 50 % (``syn/hold_buffers.tcl``). In the second run (tree 3f1bf8e, two
     cores) clock-tree synthesis added only 335 hold buffers, why so many fewer than in the first run was not
     found, and global routing left +1.18 ns of setup slack. Detailed routing ended iterations 0 and 1 with
