@@ -641,17 +641,19 @@ endtask
 // in the first cycle after it shows SEQ_IDLE.
 localparam logic [31:0] RegsKeepPattern = 32'hA5A5_A5A5;
 
+// The pattern in the writable bits, with FORCE_PI.ENABLE kept low so pi_code is not forced
+function automatic logic [31:0] regs_keep_value(regs_rw_t entry);
+  logic [31:0] value = RegsKeepPattern & entry.mask;
+  if (entry.addr == REG_FORCE_PI) value[31] = 1'b0;
+  return value;
+endfunction
+
 task automatic regs_soft_reset_keeps();
   regs_rw_t entries[$];
-  logic [31:0] value;
 
   regs_rw_table(entries);
   apb_write(REG_CTRL, '0);
-  foreach (entries[i]) begin
-    value = RegsKeepPattern & entries[i].mask;
-    if (entries[i].addr == REG_FORCE_PI) value[31] = 1'b0;
-    apb_write(entries[i].addr, value);
-  end
+  foreach (entries[i]) apb_write(entries[i].addr, regs_keep_value(entries[i]));
   for (int s = 0; s < NUM_SCHED; s++)
     for (int g = 0; g < GEAR_COUNT; g++)
       apb_write(regs_gear_addr(s, g), ~RegsKeepPattern & 32'hFFFF_1F1F);
@@ -665,11 +667,7 @@ task automatic regs_soft_reset_keeps();
   apb_read_expect(REG_STATUS, 32'(SEQ_IDLE));
   cover_apb_first_cycle++;
 
-  foreach (entries[i]) begin
-    value = RegsKeepPattern & entries[i].mask;
-    if (entries[i].addr == REG_FORCE_PI) value[31] = 1'b0;
-    apb_read_expect(entries[i].addr, value);
-  end
+  foreach (entries[i]) apb_read_expect(entries[i].addr, regs_keep_value(entries[i]));
   for (int s = 0; s < NUM_SCHED; s++)
     for (int g = 0; g < GEAR_COUNT; g++)
       apb_read_expect(regs_gear_addr(s, g), ~RegsKeepPattern & 32'hFFFF_1F1F);
