@@ -153,7 +153,8 @@ In the master it moves the far-end symbol grid by one symbol against ``clk`` (a 
 The placeholder goes through a four-entry elastic buffer at the output. A later forward slip drains one entry
 instead of making a bubble at ``rx_valid``. Four net backward slips fill the buffer, which counts as a link
 loss and starts a retrain. Slips are counted in both directions. The master's echo canceller shifts its taps
-by one at every slip and corrects the estimates already in flight, so the echo estimate stays exact. A wrap hysteresis (``TR_CFG.HYSTERESIS``, 3 codes by
+by one at every slip and corrects the estimates already in flight, so the echo estimate is exact while the taps
+change only by the shift, and within one update step while they adapt. A wrap hysteresis (``TR_CFG.HYSTERESIS``, 3 codes by
 default) keeps phase dither around the wrap from causing repeated slips in the master's half-duplex tracking.
 
 Receive stream
@@ -178,6 +179,8 @@ and raises ``LINK_DOWN`` but starts no retrain.
 The slicer SNR used throughout the documents is 10 log10(mean((L d)^2) / mean(e^2)), where L is the slicer
 level, d the decision and e the slicer error, over the measured symbols. The MSE register holds the leaky
 average of e^2 in the slicer's units, so ``QUAL_THRESH`` = 1388 is 21 dB at the default level of 512.
+The symbol error rate target applies to random symbols. Long runs of equal far-end symbols are a corner case
+of the requirements and have no error-rate figure.
 
 Training schedule
 -----------------
@@ -297,7 +300,10 @@ phase of the write that clears ``SOFT_RESET``. In that cycle:
   ``CTRL.ENABLE`` = 1 and ``MANUAL`` = 0 and for ``SEQ_MANUAL`` when both are 1. With ``ENABLE`` = 0 it
   stays in ``SEQ_IDLE``. The earliest read of ``STATUS`` after ``rst_n`` therefore shows ``STATE`` =
   ``SEQ_WAIT``, ``RETRAIN_BUSY`` = 1 and ``ROLE_MASTER`` equal to ``role_master`` (0x00000041 for a slave,
-  0x00000061 for a master).
+  0x00000061 for a master);
+* after a one-cycle ``rst_n``, the FFE tap at the ``MAIN_POS`` of the cycle before the reset still holds that
+  ``MAIN_VALUE``. It keeps it until the restart in the first ``SEQ_WAIT`` cycle clears it, so a snapshot in
+  the first transfer can show it.
 
 With ``ENABLE`` = 1 and ``MANUAL`` = 0, training starts and the loops restart in the first ``SEQ_WAIT``
 cycle, which is the access phase of a transfer whose setup phase is the first cycle. A force in that
@@ -402,18 +408,22 @@ with a reset are given under Resets.
 A write to a configuration register while its loop runs or its window is open takes effect from cycle A + 1.
 The loop keeps its state and is not restarted, and the sequencer keeps its state and timers. A new limit is
 compared with what has already been counted, so a dwell, timeout, qualification or loss run or leak interval
-that has already reached a lowered limit ends at its next comparison. Four writes have further effects:
+that has already reached a lowered limit ends at its next comparison. Six writes have further effects:
 
-* ``FFE_CFG.MAIN_POS`` moves the anchored main tap. From cycle A + 1 the new position holds ``MAIN_VALUE``,
+* ``FFE_CFG.MAIN_POS`` moves the anchored main tap. From cycle A + 2 the new position holds ``MAIN_VALUE``,
   and the tap at the old position keeps its value and adapts as an ordinary tap until a restart clears it.
   The receive latency changes with p at once, so software should change ``MAIN_POS`` only while
   ``CTRL.ENABLE`` = 0, or follow the write with ``CMD.RETRAIN``.
+* The FFE registers ``FFE_LEAK.SHIFT`` and compares ``FFE_LEAK.INTERVAL`` with its next leak count a clock
+  ahead, so both fields take effect from cycle A + 2.
 * A lowered ``TR_CFG.FREQ_LIMIT`` clamps a ``FREQ`` that lies outside the new window around the held
   frequency at the integrator's next update, which counts as a saturation event of the timing loop.
 * ``MANUAL_MODE`` and ``CTRL`` reach the loops through the sequencer's output register, so in manual mode the
   new loop modes apply from cycle A + 2. The manual gear applies from cycle A + 1.
 * ``EC_TAIL.K1`` reaches the floor of the training wander shift through a register in the front end, so
   the training wander steps use the new floor from cycle A + 2.
+* A new ``EC_CFG.BULK_DELAY`` mixes the echo canceller's symbol windows and its tail recursion for about 2^K1
+  cycles (``EC_TAIL.K1``), so software should change it only while the echo loop is frozen or in HOLD.
 
 Forces and saturation events
 ----------------------------

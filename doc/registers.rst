@@ -342,7 +342,8 @@ gear of every schedule. The gear schedule of a frozen loop pauses with it, excep
 it there. The walk goes the shorter way round the 128 codes (up at a distance of exactly 64), and in the master
 a step across the wrap is a slip like any other. ``FORCE_AGC.ENABLE`` replaces the AGC gain by
 ``FORCE_AGC.GAIN`` (unsigned, 1024 = 1.0) for as long as it is set. Both take effect from the cycle after the
-write. When a force ends, its loop continues from the forced code or gain.
+write, so for a write in cycle A the walk's first step shows on ``pi_code`` in A + 2. When a force ends, its
+loop continues from the forced code or gain.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -572,7 +573,7 @@ port values, so a clipped sample or an illegal code on the port in cycle t is vi
    * - 0x324
      - 9
      - ``CNT_LARGE_ERR``
-     - Slicer errors larger than ``DFE_CFG.LARGE_ERR``
+     - Valid slicer errors larger than ``DFE_CFG.LARGE_ERR``, in every sequencer state
    * - 0x328
      - 10
      - ``CNT_SLIP_FWD``

@@ -97,7 +97,8 @@ the ``sym_t`` code (``SYM_POS``, ``SYM_ZERO``, ``SYM_NEG``) and ``error`` = sat1
 one in the cycle after the arrival, so it should only be changed while the unit is idle or frozen.
 
 ``cfg.large_err`` is high for one clock, the clock after the error is on the bus, when
-\|error\| > ``cfg.dfe.large_err_thresh`` (default 192). An error of -8192 always counts.
+\|error\| > ``cfg.dfe.large_err_thresh`` (default 192). An error of -8192 always counts. Only errors with
+``err.valid`` raise it, in every loop mode and sequencer state.
 
 Pipeline
 --------

@@ -157,9 +157,11 @@ Update, leakage, restart and force
 In cycle c the taps adapt when A(c) = V(c) and the mode is not HOLD and ``freeze`` is low, all in cycle c.
 A freeze or a HOLD therefore stops the update that is already in the step register.
 
-The leak timer is a 16-bit counter N. In cycle c, tick = A(c) and N(c) + 1 >= ``leak_interval``. N becomes 0
-after a restart or a tick, N + 1 after any other update cycle, and holds otherwise. A leak happens on a
-tick when ``leak_shift`` l is not 0, so one leak every max(``leak_interval``, 1) update cycles.
+The leak timer is a 16-bit counter N. In cycle c, tick = A(c) and N(c) + 1 >= ``leak_interval`` of cycle c-1.
+N becomes 0 after a restart or a tick, N + 1 after any other update cycle, and holds otherwise. A leak happens
+on a tick when ``leak_shift`` l of cycle c-1 is not 0, so one leak every max(``leak_interval``, 1) update
+cycles. We register the shift and compare the interval with the next count a clock ahead to keep the update
+path starting at flops, so a new ``FFE_LEAK`` written in cycle A takes effect from A + 2.
 
 For every tap k other than the main tap, the edge at the end of cycle c loads the first that applies of:
 

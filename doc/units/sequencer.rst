@@ -81,6 +81,11 @@ x is clamped to W bits before it enters. The accumulator has W + 15 bits and can
 fixed s. After s is lowered the output clamps at 2^W - 1 and decays again, and the sum is clamped instead
 of wrapping. In steady state with a constant input x the output is x.
 
+The MSE's error is registered, squared into a register and accumulated, and the level and the far-end
+energy have the same two registers ahead of their accumulators. The output register takes floor(acc / 2^s)
+of the same cycle. A new ``MSE_CFG.SHIFT`` written in cycle A applies to the accumulator and the output
+register from A + 1.
+
 MSE
 ~~~
 
@@ -89,7 +94,8 @@ and W = 20. An error on the bus in cycle t reaches ``status.mse`` in cycle t+4. 
 slicer level L is 2/3 L^2, so at L = 512 the quality threshold 1388 is 174763 / 1388, about 21 dB of slicer
 SNR, the decision-directed threshold 20000 is 9.4 dB and the loss threshold 8000 is 13.4 dB.
 
-The accumulator is preset to (2^20 - 1) x 2^s at every training start and on entry into QUALIFY. From the
+The accumulator is preset to (2^20 - 1) x 2^s at every training start and on entry into QUALIFY. The preset
+replaces the accumulator at the edge that enters WAIT or QUALIFY, and an input of that edge is dropped. From the
 preset the MSE needs about 2^s x ln(2^20 / threshold) symbols (at s = 7 about 500 symbols to 20000 and
 840 to 1388) to fall below a threshold, even with a perfect error, so old values never qualify a link.
 
@@ -405,7 +411,9 @@ In MANUAL every loop takes its mode from ``manual.mode`` (indexed by ``loop_e``)
 ``manual.gear``; the echo canceller reads the TRAIN or TRACK row by its manual mode. Gears do not step,
 and no restart or clear is pulsed. The output stage runs as in LINK_UP, so ``rx_valid`` follows
 ``err.valid`` through the buffer. ``link_ok`` rises (with ``link_up_event``) when the qualification rule
-holds and falls (with ``link_loss_event``) on the loss rule or a full buffer, with no state change.
+holds and falls (with ``link_loss_event``) on the loss rule or a full buffer, with no state change. The
+qualification run counts only while ``link_ok`` is low and the loss run only while it is high, each from 0.
+A full buffer while ``link_ok`` is low is not a loss.
 
 Output stage
 ------------
