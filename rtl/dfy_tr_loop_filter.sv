@@ -1,10 +1,10 @@
 // Proportional-integral loop filter and modular phase register of the timing loop.
 // The first stage scales the detector error by 2^-kp_shift and 2^-ki_shift, the second adds
 // them to the phase and the frequency, which is clipped to a window around the frequency held
-// before the loop last started to integrate. In full-duplex tracking the phase becomes a
-// reference that moves by the slave's frequency, and a filtered error moves the reference by one
-// code when it leaves the dead band, at once or after a dwell. Each such step nudges the slave's
-// frequency one clock later, and the master's frequency holds.
+// before the loop last started to integrate, or around 0 after clear_int. In full-duplex tracking
+// the phase becomes a reference that moves by the slave's frequency, and a filtered error moves
+// the reference by one code when it leaves the dead band, at once or after a dwell. Each such step
+// nudges the slave's frequency one clock later, and the master's frequency holds.
 module dfy_tr_loop_filter
   import dfy_pkg::*;
 #(
@@ -66,7 +66,6 @@ module dfy_tr_loop_filter
 
   logic        [    PHASE_ACC_W-1:0] phase;
   logic                              freq_clear;
-  logic                              freq_reload;
   logic                              freq_hold;
   logic signed [         FREQ_W-1:0] freq_step;
   logic                              centre_follow;
@@ -130,7 +129,7 @@ module dfy_tr_loop_filter
       else if (inc_full > INC_MAX) inc_q <= FREQ_W'(INC_MAX);
       else if (inc_full < INC_MIN) inc_q <= FREQ_W'(INC_MIN);
       else inc_q <= FREQ_W'(inc_full);
-      step_sat_q <= prop_sat || inc_sat;
+      step_sat_q <= prop_sat || (inc_sat && !full_duplex);
     end else begin
       prop_q     <= '0;
       inc_q      <= '0;
@@ -139,13 +138,12 @@ module dfy_tr_loop_filter
   end
 
   // Stage 2: frequency integrator
-  // clear_int takes the slave back to the frequency it held before the pull-in, which the centre
-  // still holds, and clears the master's. The integral step is zero after a full-duplex cycle,
-  // so the nudge takes its place without the mode on the adder input.
-  assign freq_clear  = cold_start || (clear_int && role_master);
-  assign freq_reload = clear_int && !role_master;
-  assign nudge_due   = full_duplex && !role_master && (nudge_up || nudge_down);
-  assign freq_hold   = phase_load || freq_reload || (full_duplex ? !nudge_due : code_held);
+  // clear_int clears the frequency in both roles, so a failed pull-in does not carry into the
+  // retry. The integral step is zero after a full-duplex cycle, so the nudge takes its place
+  // without the mode on the adder input.
+  assign freq_clear = cold_start || clear_int;
+  assign nudge_due  = full_duplex && !role_master && (nudge_up || nudge_down);
+  assign freq_hold  = phase_load || (full_duplex ? !nudge_due : code_held);
 
   always_comb begin
     if (nudge_up) freq_step = NUDGE;
@@ -160,7 +158,7 @@ module dfy_tr_loop_filter
 
   always_ff @(posedge clk) begin
     if (!rst_n || freq_clear) centre <= '0;
-    else if (centre_follow && !freq_reload) centre <= freq;
+    else if (centre_follow) centre <= freq;
   end
 
   assign limit = (FREQ_W + 2)'({freq_limit, TR_FREQ_LIMIT_SHIFT'(0)});
@@ -181,8 +179,6 @@ module dfy_tr_loop_filter
       freq <= '0;
     end else if (freq_clear) begin
       freq <= '0;
-    end else if (freq_reload) begin
-      freq <= centre;
     end else if (!freq_hold) begin
       if (freq_sum > freq_high) freq <= FREQ_W'(freq_high);
       else if (freq_sum < freq_low) freq <= FREQ_W'(freq_low);
@@ -232,7 +228,7 @@ module dfy_tr_loop_filter
 
   // Slave frequency nudge, registered to keep the step decision off the frequency adder
   always_ff @(posedge clk) begin
-    if (!rst_n || cold_start) begin
+    if (!rst_n || freq_clear) begin
       nudge_up   <= 1'b0;
       nudge_down <= 1'b0;
     end else begin
