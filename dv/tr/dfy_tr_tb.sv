@@ -535,13 +535,15 @@ module dfy_tr_tb;
     timing_bus.mode <= MODE_TRACK;
     wait_cycles(2000);
 
-    // The slave's clear_int goes back to the frequency held in HOLD, which the centre keeps
+    // The slave's clear_int clears the frequency and the centre, which still holds the
+    // frequency of the last HOLD
     if (dut.u_loop_filter.centre != frozen) fail("centre left the frequency held in HOLD");
     pulse_clear(1'b0);
     @(posedge clk);
-    $display("  clear_int: frequency %0d LSB, held %0d LSB", timing_bus.freq, frozen);
-    if (timing_bus.freq != frozen || dut.u_loop_filter.centre != frozen)
-      fail("slave clear_int did not reload the held frequency");
+    $display("  clear_int: frequency %0d LSB, centre %0d LSB, held %0d LSB", timing_bus.freq,
+             dut.u_loop_filter.centre, frozen);
+    if (timing_bus.freq != '0 || dut.u_loop_filter.centre != '0)
+      fail("slave clear_int left the frequency or the centre");
     acquire(2000);
     pulse_clear(1'b1);
     @(posedge clk);
@@ -1272,7 +1274,7 @@ module dfy_tr_tb;
     if (entries_back != 0) fail("entry into TRACK_FD stepped the code back");
   endtask
 
-  // Clip window: centred on the frequency held in HOLD, and on 0 after the master's clear_int
+  // Clip window: centred on the frequency held in HOLD, and on 0 after the slave's clear_int
   task automatic test_freq_window();
     logic signed [FREQ_W-1:0] centre;
     longint high;
@@ -1290,15 +1292,12 @@ module dfy_tr_tb;
     for (int round = 0; round < 2; round++) begin
       timing_bus.mode <= MODE_HOLD;
       wait_cycles(4);
-      if (round == 1) begin
-        timing_bus.role_master <= 1'b1;
-        pulse_clear(1'b0);
-        timing_bus.role_master <= 1'b0;
-      end
+      if (round == 1) pulse_clear(1'b0);
       @(posedge clk);
       centre = timing_bus.freq;
       if (dut.u_loop_filter.centre != centre)
         fail($sformatf("centre %0d, held frequency %0d", dut.u_loop_filter.centre, centre));
+      if (round == 1 && centre != '0) fail($sformatf("clear_int left frequency %0d", centre));
       high = longint'(centre) + limit;
       low = longint'(centre) - limit;
       sat_events = 0;
@@ -1395,6 +1394,67 @@ module dfy_tr_tb;
     cfg_bus.tr.freq_limit <= TR_FREQ_LIMIT_DEF;
   endtask
 
+  // TRACK_FD at kp_shift 12 and ki_shift 2 to 8, where the integral step would clamp: the step is
+  // forced to 0 there, so no clamp reaches a register and neither role raises sat_event
+  task automatic test_duplex_step_clamp();
+    longint events;
+    longint clamps;
+    $display("-- integral step clamp in TRACK_FD");
+    set_far_end(0.0, 0.3);
+    for (int master = 1; master >= 0; master--) begin
+      timing_bus.role_master <= 1'(master);
+      timing_bus.mode <= MODE_TRACK;
+      block_reset();
+      acquire(2000);
+      timing_bus.mode <= MODE_TRACK_FD;
+      wait_cycles(4);
+      events = sat_events;
+      clamps = 0;
+      for (int shift = 2; shift <= 8; shift++) begin
+        timing_bus.kp_shift <= SHIFT_W'(12);
+        timing_bus.ki_shift <= SHIFT_W'(shift);
+        repeat (2000) begin
+          @(posedge clk);
+          if (dut.u_loop_filter.step_en && dut.u_loop_filter.inc_sat) clamps++;
+        end
+      end
+      set_gear(3);
+      wait_cycles(4);
+      $display("  %s: %0d clamped integral steps, %0d saturation events",
+               master ? "master" : "slave", clamps, sat_events - events);
+      if (clamps == 0) fail("no clamped integral step in TRACK_FD");
+      if (sat_events != events)
+        fail($sformatf("%0d saturation events in TRACK_FD", sat_events - events));
+    end
+    timing_bus.mode <= MODE_TRACK;
+  endtask
+
+  // MAIN_POS moved on a running line with the loop in HOLD, as software does with
+  // CTRL.ENABLE = 0, then put back: the cursor follows the new tap one cycle after each write
+  task automatic test_main_pos_change();
+    logic [FFE_POS_W-1:0] positions[5];
+    positions = '{4'd5, 4'd0, 4'd14, 4'd1, 4'(MainPos)};
+    $display("-- MAIN_POS changes with the loop in HOLD");
+    set_far_end(0.0, 0.3);
+    timing_bus.role_master <= 1'b0;
+    timing_bus.mode <= MODE_TRACK;
+    block_reset();
+    acquire(2000);
+    timing_bus.mode <= MODE_HOLD;
+    wait_cycles(4);
+    foreach (positions[k]) begin
+      cfg_bus.ffe.main_pos <= positions[k];
+      wait_cycles(40);
+    end
+    timing_bus.mode <= MODE_TRACK;
+    acquire(2000);
+    stats_start();
+    wait_cycles(5000);
+    stats_on = 1'b0;
+    $display("  back at MAIN_POS %0d: phase error peak %0.2f codes", MainPos, stat_peak);
+    if (stat_peak > 8.0) fail("no lock after the MAIN_POS changes");
+  endtask
+
   initial begin
     lock_offset = model_lock_offset();
     set_far_end(0.0, 0.3);
@@ -1480,6 +1540,8 @@ module dfy_tr_tb;
     test_duplex_freeze_entry();
     test_duplex_nudge();
     test_duplex_entry();
+    test_duplex_step_clamp();
+    test_main_pos_change();
 
     $display("total: %0d wraps, %0d forward and %0d backward slips, %0d cycles", wraps, slips_fwd,
              slips_bwd, cycle);

@@ -68,6 +68,7 @@ module dfy_timing_recovery_chk
   logic        [          4:0] seen_pipe       [ALIGN_LAT];
   logic                        history_known;
   logic signed [      X_W-1:0] expected_cursor;
+  logic        [FFE_POS_W-1:0] main_pos_q;
   longint                      freq_high;
   longint                      freq_low;
   longint                      window;
@@ -119,8 +120,13 @@ module dfy_timing_recovery_chk
     end
   end
 
-  assign history_known   = seen_pipe[ALIGN_LAT-1] >= 5'(main_pos);
-  assign expected_cursor = ring[index_pipe[ALIGN_LAT-1]-RING_W'(main_pos)];
+  // The detector registers its cursor, so the tap select is that of the cycle before
+  always_ff @(posedge clk) begin
+    main_pos_q <= main_pos;
+  end
+
+  assign history_known   = seen_pipe[ALIGN_LAT-1] >= 5'(main_pos_q);
+  assign expected_cursor = ring[index_pipe[ALIGN_LAT-1]-RING_W'(main_pos_q)];
 
   // Slew: one step per clock modulo 128 outside rst_n, held in soft reset
   a_slew :
@@ -219,16 +225,14 @@ module dfy_timing_recovery_chk
       longint'(centre) - window, FreqMin, FreqMax
   );
 
-  // Clear and reload, decoded here from the ports, and the slave's nudge of the cycle before
+  // Clear in both roles, decoded here from the ports, and the slave's nudge of the cycle before
   logic   cleared;
-  logic   reloaded;
   longint nudge;
-  assign cleared  = cold_start || (clear_int && role_master);
-  assign reloaded = clear_int && !role_master && !cold_start;
+  assign cleared = cold_start || clear_int;
 
   a_freq_no_wrap :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
-      unit_run && !cleared && !reloaded && !full_duplex && !freq_hold
+      unit_run && !cleared && !full_duplex && !freq_hold
   ) |-> longint'(freq) == clamp(
       longint'($past(freq)) + longint'($past(inc)) + $past(nudge), $past(freq_low), $past(freq_high)
   ));
@@ -239,7 +243,7 @@ module dfy_timing_recovery_chk
   ) |-> centre == ($past(
       cleared
   ) ? '0 : ($past(
-      !reloaded && (!update_en || full_duplex)
+      !update_en || full_duplex
   ) ? $past(
       freq
   ) : $past(
@@ -259,7 +263,7 @@ module dfy_timing_recovery_chk
 
   a_freq_hold :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
-      unit_run && !cleared && !reloaded && freq_hold
+      unit_run && !cleared && freq_hold
   ) |-> freq == $past(
       freq
   ));
@@ -267,15 +271,8 @@ module dfy_timing_recovery_chk
   a_freq_clear :
   assert property (@(posedge clk) disable iff (!unit_run) $past(
       unit_run && cleared
-  ) |-> freq == '0);
-
-  a_freq_reload :
-  assert property (@(posedge clk) disable iff (!unit_run) $past(
-      unit_run && reloaded
-  ) |-> freq == $past(
-      centre
-  ))
-  else $error("clear_int loaded %0d, centre %0d", freq, $past(centre));
+  ) |-> freq == '0 && centre == '0)
+  else $error("clear left frequency %0d, centre %0d", freq, centre);
 
   // Search energy saturates instead of wrapping
   a_energy_no_wrap :
@@ -402,7 +399,7 @@ module dfy_timing_recovery_chk
   // Slave frequency nudge, one clock after each step of the reference
   localparam longint Nudge = longint'(TR_FREQ_NUDGE);
   always_ff @(posedge clk) begin
-    if (!unit_run || cold_start || role_master) nudge <= 0;
+    if (!unit_run || cleared || role_master) nudge <= 0;
     else if (due_up) nudge <= Nudge;
     else if (due_down) nudge <= -Nudge;
     else nudge <= 0;
@@ -463,8 +460,8 @@ module dfy_timing_recovery_chk
   c_duplex_freeze_due :
   cover property (@(posedge clk) disable iff (!unit_run) full_duplex && !duplex_first && freeze &&
       (level > band + 1 || level < -band - 1));
-  c_clear_int_reload :
-  cover property (@(posedge clk) disable iff (!unit_run) reloaded && centre != 0);
+  c_clear_int_slave :
+  cover property (@(posedge clk) disable iff (!unit_run) clear_int && !role_master && centre != 0);
   c_one_way_hold :
   cover property (@(posedge clk) disable iff (!unit_run) full_duplex && !role_master && (((longint'(
       freq
