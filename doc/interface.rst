@@ -222,8 +222,8 @@ of window 1 with the far-end crystal anywhere within +/-200 ppm. The sequencer d
 its exit condition.
 
 A retrain keeps the echo taps, the echo tail gain and the timing integrator and restarts the FFE, DFE, AGC, baseline wander and
-offset loops from their defaults. When an acquisition ends in a timeout, the master's timing integrator is
-cleared and the slave's goes back to the frequency it held before that pull-in, 0 after a cold start. When ``role_master`` differs from the role of the previous training, the
+offset loops from their defaults. After a training failure the timing integrator is cleared in both roles,
+so ``FREQ`` reads 0 and the frequency window is centred on 0 when the retry starts. When ``role_master`` differs from the role of the previous training, the
 retrain is a cold start for the timing integrator, the phase, the slip state, the echo taps and the tail gain.
 
 Resets

@@ -95,7 +95,8 @@ is p valid samples older than the FE sample of cycle t - 6 (``LAT_FFE_PIPE`` + `
 
 The unit delays the FE stream by that fixed amount and keeps a 15-deep history that advances on valid
 samples only. Pipeline and history are cleared to zero by ``dsp_rst_n``, so after a reset the first p
-cursors are zero. During cycle t the register ``cursor`` holds x[n] and ``det_valid`` is::
+cursors are zero. The register ``cursor`` takes the tap that p selects in the cycle before, so a new
+``main_pos`` reaches it one cycle after the change. During cycle t it holds x[n] and ``det_valid`` is::
 
     det_valid(t) = err.valid(t) and aligned_valid(t)
 
@@ -141,21 +142,19 @@ In the next cycle the frequency and the phase take their new values. Let held be
 the slew limiter (below), and dev the signed 31-bit value of (phase - pi_code * 2^24) mod 2^31. Outside
 TRACK_FD::
 
-    freq  <- 0                                 on cold_start, or clear_int in the master
-    freq  <- centre                            on clear_int in the slave
+    freq  <- 0                                 on cold_start or clear_int
     freq  <- freq                              on force, search or held
     freq  <- clip(freq + inc + nudge)          otherwise
     phase <- code_next * 2^24                  on force, search or cold_start
     phase <- phase + prop - floor(dev / 2^kp)  when held
     phase <- phase + freq + prop               otherwise (mod 2^31)
 
-code_next is the value ``pi_code`` takes at the same edge, centre is the centre of the clip window
-(below), and nudge is the slave's frequency nudge of full-duplex tracking, which is zero here unless the
-cycle before was a TRACK_FD cycle with a step. TRACK_FD has rules of its own (full-duplex tracking, below), with the same two rules for
-``clear_int`` and ``cold_start``. The phase
-code, phase / 2^24 rounded to the nearest code (a fraction of one half rounds up), is the target of the slew
-limiter when the loop owns the code. We round rather than truncate so that the dead band below is equally
-wide on both sides.
+code_next is the value ``pi_code`` takes at the same edge, centre is the centre of the clip window (below),
+and nudge is the slave's frequency nudge of full-duplex tracking, which is zero here unless the cycle before
+was a TRACK_FD cycle with a step. TRACK_FD has rules of its own (full-duplex tracking, below), with the same
+clear on ``clear_int`` and ``cold_start``. The phase code, phase / 2^24 rounded to the nearest code (a
+fraction of one half rounds up), is the target of the slew limiter when the loop owns the code. We round
+rather than truncate so that the dead band below is equally wide on both sides.
 
 Frequency limit
 ~~~~~~~~~~~~~~~
@@ -166,8 +165,8 @@ is 61.0 ppm and the default of 4 gives +/-244 ppm (524,288 LSB), a little above 
 range of +/-200 ppm.
 
 The centre is a signed 24-bit register. It is cleared by either reset, by ``cold_start`` and by
-``clear_int`` in the master, and it holds on ``clear_int`` in the slave. At every other edge it takes the
-value ``freq`` had during the cycle before that edge if that cycle was one of these:
+``clear_int``. At every other edge it takes the value ``freq`` had during the cycle before that edge if
+that cycle was one of these:
 
 - a cycle with ``force_en``;
 - a cycle of the master's TRAIN (the search);
@@ -179,14 +178,19 @@ It holds in every other cycle, that is in TRACK and in the slave's TRAIN without
 whether or not that cycle has ``det_valid`` (a master's forward-slip bubble, the 6 cycles after a DSP reset)
 and whether or not held is set. The frequency does not integrate in a cycle of the list, so the window of
 the first update after HOLD is centred exactly on the frequency of that cycle. After a warm retrain that is
-the frequency the loop held from the last link. After a cold start, or after the master's ``clear_int``,
-the window is centred on 0.
+the frequency the loop held from the last link. After a cold start or a ``clear_int`` the window is centred
+on 0.
 
-The sequencer pulses ``clear_int`` when an acquisition ends in ACQ_TIMEOUT, in both roles. In the slave it
-reloads ``freq`` from the centre, so a retry after a warm retrain starts from the frequency the link held,
-and one after a cold start from 0. A pull-in that failed therefore never hands a clipped integrator to the
-next one, and the window of the retry stays where it was. In the master it clears ``freq`` and the centre,
-and that is also how the master starts window 3 on a frequency of 0.
+``clear_int`` clears ``freq``, the centre and the slave's pending nudge at the same edge, in both roles, so
+``freq`` is 0 from the next cycle until the loop integrates again. It leaves the phase and ``pi_code``
+alone. The sequencer pulses it in the first WAIT cycle after every training failure, and in the master's
+first window-3 ECHO_TRAIN cycle, which is how the master starts window 3 on a frequency of 0. A pull-in that
+ended at the clip, or settled at a wrong frequency inside the window, therefore never hands its frequency to
+the next training, and the retry pulls in from 0 with the window around 0, as after a cold start. The
+filtered error and the dwell count need no clear, because every cycle outside TRACK_FD clears them and
+``clear_int`` comes in WAIT and ECHO_TRAIN, where the loop is in HOLD. Within one training the centre
+still follows the frequency through HOLD, so the window can move from one HOLD to the next, but never
+across a failure.
 
 The limit guards against a trap that is relative to the far end. While the FFE and the DFE adapt along with
 a turning code, gears 1 to 3 can hold the frequency near 240 ppm away from the far end (the code turns by
@@ -572,9 +576,9 @@ Holdover
 In HOLD, or with ``freeze`` outside TRACK_FD, the loop makes no updates and the frequency holds, but the
 phase keeps advancing by it every clock, so the code keeps ramping. In TRACK_FD with ``freeze`` the filtered
 error and the dwell count hold and no step is made, so the master's code stands and the slave's reference
-keeps turning the code at ``freq``. ``clear_int`` clears the master's frequency and reloads the slave's
-from the centre. ``cold_start`` clears the frequency and aligns the phase with the code (fraction zero),
-which also drops any pending move against a held code. Neither touches ``pi_code``.
+keeps turning the code at ``freq``. ``clear_int`` clears the frequency and the centre in both roles.
+``cold_start`` clears the frequency and aligns the phase with the code (fraction zero), which also drops
+any pending move against a held code. Neither touches ``pi_code``.
 
 At gear 3 the unit test measures the frequency within 0.01 ppm of the far-end offset, and 20,000 symbols of
 holdover at +200 ppm drift by less than one code.
@@ -622,22 +626,18 @@ Reset
      - code_next * 2^24
      - 0
      - centre 0, filtered error, dwell count and nudge 0, pending move against a held code dropped
-   * - ``clear_int``, master
+   * - ``clear_int``
      - moves on
      - moves on
      - 0
-     - centre 0
-   * - ``clear_int``, slave
-     - moves on
-     - moves on
-     - centre
-     - centre holds
+     - centre and nudge 0
 
 ``pi_code`` is never loaded in a soft reset, so the PHY clock generation only sees the jump from the block
 reset. The unit accepts a sample and a decision in the first cycle after either reset. ``sat_event`` is high
 for one cycle for every clock in which a step, the frequency (at its window or its full range), the
 filtered error or the search energy saturated. For a step it comes two cycles after the detector error, and
-for the others in the cycle that shows the clipped value.
+for the others in the cycle that shows the clipped value. In TRACK_FD inc is 0 whatever the error, so a
+clamp of the integral step counts only outside TRACK_FD.
 
 ``force_en`` itself never raises ``sat_event``, because every 7-bit ``force_code`` is a valid target and
 nothing is clamped. While the code is forced the loop makes no steps, the frequency holds and the search is
@@ -649,19 +649,19 @@ Checker
 
 ``dfy_timing_recovery_chk`` asserts that ``pi_code`` moves at most one step per clock modulo 128 outside
 ``rst_n`` and holds during a soft reset; that slips come only in the master, exactly on the 127/0 crossings
-and never together; that ``err.valid`` follows the FE valid by ``LAT_FFE_PIPE`` + ``LAT_DFE`` cycles and
-the cursor equals the sample ``main_pos`` valid samples behind it; that the steps equal the saturated shift
-of the detector error; that the frequency stays inside its window around the centre (or its full range) and
-the search energy saturates instead of wrapping; and that ``sat_event`` stays low from the third cycle of a
-force. For full-duplex tracking it asserts that the master's frequency does not move in a TRACK_FD cycle
+and never together; that ``err.valid`` follows the FE valid by ``LAT_FFE_PIPE`` + ``LAT_DFE`` cycles and the
+cursor equals the sample that ``main_pos`` of the cycle before selects; that the steps equal the saturated
+shift of the detector error; that the frequency stays inside its window around the centre (or its full range)
+and the search energy saturates instead of wrapping; and that ``sat_event`` stays low from the third cycle of
+a force. For full-duplex tracking it asserts that the master's frequency does not move in a TRACK_FD cycle
 without ``clear_int`` or ``cold_start``, and that the slave's moves there only by ``TR_FREQ_NUDGE`` in the
 direction of the step of the cycle before; that with ``freeze`` the filtered error and the dwell count hold
 and no step is made; that the centre follows the frequency exactly in the cycles listed above and that
-``clear_int`` reloads the slave's frequency from it; that a step of the reference comes only with level
-beyond the band (at once only beyond ``dead_band`` + 1); that the first TRACK_FD cycle loads the reference
-with the code of the same edge, also under ``freeze``; that the master's reference keeps a zero fraction in
-TRACK_FD; and that the
-slave's code never steps against the sign of a frequency of 2^16 LSB or more in TRACK_FD.
+``clear_int`` and ``cold_start`` leave the frequency and the centre at 0; that a step of the reference comes
+only with level beyond the band (at once only beyond ``dead_band`` + 1); that the first TRACK_FD cycle loads
+the reference with the code of the same edge, also under ``freeze``; that the master's reference keeps a zero
+fraction in TRACK_FD; and that the slave's code never steps against the sign of a frequency of 2^16 LSB or
+more in TRACK_FD.
 
 Size
 ----
@@ -707,10 +707,10 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
    * - Freeze and HOLD, 20,000 symbols each
      - frequency unchanged, phase error below 8 codes
      - peak 0.82 and 1.07 codes
-   * - ``clear_int`` in the slave, ``cold_start``
-     - ``clear_int`` reloads the frequency held in HOLD from the centre; ``cold_start`` clears the
-       frequency and the phase fraction; lock regained
-     - -429,620 LSB reloaded, pass
+   * - ``clear_int`` in the slave with the centre on the frequency held in HOLD, ``cold_start``
+     - ``clear_int`` leaves the frequency and the centre at 0; ``cold_start`` clears the frequency and
+       the phase fraction; lock regained
+     - 0 and 0 after -429,620 LSB held, pass
    * - Soft reset, forces at 1, 40, 64, 100, soft reset within a forced walk, block reset, at +200 ppm
      - code held in soft reset, forces reached and held, lock regained
      - peak 0.79 codes after lock
@@ -730,7 +730,7 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
      - 0 slips in 40,000 symbols; code 3 after one slip
    * - Master with 2 ppm drift, TRACK and TRACK_FD, ``dead_band`` 2
      - TRACK_FD follows the drift in single steps, phase error below 6 codes
-     - 398 and 9 code changes (drift 10.2 codes), peak 3.96 codes
+     - 374 and 9 code changes (drift 10.2 codes), peak 3.96 codes
    * - Master in TRACK_FD, round trip still 0.3 code off the code for 300,000 symbols
      - frequency unchanged, no code change, no saturation event
      - pass; filtered error 0.365 X (model 0.37), sigma 0.073 X
@@ -752,15 +752,15 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
        way; 1.54, 1.37 and 1.27 codes; after the jump 509 and 509 steps against 509
    * - Window after a frequency held at +200 ppm, integrator alone (``kp_shift`` 31, ``ki_shift`` 12)
      - frequency reaches the centre +/- the limit and never leaves it, with saturation events; after
-       the master's ``clear_int`` the same around 0
-     - -951,458 to 97,118 LSB around -427,170; -524,288 to 118,784 LSB around 0
+       the slave's ``clear_int`` the frequency is 0 and the same holds around 0
+     - -951,458 to 97,118 LSB around -427,170; -524,288 to 225,280 LSB around 0
    * - Saturation
      - none after gear 0, events with both shifts at 0, the filtered error clips with an event in TRACK_FD
        at
        ``kp_shift`` 1 under 300 X of noise, the integrator alone stops exactly at the default limit and at
        the full range for ``freq_limit`` 0
-     - 647 events in gear 0 (the pull-ins at +/-200 ppm), none later; 63 clips; peaks 524,288 and
-       8,388,608 LSB
+     - 692 events in gear 0 (the pull-ins at +/-200 ppm and after the slave's ``clear_int``), none
+       later; 63 clips; peaks 524,288 and 8,388,608 LSB
    * - Freeze in TRACK_FD: master with its lock point 2.0 / Kd codes off (a filtered error of 2.0 X, level
        2), frozen for 20,000 cycles once the testbench's own count of cycles beyond the band reaches
        2,000; slave at +200 ppm, 20,000 cycles
@@ -785,5 +785,13 @@ outside ``rst_n``, on a move in soft reset, and on a slip off a master crossing.
    * - Slave at +20 ppm entering TRACK_FD 400 times, at every offset to its TRACK steps
      - no step back within 60 cycles of an entry
      - 0 of 400
+   * - Master, then slave, at 0 ppm in TRACK_FD with ``kp_shift`` 12 and ``ki_shift`` 2 to 8, 2,000
+       cycles each
+     - the integral step clamps, and no saturation event
+     - 6,924 and 6,959 clamps, 0 events
+   * - Slave locked at 0 ppm, loop in HOLD, ``main_pos`` moved to 5, 0, 14 and 1 and back to 3, 40
+       cycles each, then TRACK
+     - checker's cursor alignment holds, lock regained
+     - peak 0.01 codes after lock
 
-The run covers 3.90 million cycles and 1,382 wraps with the checker bound, in about 18 s of CPU time.
+The run covers 3.98 million cycles and 1,389 wraps with the checker bound, in about 30 s of CPU time.
