@@ -1,84 +1,97 @@
 Known issues
 ============
 
-Every open failure, missed target and feature not yet built is listed here with its reason. A line that starts
-with a test name in the form ``test:NAME`` marks that test as a known failure, so the test still runs in
-``make test`` and is reported, but does not fail the run. A line in the form ``target:NAME`` does the same for a
-check target. Figures were taken from ``make test`` on this tree unless a line says otherwise.
+Every open failure, missed target and feature not yet built is listed here with its reason. A failing test
+is listed by a line that starts with its name in the form ``test:NAME``, followed by each check it is known
+to miss in the form ``check:TEXT``. TEXT is the check as the test prints it after ``FAIL:``, with ``#``
+standing for each number (``check:erle_db #, target >= 40 dB``). A test that misses several checks prints
+them on one line, separated by semicolons, and each of them must be listed. A model check that runs after
+the simulation is named by its title and its ``MISS`` line (``check:check-steady: RTL - model SNR: # dB,
+target within +/-0.5 dB``).
+
+The test still runs in ``make test`` and is reported as known, without failing the run, when it printed
+its verdict, stopped normally and failed on the listed checks and on no other. A failed check that is not
+listed, a bound assertion, a missing verdict or a listed check that passed fails the test. A line in the
+form ``target:NAME`` marks a check target as a known failure. Figures were taken from ``make test`` on this
+tree unless a line says otherwise.
 
 Failing tests
 -------------
 
-- ``test:leak-slave-len15_con3`` ERLE at the echo subtraction 27.3 dB in full-duplex tracking against 40 dB,
-  with leakage on at the specified setting and with leakage off alike, and the model's own estimate on the
-  same samples gives the same figure. On the tree where this figure was taken the slave had no dead band, and
-  its code moved 13,448 times in 1e5 symbols with a net of 0, and the best fixed fit of 80 taps and the tail to the recorded echo reaches
-  only 41.3 dB (76.3 dB for the master). The code is not what limits the figure, though. A build with the
-  full-duplex rules of the timing recovery document, in which the slave's code did not move over the record,
-  gave 27.5 dB, and the best fixed fit to its echo reached 74.0 dB. The canceller had not converged: g went
-  from -8,607 to -7,832 over the record against about -1,558 for the fit, and the model run from the same
-  snapshot follows the RTL within 10.3 LSBs. This is the slave's short echo training described under
-  equalizer optimum. SNR 26.5 dB, no symbol error.
-- ``test:leak-slave-len01_con2`` ERLE at the echo subtraction 36.4 dB against 40 dB, 35.9 dB with leakage off.
-  The estimate alone gives 38.4 dB, and the code moved 386 times with a net of 0 (36.1 dB with 3 moves under
-  the full-duplex rules of the timing recovery document). The offset correction is the only correction that
-  moves in tracking, and the model's offset loop run on the recorded samples from the RTL's word reproduces
-  the RTL's offset in every line. With the same loop giving fractional SAMPLE values the figure is 36.4 dB as
-  well, so the whole SAMPLE units are not the cause. The loop follows the whole corrected sample, far end
-  included, at shift 15 and moves by 0.24 LSB rms. At shift 17 the same record gives 38.2 dB, still short
-  because of the estimate. SNR 34.3 dB, g within 0.7 LSB of the model.
-- ``test:leak-master-len01_con2`` ERLE at the echo subtraction 39.2 dB against 40 dB, 38.9 dB with leakage
-  off. The estimate alone gives 41.0 dB. As for the slave, fractional offset values give 39.2 dB, and a
-  slower offset loop gives 40.8 dB at shift 17 and 41.0 dB at shift 19. SNR 34.4 dB, g within 0.6 LSB of the
-  model.
-- ``test:leak-slave-len05_con2-p200`` ERLE at the echo subtraction 37.9 dB against 40 dB with the far end at
-  +200 ppm, over the last 20,000 of 60,000 symbols. The model's estimate alone gives 38.2 dB. The code moved
-  1,542 times, every step downward, against the 1,536 that the frequency offset needs. The same case at
-  0 ppm with a record of 1e5 symbols, run outside the suite, gave 37.6 dB with 5,565 code moves and a net of
-  -1, and under the full-duplex rules of the timing recovery document the +200 ppm case gave 38.0 dB with the
-  same steps. So the steps that the offset needs are not what limits the figure. SNR and g comparison met.
-- ``test:leak-slave-len05_con2-m200`` ERLE at the echo subtraction 38.0 dB against 40 dB with the far end at
-  -200 ppm. The model's estimate alone gives 38.2 dB, and the code moved 1,543 times, every step upward
-  (1,536 needed). Under the full-duplex rules of the timing recovery document it gave 38.1 dB. SNR and g
-  comparison met.
+- ``test:leak-slave-len15_con3`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 27.3 dB in
+  full-duplex tracking against 40 dB, with leakage on at the specified setting and with leakage off alike, and
+  the model's own estimate on the same samples gives the same figure. On the tree where this figure was taken
+  the slave had no dead band, and its code moved 13,448 times in 1e5 symbols with a net of 0, and the best
+  fixed fit of 80 taps and the tail to the recorded echo reaches only 41.3 dB (76.3 dB for the master). The
+  code is not what limits the figure, though. A build with the full-duplex rules of the timing recovery
+  document, in which the slave's code did not move over the record, gave 27.5 dB, and the best fixed fit to
+  its echo reached 74.0 dB. The canceller had not converged: g went from -8,607 to -7,832 over the record
+  against about -1,558 for the fit, and the model run from the same snapshot follows the RTL within 10.3 LSBs.
+  This is the slave's short echo training described under equalizer optimum. SNR 26.5 dB, no symbol error.
+- ``test:leak-slave-len01_con2`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 36.4 dB
+  against 40 dB, 35.9 dB with leakage off. The estimate alone gives 38.4 dB, and the code moved 386 times with
+  a net of 0 (36.1 dB with 3 moves under the full-duplex rules of the timing recovery document). The offset
+  correction is the only correction that moves in tracking, and the model's offset loop run on the recorded
+  samples from the RTL's word reproduces the RTL's offset in every line. With the same loop giving fractional
+  SAMPLE values the figure is 36.4 dB as well, so the whole SAMPLE units are not the cause. The loop follows
+  the whole corrected sample, far end included, at shift 15 and moves by 0.24 LSB rms. At shift 17 the same
+  record gives 38.2 dB, still short because of the estimate. SNR 34.3 dB, g within 0.7 LSB of the model.
+- ``test:leak-master-len01_con2`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 39.2 dB
+  against 40 dB, 38.9 dB with leakage off. The estimate alone gives 41.0 dB. As for the slave, fractional
+  offset values give 39.2 dB, and a slower offset loop gives 40.8 dB at shift 17 and 41.0 dB at shift 19. SNR
+  34.4 dB, g within 0.6 LSB of the model.
+- ``test:leak-slave-len05_con2-p200`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 37.9
+  dB against 40 dB with the far end at +200 ppm, over the last 20,000 of 60,000 symbols. The model's estimate
+  alone gives 38.2 dB. The code moved 1,542 times, every step downward, against the 1,536 that the frequency
+  offset needs. The same case at 0 ppm with a record of 1e5 symbols, run outside the suite, gave 37.6 dB with
+  5,565 code moves and a net of -1, and under the full-duplex rules of the timing recovery document the +200
+  ppm case gave 38.0 dB with the same steps. So the steps that the offset needs are not what limits the
+  figure. SNR and g comparison met.
+- ``test:leak-slave-len05_con2-m200`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 38.0
+  dB against 40 dB with the far end at -200 ppm. The model's estimate alone gives 38.2 dB, and the code moved
+  1,543 times, every step upward (1,536 needed). Under the full-duplex rules of the timing recovery document
+  it gave 38.1 dB. SNR and g comparison met.
 
-- ``test:drift-crossing`` A master drifting at 2 ppm across the wrap (code 121 to 7 and back): ERLE 39.62 dB
-  after the forward slip and 40.73 dB after the backward one, 20,000 symbols after each, no link loss, one
-  symbol error (8 allowed), under the full-duplex rules with the held frequency and the dwell. Before them
-  it gave 40.3 and 38.1 dB. On the tree before the symmetric rounding and the tail gain's new leak it gave
-  40.6 and 38.4 dB with no symbol error, and the tail gain was -0.164 after both slips, near its best value
-  (about -0.143). In full duplex a crossing is now a single code step. With the earlier hysteresis in full duplex the code
-  walked 8 codes at once at each crossing, and before the tail gain's error was bounded the ERLE was 38.2
-  and 23.9 dB. What limits the figure after the backward slip has not been split further.
-- ``test:drift-revolutions`` (``make accept``, last run on the tree before the symmetric rounding and the tail
-  gain's new leak) Two net code revolutions each way (eight slips) at one code per
-  1,000 symbols, with 20,000 symbols of standstill after each slip: ERLE 36.1 to 39.1 dB after the slips
-  against 40 dB, tail gain -0.174 to -0.167. No link loss, 4 symbol errors (at most 32 allowed), SNR 29.3 dB
-  over the run, slips as planned. At this rate the taps lag the drift by about 5 codes while it runs, about
-  -16 dB of the echo, and 20,000 symbols do not bring the figure back to 40 dB. Before the tail gain's error
-  was bounded and the hysteresis was taken out of full duplex the run gave 25.7 to 39.1 dB, and the earlier
-  tracking gears gave 3 link losses and an SNR of 12.8 dB.
-- ``test:loss_burst-p200`` The slave at +200 ppm loses the link after the burst (546 symbols) and relinks within
-  the figures (``link_ok`` 101,887 symbols after the schedule restart), but the frequency it holds in
-  full-duplex tracking after the relink is -199.00 ppm, 0.96 ppm from the far end's -199.96 ppm, against the
-  0.2 ppm of the tracking gear. At the first link of the same run ``FREQ`` read -199.80 ppm. The acquisition
-  of the retrain hands full-duplex tracking a frequency that gear 3 has not settled, and the slave's nudge
-  takes back about 0.24 ppm per dead-band step, so the test reads the error before it is gone. How long the
-  error lasts after the relink has not been measured.
-- ``test:loss_burst-m200`` The same at -200 ppm: relink 101,887 symbols after the schedule restart, and the
-  frequency held after it is 202.15 ppm against 200.04 ppm (2.35 ppm off). At the first link ``FREQ`` read
-  200.23 ppm.
-- ``test:sweep-burst-w1-20000-slave-m200`` The slave at -200 ppm under the 20,000-symbol burst in window 1
-  qualifies in the same schedule, with no loss, but enters full-duplex tracking with ``FREQ`` at 141.3 ppm against
-  the far end's 200.04 ppm, and the slave's nudge has brought it only to 150.4 ppm (49.6 ppm off, and up to 57.8
-  ppm off over the check after the relink) by the end of the record. Its acquisition reached ACQ_DD under the
-  burst, so no ACQ_TIMEOUT cleared the integrator, and gears 1 to 3 held the frequency in the trap that the
-  frequency limit section of the timing recovery document describes, inside the window of +/-244 ppm around 0. The
-  sequencer cannot tell this state from a settled pull-in. With the RTL before the nudge the link came up with
-  ``FREQ`` between 76 and 216 ppm, and before the clip window was centred on the held frequency at 137.7 ppm. The
-  link carries correct data in this state. With the test's hold after the link made 60,000 symbols long and the
-  PCS monitor and the recorder on, a run outside the suite on this tree gave no symbol error in 60,840 symbols, a
-  slicer SNR of 28.2 dB, and ``FREQ`` at 193.0 ppm (7.0 ppm off) at the end.
+- ``test:drift-crossing`` ``check:ERLE # dB after slip #`` A master drifting at 2 ppm across the wrap (code
+  121 to 7 and back): ERLE 39.62 dB after the forward slip and 40.73 dB after the backward one, 20,000 symbols
+  after each, no link loss, one symbol error (8 allowed), under the full-duplex rules with the held frequency
+  and the dwell. Before them it gave 40.3 and 38.1 dB. On the tree before the symmetric rounding and the tail
+  gain's new leak it gave 40.6 and 38.4 dB with no symbol error, and the tail gain was -0.164 after both
+  slips, near its best value (about -0.143). In full duplex a crossing is now a single code step. With the
+  earlier hysteresis in full duplex the code walked 8 codes at once at each crossing, and before the tail
+  gain's error was bounded the ERLE was 38.2 and 23.9 dB. What limits the figure after the backward slip has
+  not been split further.
+- ``test:drift-revolutions`` ``check:ERLE # dB after slip #`` (``make accept``, last run on the tree before
+  the symmetric rounding and the tail gain's new leak) Two net code revolutions each way (eight slips) at one
+  code per 1,000 symbols, with 20,000 symbols of standstill after each slip: ERLE 36.1 to 39.1 dB after the
+  slips against 40 dB, tail gain -0.174 to -0.167. No link loss, 4 symbol errors (at most 32 allowed), SNR
+  29.3 dB over the run, slips as planned. At this rate the taps lag the drift by about 5 codes while it runs,
+  about -16 dB of the echo, and 20,000 symbols do not bring the figure back to 40 dB. Before the tail gain's
+  error was bounded and the hysteresis was taken out of full duplex the run gave 25.7 to 39.1 dB, and the
+  earlier tracking gears gave 3 link losses and an SNR of 12.8 dB.
+- ``test:loss_burst-p200`` ``check:FREQ up to # ppm from the far end's # ppm after the relink`` The slave at
+  +200 ppm loses the link after the burst (546 symbols) and relinks within the figures (``link_ok`` 101,887
+  symbols after the schedule restart), but the frequency it holds in full-duplex tracking after the relink is
+  -199.00 ppm, 0.96 ppm from the far end's -199.96 ppm, against the 0.2 ppm of the tracking gear. At the first
+  link of the same run ``FREQ`` read -199.80 ppm. The acquisition of the retrain hands full-duplex tracking a
+  frequency that gear 3 has not settled, and the slave's nudge takes back about 0.24 ppm per dead-band step,
+  so the test reads the error before it is gone. How long the error lasts after the relink has not been
+  measured.
+- ``test:loss_burst-m200`` ``check:FREQ up to # ppm from the far end's # ppm after the relink`` The same at
+  -200 ppm: relink 101,887 symbols after the schedule restart, and the frequency held after it is 202.15 ppm
+  against 200.04 ppm (2.35 ppm off). At the first link ``FREQ`` read 200.23 ppm.
+- ``test:sweep-burst-w1-20000-slave-m200`` ``check:FREQ up to # ppm from the far end's # ppm after the relink`` The
+  slave at -200 ppm under the 20,000-symbol burst in window 1 qualifies in the same schedule, with no loss,
+  but enters full-duplex tracking with ``FREQ`` at 141.3 ppm against the far end's 200.04 ppm, and the slave's
+  nudge has brought it only to 150.4 ppm (49.6 ppm off, and up to 57.8 ppm off over the check after the
+  relink) by the end of the record. Its acquisition reached ACQ_DD under the burst, so no ACQ_TIMEOUT cleared
+  the integrator, and gears 1 to 3 held the frequency in the trap that the frequency limit section of the
+  timing recovery document describes, inside the window of +/-244 ppm around 0. The sequencer cannot tell this
+  state from a settled pull-in. With the RTL before the nudge the link came up with ``FREQ`` between 76 and
+  216 ppm, and before the clip window was centred on the held frequency at 137.7 ppm. The link carries correct
+  data in this state. With the test's hold after the link made 60,000 symbols long and the PCS monitor and the
+  recorder on, a run outside the suite on this tree gave no symbol error in 60,840 symbols, a slicer SNR of
+  28.2 dB, and ``FREQ`` at 193.0 ppm (7.0 ppm off) at the end.
 
 All 32 ERLE runs of ``make accept`` with the real coupling corner 20 % above (``corner_p20``) or below
 (``corner_m20``) the programmed one were run as single make targets on a build before the tail gain's error

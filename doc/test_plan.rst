@@ -116,8 +116,10 @@ timing recovery testbenches, so their assertions are checked in each of those ru
 
 The state column says what is known of this tree. Met means the test passes in the suite, with the figure
 from the README's measured results where it gives one. A listed miss names its entry in the known issues,
-where a ``test:`` line keeps the failing test in the suite. Not run means the test exists but has not been
-run on this tree.
+where a ``test:`` line keeps the failing test in the suite and names the checks it may miss. Any other
+failure of that test still fails ``make test``, and ``test-scripts`` (``run_test-waivers``) checks this on a
+listed test with another failed check, with a stop that prints no verdict and with the listed check alone.
+Not run means the test exists but has not been run on this tree.
 
 Use cases
 ~~~~~~~~~

@@ -6,7 +6,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 LOGS = ROOT / "build" / "logs"
-MISS = re.compile(r"\bMISS(ED)?\b|^TEST \S+ FAIL|^\S+: \d+ miss\(es\)")
+MISS = re.compile(r"\bMISS(ED)?\b|^TEST \S+ FAIL|^\S+: \d+ miss\(es\)|^KNOWN \S+ not granted")
 
 
 def main():

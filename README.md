@@ -92,7 +92,9 @@ have (`make accept JOBS=8`). `make test` keeps a shortened run of each of them: 
 symbols (`steady_short-*`, `ppm_short-*`, `loss_none`), the ERLE runs at the programmed corner on every
 profile and six cases of the sweep (`test-top-disturb-sweep`). Both targets end with a list of the missed figures of every failing test. Measured with `time` on a
 shared 8-core machine, a `steady_short` case takes about 40 s, an ERLE case 26 s and a `ppm_short` case 15 s,
-so these sets add about 17 core-minutes to `make test`.
+so these sets add about 17 core-minutes to `make test`. A test listed in `doc/known_issues.rst` is reported as
+known and does not fail the run only when it ended normally and failed on the checks its entry names and on
+no other.
 
 Every simulation build is a coverage build, so `make test` runs each test once and `make coverage` only merges
 the data those runs left in the build folder. It runs `make test` first when the folder holds no test results.
