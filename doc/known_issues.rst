@@ -201,9 +201,11 @@ Features and tests not run
   and at most 190 core-minutes. ``make test`` took 28 minutes of that, its test runs 121.7 core-minutes, and
   ``make mutants`` 10 minutes. One test run now serves both ``make test`` and ``make coverage``, and the
   builds go through ccache. The same tree on the machine shared with four layouts (load about 16, ``nice``)
-  took 128.7 minutes and 252.0 core-minutes. Cuts not yet made: one ``restart_steady_short`` case per role
-  in ``make test`` and the other 14 (8.9 core-minutes) in ``make accept`` only, and the ERLE runs on two
-  profiles per role with the rest (about 16 core-minutes) in ``make accept``.
+  took 128.7 minutes and 252.0 core-minutes. Both runs had all 16 ``restart_steady_short`` checks and all 16
+  ERLE runs at the programmed corner in ``make test``. ``make test`` keeps one restart check per role and
+  the ERLE runs on two profiles per role, and the other 14 restart checks (8.9 core-minutes in the idle run)
+  and 12 ERLE runs (about 16 core-minutes) run in ``make accept`` only. ``.ci/run`` has not been timed with
+  this split.
 
 - ``make accept`` was run in full once, on the tree before the loop changes of DR-17 to DR-24 and the new
   ERLE measurement. It gave 51 passed, 4 failed and 15 known: ``steady-master-len03_con3`` and

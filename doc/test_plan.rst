@@ -107,8 +107,9 @@ The tables below map each requirement of the block to the tests, checker asserti
 check it, and say so where nothing does. ``make test`` runs the unit targets (``UNIT_TESTS``, from
 ``dv/*/unit.mk``) and every top-level target in ``TOP_TESTS``, shortened acceptance runs included. Only
 ``make accept`` runs the records of 1e6 symbols (``steady-*``, ``restart_steady-*``, ``ppm-p200`` and
-``ppm-m200``), the 28 ERLE runs at mismatched coupling corners that ``make test`` leaves out,
-``test-top-disturb-long``, ``test-top-drift-long``, ``test-top-holdover-long`` and
+``ppm-m200``), the 40 ERLE runs that ``make test`` leaves out (12 at the programmed coupling corner and 28 at
+mismatched corners), the restart checks of the 14 short records that ``make test`` does not check
+(``restart_steady_short-*``), ``test-top-disturb-long``, ``test-top-drift-long``, ``test-top-holdover-long`` and
 ``test-top-disturb-sweep-full``. Every simulation build counts line, branch and cover property coverage, and
 ``make coverage`` merges the data of the ``make test`` runs, so every test runs once at its ``make test``
 length. The bound checkers are compiled into the top-level testbench and into the echo canceller, DFE and
@@ -159,7 +160,7 @@ Use cases
      - Met
    * - Use case 2. ERLE at least 40 dB after echo training with the far end silent
      - ``echo_train`` (``test-top-echo``), ``echo_taps`` (``test-top-corner``), ``erle-<role>-<profile>``
-       (``test-top-erle``, 16 nominal cases and four at mismatched corners, all 48 in ``make accept``),
+       (``test-top-erle``, four nominal cases and four at mismatched corners, all 48 in ``make accept``),
        ``erle_wander_floor`` (``test-top-wander-floor``), ``test-model-wander``, ``test-ec`` (``ec_train``,
        ``ec_tail``)
      - ``far_silent_echo``, ``loop_ec_train_gear*``, ``loop_bw_train_gear*``
@@ -1105,11 +1106,12 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        registers goes to ``start.txt``. ``dfy_model.py check-steady`` runs the whole receive algorithm on the
        same ADC samples and transmit symbols from that state, and the RTL's slicer SNR after its first
        40,000 lines must lie within 0.5 dB of the model's. A second test of its own,
-       ``restart_steady-<role>-<profile>`` (``restart_steady_short-`` in ``make test``), reads the same record
-       and runs the model from the restart defaults with a blind phase, with the same 0.5 dB target, and
-       reports the least-squares optimum of the same FFE and DFE structure. ``make test`` runs
-       the same 16 cases with a record of 1e5 symbols as ``steady_short-<role>-<profile>``, and its output
-       says so. Every missed figure goes on the list that ``make accept`` and ``make test`` print at the end.
+       ``restart_steady-<role>-<profile>`` (``restart_steady_short-`` on a short record), reads the same
+       record and runs the model from the restart defaults with a blind phase, with the same 0.5 dB target, and
+       reports the least-squares optimum of the same FFE and DFE structure. ``make test`` runs the same 16
+       cases with a record of 1e5 symbols as ``steady_short-<role>-<profile>``, and its output says so. Of
+       their restart checks it runs ``master-len15_con4`` and ``slave-len15_con4``, and ``make accept`` runs
+       all 16. Every missed figure goes on the list that ``make accept`` and ``make test`` print at the end.
        In the shortened runs all 16 cases linked in full duplex in window 4 with zero errors, 25.6 to 34.3 dB,
        -0.17 to +0.05 dB from the model's snapshot start and -0.93 to +1.00 dB from its restart start (12 of
        16 within 0.5 dB, the other four in the known issues), and 0.6 to 3.2 dB below the optimum. At 1e6
@@ -1159,9 +1161,12 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        against the whole applied echo, measured at the echo subtraction as in ``echo_train``. The ERLE on the
        slicer input is reported next to it. The same runs with the line's real corner 20 % above
        (``-corner_p20``, ``EC_TAIL`` from corner / 1.2) and 20 % below (``-corner_m20``, corner / 0.8) the
-       programmed one. ``make test`` runs the 16 nominal cases and the mismatched corners of
-       ``slave-len10_con3`` and ``master-len15_con4``, ``make accept`` all 48. These runs are not shortened,
-       because the canceller's slow modes need the 2e5 symbols. With the training wander floor of the front
+       programmed one. ``make test`` runs the nominal cases on ``len01_con2`` and ``len15_con4`` for the
+       master and on ``len01_con2`` and ``len15_con3`` for the slave, and the mismatched corners of
+       ``slave-len10_con3`` and ``master-len15_con4``. ``make accept`` runs all 48. The slave's nominal runs
+       on ``len10_con3`` and ``len15_con4`` are left to ``make accept``, because ``echo_taps`` in
+       ``test-top-corner`` trains the slave on both profiles with the same seed and length. These runs are not
+       shortened, because the canceller's slow modes need the 2e5 symbols. With the training wander floor of the front
        end and the error bound and step floor of the tail gain (DR-21), ``make test-top-erle`` gave an ERLE at
        the echo subtraction of 46.2 to 57.8 dB on the 16 nominal cases (39.2 to 52.5 dB on the slicer input,
        lowest on the slave at 4 kHz), the 80 taps -49.7 to -59.9 dB from the applied response and taps and

@@ -37,7 +37,9 @@ $(TB_BUILD)/steady_short-%/done: $(TB_BIN)
 	$(call acc_steady_run,$(TB_STEADY_SHORT_SYMBOLS),test-top-steady)
 
 # Same records against the model run from the restart defaults, a test of its own named restart_ and
-# the run it reads
+# the run it reads. make test checks one short record per role, on the longest cable with the strongest
+# echo, and make accept every record.
+ACC_RESTART_TEST_CASES ?= master-len15_con4 slave-len15_con4
 acc_empty :=
 acc_space := $(acc_empty) $(acc_empty)
 acc_case = $(subst $(acc_space),-,$(wordlist 2,3,$(subst -, ,$(1))))
@@ -52,10 +54,12 @@ $(TB_BUILD)/restart_%/done: $(TB_BUILD)/%/done
 # Use case 2
 # Echo training as in echo_taps, in both roles, with EC_TAIL from the programmed corner. Noise and
 # crosstalk are off for the reason given at test-top-echo. The runs are not shortened in make test,
-# because the canceller's slow modes need the 2e5 symbols at the last gear.
+# because the canceller's slow modes need the 2e5 symbols at the last gear. make test takes the shortest
+# and a longest cable of each role and four mismatched corners. For the slave we keep len15_con3, because
+# test-top-corner already trains the slave on len10_con3 and len15_con4 with the same seed and length.
 TB_ERLE_SYMBOLS ?= 200000
-ACC_ERLE_TEST_CASES ?= $(ACC_CASES) $(foreach corner,corner_p20 corner_m20,slave-len10_con3-$(corner) \
-	master-len15_con4-$(corner))
+ACC_ERLE_TEST_CASES ?= master-len01_con2 master-len15_con4 slave-len01_con2 slave-len15_con3 \
+	$(foreach corner,corner_p20 corner_m20,slave-len10_con3-$(corner) master-len15_con4-$(corner))
 ACC_ERLE_CASES := $(ACC_CASES) $(foreach corner,corner_p20 corner_m20,$(addsuffix -$(corner),$(ACC_CASES)))
 acc_erle_target = $(if $(filter $(1),$(ACC_ERLE_TEST_CASES)),test-top-erle,accept)
 
@@ -77,15 +81,16 @@ $(TB_BUILD)/erle-%/done: $(TB_BIN)
 
 .PHONY: test-top-steady test-top-erle accept accept-cases
 test-top-steady: $(addprefix $(TB_BUILD)/steady_short-,$(addsuffix /done,$(ACC_STEADY_TEST_CASES))) \
-	$(addprefix $(TB_BUILD)/restart_steady_short-,$(addsuffix /done,$(ACC_STEADY_TEST_CASES)))
+	$(addprefix $(TB_BUILD)/restart_steady_short-,$(addsuffix /done,$(ACC_RESTART_TEST_CASES)))
 test-top-erle: $(addprefix $(TB_BUILD)/erle-,$(addsuffix /done,$(ACC_ERLE_TEST_CASES)))
 
 TOP_TESTS += test-top-steady test-top-erle
 
-# Every run of 1e6 symbols, the ERLE runs at the mismatched corners and the whole disturbance sweep,
-# outside make test
+# Every run of 1e6 symbols, every ERLE run, every restart check of a short record and the whole
+# disturbance sweep, outside make test
 ACC_FULL := $(addprefix $(TB_BUILD)/steady-,$(addsuffix /done,$(ACC_CASES))) \
 	$(addprefix $(TB_BUILD)/restart_steady-,$(addsuffix /done,$(ACC_CASES))) \
+	$(addprefix $(TB_BUILD)/restart_steady_short-,$(addsuffix /done,$(ACC_CASES))) \
 	$(addprefix $(TB_BUILD)/ppm-,$(addsuffix /done,$(TB_PPM_CASES))) \
 	$(addprefix $(TB_BUILD)/erle-,$(addsuffix /done,$(ACC_ERLE_CASES))) \
 	test-top-disturb-long test-top-drift-long test-top-disturb-sweep-full test-top-holdover-long

@@ -88,13 +88,17 @@ disturbance sweep of 36 cases (`test-top-disturb-sweep-full`). Each use case 1 r
 those checks and the long forms added since, the whole set took 69 minutes with `JOBS=3` on a shared 8-core
 machine, and a use case 1 run about 6 minutes. The restart checks of the 1e6-symbol records have not been
 timed, and the 2e7-symbol run alone took 55 core-minutes. Give it all the cores you
-have (`make accept JOBS=8`). `make test` keeps a shortened run of each of them: the same cases with 1e5
-symbols (`steady_short-*`, `ppm_short-*`, `loss_none`), the ERLE runs at the programmed corner on every
-profile and six cases of the sweep (`test-top-disturb-sweep`). Both targets end with a list of the missed figures of every failing test. Measured with `time` on a
-shared 8-core machine, a `steady_short` case takes about 40 s, an ERLE case 26 s and a `ppm_short` case 15 s,
-so these sets add about 17 core-minutes to `make test`. A test listed in `doc/known_issues.rst` is reported as
-known and does not fail the run only when it ended normally and failed on the checks its entry names and on
-no other.
+have (`make accept JOBS=8`). `make test` keeps a shortened run of each of them: the same use case 1 cases
+with 1e5 symbols (`steady_short-*`), `ppm_short-*`, `loss_none` and seven cases of the sweep
+(`test-top-disturb-sweep`). It checks the restart defaults on one short record per role (`len15_con4`) and
+runs the ERLE runs at the programmed corner on the shortest and a longest cable of each role (`len01_con2`
+and `len15_con4` for the master, `len01_con2` and `len15_con3` for the slave) and at four mismatched
+corners. `make accept` runs the restart checks of all 16 short records and all 48 ERLE runs. The 14 restart
+checks and 12 ERLE runs that left `make test` took 8.9 and about 16 core-minutes of the idle CI run.
+
+Both targets end with a list of the missed figures of every failing test. A test listed in
+`doc/known_issues.rst` is reported as known and does not fail the run only when it ended normally and
+failed on the checks its entry names and on no other.
 
 Every simulation build is a coverage build, so `make test` runs each test once and `make coverage` only merges
 the data those runs left in the build folder. It runs `make test` first when the folder holds no test results.
@@ -114,15 +118,15 @@ comes from a run of 1e6 symbols.
 | Same runs: slicer SNR, RTL minus NumPy model | within 0.5 dB | -0.01 to +0.00 dB (SNR 29.0 to 34.9 dB) | `test-top-fixed` |
 | Use case 1 shortened to 1e5 symbols after the automatic start-up, eight profiles in both roles: symbol errors, slicer SNR | SER < 1e-5, >= 21 dB | 0 errors, 24.5 to 34.4 dB | `test-top-steady` |
 | Same runs: RTL minus model slicer SNR, model started from the RTL's snapshot and fed the same ADC samples | within 0.5 dB | -0.08 to -0.00 dB | `test-top-steady` |
-| Same records: RTL minus model slicer SNR, model started from the restart defaults on the same ADC samples (`restart_steady_short-*`) | within 0.5 dB | -0.41 to +0.26 dB | `test-top-steady` |
+| Same records: RTL minus model slicer SNR, model started from the restart defaults on the same ADC samples (`restart_steady_short-*`) | within 0.5 dB | -0.41 to +0.26 dB | `test-top-steady` (`len15_con4`), `make accept` |
 | Same records: RTL against the least-squares FFE and DFE optimum on the same samples | (reported) | 0.5 to 5.2 dB below | `test-top-steady` |
 | Slave at +200 and -200 ppm, shortened to 1e5 symbols each, timing loop tracking: symbol errors | 0 | 0 | `test-top-ppm` |
 | Same runs: slicer SNR, lock point against the model's Mueller-Muller prediction | >= 21 dB, 1 code | 33.1 dB, within 0.1 code | `test-top-ppm` |
 | ERLE at the echo subtraction (canceller, tail section and wander correction, whole applied echo), 20 and 400 kHz corners | >= 40 dB | 49.5 and 56.0 dB (42.5 and 50.6 dB on the slicer input) | `test-top-echo` |
 | ERLE at the 150 and 300 kHz corners, echo taps against the applied response | >= 40 dB, <= -35 dB | 49.8 and 57.9 dB, -50.2 and -60.4 dB | `test-top-corner` |
-| ERLE at the echo subtraction in echo training, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 46.1 to 58.4 dB (39.2 to 53.1 dB on the slicer input) | `test-top-erle` |
-| Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -50.2 to -61.7 dB, Wiener -62.9 to -76.9 dB | `test-top-erle` |
-| Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -43.7 to -58.3 dB | `test-top-erle` |
+| ERLE at the echo subtraction in echo training, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 46.1 to 58.4 dB (39.2 to 53.1 dB on the slicer input) | `test-top-erle` (two profiles per role), `make accept` |
+| Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -50.2 to -61.7 dB, Wiener -62.9 to -76.9 dB | `test-top-erle`, `make accept` |
+| Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -43.7 to -58.3 dB | `test-top-erle`, `make accept` |
 | Real corner 20 % above and below the programmed one, four cases: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | 49.4 to 56.8 dB, -43.5 to -54.7 dB | `test-top-erle` |
 | ERLE at the echo subtraction in full-duplex tracking with leakage on, 4 and 400 kHz corners, both roles | >= 40 dB | 27.7 to 48.1 dB (three of four missed, limited by the estimate itself: the model's estimate alone gives 27.7 to 48.2 dB) | `test-top-leak` |
 | Same, slave at +200 and -200 ppm on `len05_con2`: ERLE, code steps against the held frequency | >= 40 dB, 0 | 37.7 and 37.8 dB (missed, estimate alone 38.2 dB), 0 steps against the frequency | `test-top-leak` |
@@ -144,7 +148,7 @@ comes from a run of 1e6 symbols.
 | Gate-level datapath test: netlist of the reduced top (16 echo and 8 FFE taps) against RTL, cycle for cycle | every output equal and known | passed, 3,296 cycles | `make gls` |
 | Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.5 %, 96.9 %, all 172 | `make coverage` |
 | Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | 30 of 30 (26 killed, M02, M20 and M32 proved equivalent, M10 waived) | `make mutants` |
-| `.ci/run` on a clean clone with an empty HOME: wall time on eight cores, CPU time | < 30 min, <= 190 core-minutes | passed, 36.3 min and 229.8 core-minutes on an idle 8-core machine (make test 155 passed, 9 known; test runs 121.7 core-minutes) (missed) | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME: wall time on eight cores, CPU time | < 30 min, <= 190 core-minutes | passed, 36.3 min and 229.8 core-minutes on an idle 8-core machine with all 16 restart checks and 16 nominal ERLE runs in `make test` (make test 155 passed, 9 known; test runs 121.7 core-minutes), not timed since (missed) | `.ci/run` |
 | Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 135,758 cells, 12,736 flops (missed) | `make synth` |
 | Echo canceller cells per tap, tail section included | <= 740 | 836 (missed) | `make synth` |
 | Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.07 ns | `make synth` |
