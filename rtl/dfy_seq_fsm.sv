@@ -43,6 +43,7 @@ module dfy_seq_fsm
   localparam logic [GEAR_IDX_W-1:0] LAST_GEAR = GEAR_IDX_W'(GEAR_COUNT - 1);
   localparam logic [TIME_W-1:0] SEARCH_GUARD = TIME_W'(4);
   localparam int unsigned QUIET_HOLDOFF_LOG2 = 3;
+  localparam logic [MSE_W-1:0] MSE_MAX = '1;
   // Window 1 fails on a far end only once it has been heard over our own transmitter for twice the
   // activity span. When window 2 follows window 1 at once, tx_active still holds for up to
   // TX_ACTIVE_WINDOW cycles after our last symbol, while the partner's signal is already in the energy.
@@ -61,7 +62,8 @@ module dfy_seq_fsm
   localparam logic [NUM_LOOPS-1:0] MASK_WARM = MASK_FFE | MASK_DFE | MASK_AGC | MASK_BW |
       (NUM_LOOPS'(1) << LOOP_OFS);
 
-  logic                           role_valid;
+  logic                           train_valid;
+  logic                           train_role;
   logic                           phase_found;
   logic                           phase_found_next;
   logic                           done_q;
@@ -72,6 +74,7 @@ module dfy_seq_fsm
   logic       [       TIME_W-1:0] state_timer;
   logic       [       TIME_W-1:0] timeout_limit;
   logic       [       TIME_W-1:0] quiet_holdoff;
+  logic       [       TIME_W-1:0] quiet_timer;
   logic       [       TIME_W-1:0] qual_count;
   logic       [       TIME_W-1:0] loss_count;
   logic       [       TIME_W-1:0] qual_limit;
@@ -86,6 +89,8 @@ module dfy_seq_fsm
   logic                           energy_low;
   logic                           mse_below_dd;
   logic                           mse_below_qual;
+  logic                           mse_preset_q;
+  logic                           mse_preset_recent;
   // The transmitter of window 2 stays active for 32 cycles after it stops, so RESUME
   // waits for it to go quiet before it takes activity as the start of window 4
   logic                           resume_armed;
@@ -119,19 +124,27 @@ module dfy_seq_fsm
   assign unused_gears = ^seq.gears;
 
   // Threshold flags, registered
+  // The estimator output shows a preset two edges after mse_preset, so in the cycle of the preset and the
+  // one after it the MSE flags are formed from the preset value instead. No state can then act on an MSE
+  // from before the preset.
+  assign mse_preset_recent = mse_preset || mse_preset_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       energy_high <= 1'b0;
       energy_low <= 1'b0;
+      mse_preset_q <= 1'b0;
       mse_below_dd <= 1'b0;
       mse_below_qual <= 1'b0;
       loss_condition <= 1'b0;
     end else begin
       energy_high <= energy > seq.far_end_thresh;
       energy_low <= energy < (seq.far_end_thresh >> 1);
-      mse_below_dd <= mse < seq.dd_thresh;
-      mse_below_qual <= (mse < seq.qual_thresh) && (level >= seq.level_min);
-      loss_condition <= (mse > seq.loss_thresh) || (level < seq.level_min);
+      mse_preset_q <= mse_preset;
+      mse_below_dd <= !mse_preset_recent && (mse < seq.dd_thresh);
+      mse_below_qual <= !mse_preset_recent && (mse < seq.qual_thresh) && (level >= seq.level_min);
+      loss_condition <= (mse_preset_recent ? (seq.loss_thresh != MSE_MAX) : (mse > seq.loss_thresh)) ||
+          (level < seq.level_min);
     end
   end
 
@@ -336,7 +349,7 @@ module dfy_seq_fsm
   end
 
   assign state_change = state_next != state;
-  assign cold = !role_valid || (role_master != role_q);
+  assign cold = !train_valid || (role_master != train_role);
 
   // Loop modes by state
   always_comb begin
@@ -417,9 +430,11 @@ module dfy_seq_fsm
       state <= SEQ_IDLE;
       phase_found <= 1'b0;
       role_q <= 1'b0;
-      role_valid <= 1'b0;
+      train_valid <= 1'b0;
+      train_role <= 1'b0;
       done_q <= 1'b0;
       echo_quiet <= 1'b0;
+      quiet_timer <= '0;
       state_timer <= '0;
       manual_link <= 1'b0;
       resume_armed <= 1'b0;
@@ -435,9 +450,13 @@ module dfy_seq_fsm
         wait_armed <= (state == SEQ_WAIT) && (wait_armed || !tx_active);
       end
 
+      // The cold-start decision looks only at trainings, a manual entry just sets the role in use
       if (training_start || manual_enter) begin
         role_q <= role_master;
-        role_valid <= 1'b1;
+      end
+      if (training_start) begin
+        train_role  <= role_master;
+        train_valid <= 1'b1;
       end
 
       if (state_change || training_start) begin
@@ -455,20 +474,27 @@ module dfy_seq_fsm
       end
 
       // Quiet residual once the average has settled on the trained echo
+      // The energy average restarts from zero as tx_settled rises, so the hold-off also restarts in every
+      // settled cycle and only counts cycles in which our echo can be in the average.
       if (training_start ||
           (state_change && (state_next == SEQ_ECHO_TRAIN || state_next == SEQ_HOLDOVER))) begin
         echo_quiet <= 1'b0;
       end else if ((state == SEQ_ECHO_TRAIN || state == SEQ_HOLDOVER) && tx_active && energy_low &&
-                   (state_timer >= quiet_holdoff)) begin
+                   (quiet_timer >= quiet_holdoff)) begin
         echo_quiet <= 1'b1;
+      end
+
+      if (training_start || state_change || tx_settled) begin
+        quiet_timer <= '0;
+      end else if (quiet_timer != '1) begin
+        quiet_timer <= quiet_timer + 1'b1;
       end
     end
   end
 
   // Registered outputs
-  // clear_int also pulses on every acquisition timeout, so that a frequency pulled off by a burst or
-  // clipped at the limit does not carry into the retry. The timing unit reloads the slave's from the
-  // clip centre and clears the master's.
+  // clear_int also pulses with every failure, so that a training that failed never hands its frequency
+  // to the next one
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       modes <= {NUM_LOOPS{MODE_HOLD}};
@@ -486,7 +512,7 @@ module dfy_seq_fsm
       loop_restart <= training_start ? (cold ? MASK_ALL : MASK_WARM) & ~MASK_TR : '0;
       cold_start <= training_start && cold;
       clear_int <= (state_change && (state_next == SEQ_ECHO_TRAIN) && phase_found_next) ||
-          fail_next[FAIL_ACQ_TIMEOUT];
+          (fail_next != '0);
       link_ok <= (state_next == SEQ_LINK_UP) || manual_link_next;
       fail_event <= fail_next;
       link_up_event <= (state_change && (state_next == SEQ_LINK_UP)) ||

@@ -5,9 +5,15 @@ module dfy_sequencer_chk
     input logic                       clk,
     input logic                       rst_n,
     input ctrl_t                      ctrl,
+    input logic       [    MSE_W-1:0] dd_thresh,
+    input logic       [    MSE_W-1:0] qual_thresh,
+    input logic       [    MSE_W-1:0] loss_thresh,
+    input logic       [      Z_W-2:0] level_min,
+    input logic       [          3:0] mse_shift,
     input seq_state_e                 state,
     input logic                       role_q,
     input logic                       tx_active,
+    input logic                       tx_settled,
     input logic                       far_present,
     input logic                       rx_valid,
     input logic                       link_ok,
@@ -15,6 +21,13 @@ module dfy_sequencer_chk
     input logic       [          2:0] occupancy,
     input logic                       buffer_full,
     input logic       [    MSE_W-1:0] mse,
+    input logic       [      Z_W-2:0] level,
+    input logic                       mse_preset,
+    input logic                       mse_below_dd,
+    input logic                       mse_below_qual,
+    input logic                       loss_condition,
+    input logic                       echo_quiet,
+    input logic                       link_up_event,
     input logic                       mse_overflow,
     input logic                       level_overflow,
     input logic                       energy_overflow,
@@ -30,6 +43,10 @@ module dfy_sequencer_chk
   localparam int unsigned DEPTH = 4;
   localparam int unsigned FAR_OVERLAP_CYCLES = 2 * TX_ACTIVE_WINDOW;
   localparam int unsigned OVERLAP_W = $clog2(FAR_OVERLAP_CYCLES + 1);
+  localparam int unsigned TIME_W = DWELL_W + DWELL_UNIT_LOG2;
+  localparam logic [MSE_W-1:0] MSE_MAX = '1;
+  localparam int unsigned PRESET_AGE_MAX = 7;
+  localparam int unsigned PRESET_AGE_MIN_EXIT = 5;
 
   // Outputs low in reset and outside the link-up states
   a_reset_outputs_low :
@@ -205,33 +222,147 @@ module dfy_sequencer_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       overlap_before != '0 && !overlap_now && state == SEQ_ECHO_TRAIN);
 
-  // Frequency integrator clears
-  // clear_int pulses in the first cycle of the master's window-3 ECHO_TRAIN, the only way into
-  // ECHO_TRAIN from ACQ_DD, and with every ACQ_TIMEOUT of either role, in the cycle that reports it
   seq_state_e state_before;
-  logic       state_was_acq_dd;
-  logic       acq_timeout;
 
   always_ff @(posedge clk) begin
     if (!rst_n) state_before <= SEQ_IDLE;
     else state_before <= state;
   end
 
+  // MSE flags after a preset
+  // The flags of cycle t come from the MSE of cycle t-1, and from the preset value when mse_preset was
+  // high in cycle t-1 or t-2, where the estimator output still lags the preset. No flag can therefore be
+  // high in the three cycles after a preset, and an exit on the MSE comes at least five cycles after it.
+  logic             reset_before;
+  logic [      1:0] preset_before;
+  logic [MSE_W-1:0] mse_before;
+  logic [MSE_W-1:0] mse_seen;
+  logic [  Z_W-2:0] level_before;
+  logic [MSE_W-1:0] dd_thresh_before;
+  logic [MSE_W-1:0] qual_thresh_before;
+  logic [MSE_W-1:0] loss_thresh_before;
+  logic [  Z_W-2:0] level_min_before;
+  logic [      2:0] preset_age;
+
+  always_ff @(posedge clk) begin
+    reset_before <= !rst_n;
+    preset_before <= {preset_before[0], mse_preset && rst_n};
+    mse_before <= mse;
+    level_before <= level;
+    dd_thresh_before <= dd_thresh;
+    qual_thresh_before <= qual_thresh;
+    loss_thresh_before <= loss_thresh;
+    level_min_before <= level_min;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      preset_age <= 3'(PRESET_AGE_MAX);
+    end else if (mse_preset) begin
+      preset_age <= 3'd1;
+    end else if (preset_age != 3'(PRESET_AGE_MAX)) begin
+      preset_age <= preset_age + 3'd1;
+    end
+  end
+
+  assign mse_seen = (preset_before != '0) ? MSE_MAX : mse_before;
+
+  a_mse_flags_follow_preset :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_before)
+      mse_below_dd == (mse_seen < dd_thresh_before) &&
+      mse_below_qual == ((mse_seen < qual_thresh_before) && (level_before >= level_min_before)) &&
+      loss_condition == ((mse_seen > loss_thresh_before) || (level_before < level_min_before)));
+
+  a_mse_flags_low_after_preset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mse_preset |=> (!mse_below_dd && !mse_below_qual) [* 3]);
+
+  a_acq_dd_after_decay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == SEQ_ACQ_BLIND ##1 state == SEQ_ACQ_DD |-> preset_age >= 3'(PRESET_AGE_MIN_EXIT));
+
+  a_link_up_after_decay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_up_event |-> preset_age >= 3'(PRESET_AGE_MIN_EXIT));
+
+  // Cold start
+  // Only a training start decides it: cold when no training has started since reset or the role sampled
+  // now differs from the one sampled at the last training start. A manual entry does not count.
+  logic training_started;
+  logic train_valid;
+  logic train_role;
+
+  assign training_started = state == SEQ_WAIT &&
+      (retrain_event || state_before inside {SEQ_IDLE, SEQ_MANUAL});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      train_valid <= 1'b0;
+      train_role  <= 1'b0;
+    end else if (training_started) begin
+      train_valid <= 1'b1;
+      train_role  <= role_q;
+    end
+  end
+
+  a_cold_start_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      training_started |-> cold_start == (!train_valid || role_q != train_role));
+
+  a_cold_start_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cold_start |-> training_started);
+
+  // Echo quiet hold-off
+  // echo_quiet may only rise after 8 x 2^s cycles of one echo-training state with tx_settled low, because
+  // the energy average restarts from zero as tx_settled rises
+  logic              settled_before;
+  logic [TIME_W-1:0] quiet_run;
+  logic [TIME_W-1:0] quiet_run_before;
+  logic [TIME_W-1:0] quiet_holdoff;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled_before   <= 1'b0;
+      quiet_run_before <= '0;
+    end else begin
+      settled_before   <= tx_settled;
+      quiet_run_before <= quiet_run;
+    end
+  end
+
+  assign quiet_holdoff = TIME_W'(8) << mse_shift;
+  assign quiet_run = (state != state_before || settled_before) ? '0 :
+      (quiet_run_before == '1) ? quiet_run_before : quiet_run_before + 1'b1;
+
+  a_echo_quiet_holdoff :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_before)
+      !echo_quiet && quiet_run < quiet_holdoff |=> !echo_quiet);
+
+  // Frequency integrator clears
+  // clear_int pulses in the first cycle of the master's window-3 ECHO_TRAIN, the only way into
+  // ECHO_TRAIN from ACQ_DD, and with every failure of either role, in the cycle that reports it
+  logic state_was_acq_dd;
+  logic failed;
+
   assign state_was_acq_dd = state_before == SEQ_ACQ_DD;
-  assign acq_timeout = fail_event[FAIL_ACQ_TIMEOUT];
+  assign failed = fail_event != '0;
 
   a_clear_int_window3 :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == SEQ_ECHO_TRAIN && state_was_acq_dd |-> clear_int);
 
-  a_clear_int_acq_timeout :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_timeout |-> clear_int);
+  a_clear_int_failure :
+  assert property (@(posedge clk) disable iff (!rst_n) failed |-> clear_int);
 
   a_clear_int_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      clear_int |-> (state == SEQ_ECHO_TRAIN && state_was_acq_dd) || acq_timeout);
+      clear_int |-> (state == SEQ_ECHO_TRAIN && state_was_acq_dd) || failed);
 
   c_clear_int_acq_timeout :
-  cover property (@(posedge clk) disable iff (!rst_n) acq_timeout && clear_int);
+  cover property (@(posedge clk) disable iff (!rst_n) fail_event[FAIL_ACQ_TIMEOUT] && clear_int);
+
+  c_clear_int_other_failure :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      failed && !fail_event[FAIL_ACQ_TIMEOUT] && clear_int);
 
 endmodule
