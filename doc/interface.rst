@@ -222,9 +222,11 @@ of window 1 with the far-end crystal anywhere within +/-200 ppm. The sequencer d
 its exit condition.
 
 A retrain keeps the echo taps, the echo tail gain and the timing integrator and restarts the FFE, DFE, AGC, baseline wander and
-offset loops from their defaults. When an acquisition ends in a timeout, the master's timing integrator is
-cleared and the slave's goes back to the frequency it held before that pull-in, 0 after a cold start. When ``role_master`` differs from the role of the previous training, the
-retrain is a cold start for the timing integrator, the phase, the slip state, the echo taps and the tail gain.
+offset loops from their defaults. After every failure reported in ``TRAIN_FAIL`` the frequency of the timing
+integrator is cleared to 0 in both roles. A training start is a cold start for the timing integrator, the
+phase, the slip state, the echo taps and the tail gain when no training has started since the last reset
+(``rst_n`` or soft reset), or when ``role_master`` differs from the role sampled at the last training start.
+An entry into manual mode is not a training start.
 
 Resets
 ------

@@ -93,6 +93,15 @@ The accumulator is preset to (2^20 - 1) x 2^s at every training start and on ent
 preset the MSE needs about 2^s x ln(2^20 / threshold) symbols (at s = 7 about 500 symbols to 20000 and
 840 to 1388) to fall below a threshold, even with a perfect error, so old values never qualify a link.
 
+The output register shows the preset only two edges after ``mse_preset``. So that no state acts on an MSE
+from before the preset, the MSE threshold flags are formed from the preset value 2^20 - 1 instead of the
+output in the cycle with ``mse_preset`` high and in the cycle after it. Counting the first cycle of the new
+state (WAIT or QUALIFY) as cycle 1, the flags show the preset in cycles 1 to 3, whatever state follows,
+and can first be met in cycle 4. An exit on the MSE (ACQ_BLIND to ACQ_DD, QUALIFY to LINK_UP, ``link_ok``
+rising in MANUAL) therefore happens in cycle 5 at the earliest, and with s = 7 and the default thresholds
+hundreds of cycles later. For example, a slave whose retry leaves WAIT after one cycle enters ACQ_BLIND in
+cycle 2 and stays there until the MSE has decayed from the preset.
+
 Level
 ~~~~~
 
@@ -117,12 +126,19 @@ threshold flag still hold the old energy for two more cycles, so the ``tx_settle
 rises two cycles after ``tx_settled`` and falls with it. Without the delay, the untrained echo that follows
 a cold start reads as a far end for two cycles once the transmitter stops. ``echo_quiet`` belongs to an
 echo-training state (ECHO_TRAIN or HOLDOVER). It is cleared on entry and set when the local transmitter is
-active, the energy is below ``FAR_END_THRESH`` / 2 and the state has lasted at least 8 x 2^s cycles, so that
-the average has seen the echo. ``FAR_END_THRESH`` defaults to 400 (20 LSB rms). A far end at amplitude A
-LSB gives 2/3 A^2, so it is found from A = 25 LSB up.
+active, the energy is below ``FAR_END_THRESH`` / 2 and a hold-off of 8 x 2^s cycles has run, so that the
+average has seen the echo. The hold-off count is 0 in the first cycle of the state and in every cycle after
+one with ``tx_settled`` high, and goes up by one in every other cycle. It has run in a cycle whose count is
+at least 8 x 2^s, and ``echo_quiet`` is high from the next cycle. Restarting the count after the settled
+cycles matters when the transmitter stops for 128 cycles or more inside the state (the PHY control's
+restart gap): the average is cleared as ``tx_settled`` rises and then holds no echo, so the hold-off must
+cover 8 x 2^s cycles after the transmitter starts again. Once set, ``echo_quiet`` holds until the next
+entry into an echo-training state or the next training start. ``FAR_END_THRESH`` defaults to 400 (20 LSB
+rms). A far end at amplitude A LSB gives 2/3 A^2, so it is found from A = 25 LSB up.
 
 The threshold comparisons (``energy``, ``mse`` against ``DD_THRESH``, ``QUAL_THRESH``, ``LOSS_THRESH`` and
-``level`` against ``LEVEL_MIN``) are registered once more before the state machine uses them.
+``level`` against ``LEVEL_MIN``) are registered once more before the state machine uses them. After a
+preset the MSE comparisons use the preset value for two cycles, as described under MSE.
 
 Gear schedules
 --------------
@@ -352,12 +368,13 @@ keep the immediate rule, because there a done echo and a far end is the normal w
 
 The master's rule in WAIT is there because a retrain starts inside a transmit window. After a loss in
 window 4 the transmitter still reads as active for 32 cycles, and after a failure in window 1 or 3 until the
-window ends. Taking that activity as window 1 would start echo training in the PHY control's restart gap.
-The state timer would then pass the ``echo_quiet`` hold-off before the transmitter starts again, and
-``echo_quiet`` would be set on an average that has not yet seen the echo. A start from IDLE or MANUAL takes
-``tx_active`` at once. The master leaves window 1 unconditionally because only the window-3 training counts.
-A slave whose transmitter starts before acquisition is done, or a master still in SEARCH when its
-transmitter starts, fails, because holdover or echo training on a receiver that has not locked cannot work.
+window ends. Taking that activity as window 1 would start echo training in the PHY control's restart gap,
+where the echo timeout and the echo gears would run down without a transmitter. A start from IDLE or
+MANUAL takes ``tx_active`` at once, and if that activity is a window that ends in the restart gap, the
+hold-off of ``echo_quiet`` starts again when the transmitter returns. The master leaves window 1
+unconditionally because only the window-3 training counts. A slave whose transmitter starts before
+acquisition is done, or a master still in SEARCH when its transmitter starts, fails, because holdover or
+echo training on a receiver that has not locked cannot work.
 
 With the defaults the schedule needs, from the start of each window: about 10,800 cycles of window 1 for a
 slave (blind phase plus 640 x 16 cycles of timing and FFE gears), 12,300 cycles plus the echo convergence in
@@ -369,25 +386,30 @@ Retrain
 
 A training start samples ``role_master`` into ``timing.role_master`` and ``status.role_master``, enters
 WAIT and, in the first WAIT cycle, pulses ``restart`` on the FFE, DFE, AGC, BW and OFS loops. This warm
-start keeps the echo taps and the timing integrator. When the sampled role differs from the role of the
-previous training, or no training has run since reset, it is a cold start: ``ec_loop.restart`` and
-``timing.cold_start`` pulse in the same cycle as well, clearing the echo taps and the timing integrator,
-phase and slip state.
+start keeps the echo taps and the timing integrator. It is a cold start when no training has started since
+the last reset (``rst_n`` or soft reset), or when the sampled role differs from the role sampled at the last
+training start. ``ec_loop.restart`` and ``timing.cold_start`` then pulse in the same cycle as well, clearing
+the echo taps, the tail gain and the timing integrator, phase and slip state.
 
-``timing.clear_int`` is a one-cycle pulse on the frequency integrator that leaves the phase alone. In the
-master it clears the frequency and its clip centre, and in the slave it reloads the frequency from the clip
-centre, which holds the frequency the loop had before the pull-in (0 after a cold start). It is high in two
-cases:
+An entry into MANUAL samples ``role_master`` into ``timing.role_master`` and ``status.role_master`` too,
+but it is not a training start and plays no part in the cold-start decision. For example, a soft reset that
+ends in MANUAL is followed by a cold start when training begins, whatever software forced into the taps in
+MANUAL. After a training with role R, a manual entry with the other role and a training with that role again
+give a cold start, while a training with R after the same manual entry is warm.
+
+``timing.clear_int`` is a one-cycle pulse on the frequency integrator that leaves the phase alone. It clears
+the frequency and its clip-window centre to 0 in both roles. It is high in two cases:
 
 - in the first cycle of the master's window-3 ECHO_TRAIN, so the master trains its echo on a frequency of 0;
-- in the first WAIT cycle after an acquisition (ACQ_BLIND or ACQ_DD) of either role ends as ACQ_TIMEOUT,
-  the same cycle in which ``fail_event`` reports it, whatever the role sampled for the retrain.
+- in the first WAIT cycle after every failure, whatever its cause (ECHO_TIMEOUT, FAR_END_IN_ECHO,
+  ACQ_TIMEOUT, SEARCH or QUALIFY_TIMEOUT) and whatever the role sampled for the retrain. This is the cycle
+  in which ``fail_event`` reports the failure.
 
-We pulse it on every timeout because a pull-in that failed may have left the integrator far off, for
-example driven into the ``FREQ_LIMIT`` clip by a burst (design review, DR-28), and the retry would
-otherwise start from there. A slave at +200 ppm then starts the retry from +200 ppm after a warm retrain,
-with its window still around the far end, rather than from 0. A master's clipped window-2 frequency would
-otherwise turn the code through WAIT and window 1 and then centre the next window on the clipped value.
+A training that failed may have left the integrator far off, for example a pull-in driven into the
+``FREQ_LIMIT`` clip by a burst, or one that settled on a wrong frequency, held it through HOLDOVER and ended
+in QUALIFY_TIMEOUT. Clearing it with every failure means that the next training starts its pull-in from 0,
+as after a cold start, so a wrong frequency never carries from one training to the next. A retrain after a
+loss or on ``ctrl.retrain`` keeps the frequency.
 
 A retrain starts on a loss (through LOSS), on a failure, or on ``ctrl.retrain`` in any state except IDLE,
 MANUAL and LOSS. ``ctrl.retrain`` is a one-cycle request, and a cycle with it high in WAIT starts training
@@ -458,8 +480,9 @@ Status and events
 Reset
 -----
 
-In reset every register clears: state IDLE, loops on HOLD, outputs low, estimators zero and no role
-sampled, so the first training is a cold start. A soft reset does the same.
+In reset every register clears: state IDLE, loops on HOLD, outputs low, estimators zero and no training
+recorded, so the first training start after the reset is a cold start, also when MANUAL came first. A soft
+reset does the same.
 
 Checker
 -------
@@ -470,7 +493,14 @@ decision, and an empty, silent buffer after a full cycle; no estimator accumulat
 MSE; a legal state, one-hot failures and HOLD in IDLE and LOSS; every retrain and failure event in WAIT and
 LOSS left after one cycle; restarts only in WAIT and an echo restart only with a cold start; the master's
 WAIT rule after a retrain; the window-1 far-end rule ending window 1 at the edge after the 64th cycle of
-overlap and at no other edge; and ``clear_int`` in exactly the two cases of the retrain section.
+overlap and at no other edge; and ``clear_int`` in exactly the two cases of the retrain section. It also
+pins the rules above cycle by cycle: the MSE flags equal the comparison of the previous cycle's MSE, or of
+the preset value in the two cycles after a preset, none is high in the three cycles after one, and no MSE
+exit or ``link_up_event`` comes before cycle 5 (``a_mse_flags_follow_preset``,
+``a_mse_flags_low_after_preset``, ``a_acq_dd_after_decay``, ``a_link_up_after_decay``); ``cold_start``
+only in the first cycle of a training start and exactly when no training has started since reset or the
+role differs from the last training's (``a_cold_start_rule``, ``a_cold_start_at_start``); and
+``echo_quiet`` rising only after a hold-off count of 8 x 2^s (``a_echo_quiet_holdoff``).
 
 Verification status
 -------------------
@@ -482,6 +512,7 @@ meeting a loss, a far end during echo training, an echo timeout, disable, manual
 elastic buffer against a queue model under random slips and bubbles, with the checker bound. It is not
 part of the committed test suite. The window-1 far-end rule is covered at the top level by ``test-top-far``
 (``far_retrain_gap`` and ``far_silent_window2``). ``cover_sequencer`` in ``test-top-cover`` reaches a disable
-and a manual entry from every training state, an ACQ_TIMEOUT with ``clear_int``, and a loss on a
-full output buffer, on one-cycle gears and thresholds set by the test. The thresholds and dwells have not
-been run against the real loops.
+and a manual entry from every training state, ``clear_int`` with an ACQ_TIMEOUT and with other failures
+(``c_clear_int_acq_timeout``, ``c_clear_int_other_failure``), and a loss on a full output buffer, on
+one-cycle gears and thresholds set by the test. The thresholds and dwells have not been run against the
+real loops.
