@@ -1554,6 +1554,9 @@ Sequencer
    * - ``clear_int_acq_timeout``
      - ``clear_int`` with the ACQ_TIMEOUT of a slave (``dfy_sequencer_chk``)
      - ``cover_sequencer``
+   * - ``clear_int_other_failure``
+     - ``clear_int`` with a failure other than ACQ_TIMEOUT (``dfy_sequencer_chk``)
+     - ``cover_sequencer``, ``cover_retrain_loss``
    * - ``decision_run``
      - 64 equal nonzero decisions in a row on the error bus
      - ``wander_runs``, ``force``
