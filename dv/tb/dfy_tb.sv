@@ -326,6 +326,9 @@ module dfy_tb
   `include "dfy_test_agc.sv"
   `include "dfy_test_cover.sv"
   `include "dfy_test_leak.sv"
+  `include "dfy_test_slip2.sv"
+  `include "dfy_test_fd_sat.sv"
+  `include "dfy_test_main_pos.sv"
 `ifdef DFY_HAVE_TEST_REGS
   `include "dfy_test_regs.sv"
 `endif
@@ -384,6 +387,9 @@ module dfy_tb
       "cover_windows": test_cover_windows();
       "cover_retrain_loss": test_cover_retrain_loss();
       "leak": test_leak();
+      "slip2_pairs", "slip2_bound": test_slip2(test);
+      "fd_sat": test_fd_sat();
+      "main_pos": test_main_pos();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
