@@ -638,3 +638,96 @@ issues).
      - The interface requires ``adc_data`` to be launched by ``clk`` two cycles after the sampled period for
        every code. The bubble and the echo tap shift are delayed by the same two cycles.
      - ``test-top-sweep`` (all 128 codes with the line model obeying the contract) and ``test-top-slip``.
+   * - DR-52
+     - The reference model still reloads the slave's frequency from the centre on ``clear_int``. In
+       ``timing-rules`` a slave held at +200 ppm and pulled into its clip gets +200 ppm back after
+       ``clear_int`` in HOLD and its retry clips at +444 ppm, where the timing recovery document gives 0
+       and +244 ppm. With a nudge pending in TRACK_FD the model keeps the slave's frequency, where the
+       specification clears it. The reference model document states the old rule as well. So
+       ``test-model-timing`` passes on the reload while ``test-tr`` passes on the RTL's clear (frequency
+       and centre 0 after -429,620 LSB held).
+     - low
+     - Open, proposed fix: the loop object clears the frequency, the centre and the nudge on ``clear_int``
+       in both roles, ``timing-rules`` expects 0 and a retry clip at +244 ppm in each role, and the
+       reference model document describes the clear as the timing recovery document does.
+     - None written. ``timing-rules`` in ``test-model-timing`` still checks the reload and passes.
+   * - DR-53
+     - With ``MSE_CFG.SHIFT`` at 0 the average keeps only its last input, so the preset lasts one edge and
+       the flags read errors from before it. Take ``mse_preset`` high in cycle 0 and the first cycle of the
+       new state as cycle 1. The accumulator holds the preset in cycle 1 and the error of bus cycle -1 in
+       cycle 2, which the output shows in cycle 3. The flag of cycle 4 is formed from that error and the
+       flag of cycle 5 from the error of bus cycle 0. A slave retry that leaves WAIT after one cycle can
+       then go from ACQ_BLIND to ACQ_DD in cycle 5 on a small error of the failed state, and with
+       ``QUAL_TIME`` at 0 QUALIFY can reach LINK_UP in cycle 5 on an error from RESUME.
+     - low
+     - Open, proposed fix: the preset also fills the error and square registers ahead of the accumulator
+       so that both carry 2^20 - 1. The first error to reach a flag is then the one on the bus in cycle 1
+       (the flag of cycle 6 at a shift of 0). The alternative is to state in the sequencer document that
+       the rule holds from a shift of 1.
+     - None written.
+   * - DR-54
+     - A transmitter gap too short to raise ``tx_settled`` neither clears the energy nor restarts the
+       hold-off, but it empties the average of echo. Take a master started from IDLE inside a transmit
+       window, more than 8 x 2^s cycles into ECHO_TRAIN at s = 7, with about 430 LSB^2 of residual echo on
+       ``len07_con4`` (so ``echo_quiet`` is low), and a restart gap of 150 symbols. ``tx_active`` is low
+       for 118 cycles, the energy falls to 198 and ``echo_quiet`` is set 9 cycles after the transmitter
+       returns. The echo lifts the energy back above 400, and 163 cycles later the 64th overlap cycle ends
+       window 1 as FAR_END_IN_ECHO with no far end on the line. This comes from a cycle model of the
+       sequencer document's rules with the residual shaped like the profile's echo. In HOLDOVER or window
+       3 the same gap fails at once, or with the echo on gear 3 leaves for RESUME or QUALIFY on an echo
+       that never fell below 200. In the model, gaps of 150 to 159 symbols with about 410 to 460 LSB^2 of
+       residual do this. The sequencer document also says the restart matters from a stop of 128 cycles, where
+       ``tx_settled`` needs 160 silent symbols, and that the hold-off starts again when the transmitter
+       returns from a restart gap, which does not hold for the testbench's gap of 64 symbols.
+     - low
+     - Open, proposed fix: the hold-off count restarts in every cycle after one with ``tx_active`` low, so
+       ``echo_quiet`` needs 8 x 2^s cycles of unbroken transmission. A gap of under 32 symbols then lowers
+       the average by at most about a fifth, which cannot take a residual above ``FAR_END_THRESH`` below
+       half of it. The two sentences give 160 symbols.
+     - None written.
+   * - DR-55
+     - The interface gives no outcome for a ``CTRL`` write that meets a training failure. With
+       ``CTRL.ENABLE`` = 0 or ``MANUAL`` = 1 in access phase A and a slave whose ACQ_DD sees its
+       transmitter in A + 1 before acquisition is done, the sequencer's priority takes it to IDLE or
+       MANUAL at the edge that ends A + 1. The ACQ_TIMEOUT then reaches neither ``fail_event``,
+       ``TRAIN_FAIL`` nor ``IRQ_STATUS.TRAIN_FAIL``, and no ``clear_int`` follows. ``FREQ`` keeps the
+       frequency of the failed pull-in, the centre takes it in the HOLD cycles of IDLE, and the next
+       training with the same role is a warm start on it. A pull-in clipped at -244 ppm with the far end
+       at +200 ppm gives that training a window from -488 to 0 ppm, so it cannot pull in and loses a
+       schedule before its own ACQ_TIMEOUT clears the frequency. The same write one cycle earlier reports
+       the failure and clears.
+     - low
+     - Open, proposed fix: add the meeting to the interface table with its outcome (failure dropped,
+       frequency kept), or have the sequencer report the failure and pulse ``clear_int`` in the first IDLE
+       or MANUAL cycle.
+     - None written.
+   * - DR-56
+     - The schedule needs in the sequencer document disagree with the gear table and leave out the
+       master's window 2. They give 768 x 16 = 12,300 cycles of echo gears, where the register defaults
+       give 64 + 128 + 256 = 448, that is 7,168 cycles. In window 2 the master needs about 170 cycles to
+       see the far end, 16 x (512 + 11) = 8,368 cycles of search plus walks of up to 364, then the blind
+       phase and 640 x 16 = 10,240 cycles of FFE gears from the ACQ_DD entry, about 19,100 cycles plus the
+       blind phase. A PHY control that sizes window 2 from the stated echo window (for example 14,000
+       symbols) ends it before ``acq_done``, so the master fails with ACQ_TIMEOUT when its transmitter
+       starts window 3, on every schedule and on a healthy line. The sum stays far inside 150,000 symbols
+       (about 40,000 plus the echo convergence), and the testbench's 40,000-symbol window 2 hides the
+       omission.
+     - medium
+     - Open, proposed fix: the sequencer document takes the echo gear time from the gear table and adds
+       the master's window-2 need with its dependence on ``SEARCH_DWELL``.
+     - None written. ``test-top-cold`` runs the master with a window 2 of 40,000 symbols only.
+   * - DR-57
+     - Some documents disagree on the new rules. The register section says the ``MSE`` estimate is preset
+       when training starts, and leaves out the preset on entry into QUALIFY that a read in window 4 shows.
+       The sequencer checker paragraph says no MSE flag is high in the three cycles after a preset, while
+       its MSE section forms all three from 2^20 - 1, which sets the loss flag. The test plan lists one
+       ``clear_int`` cover point, with the ACQ_TIMEOUT of a slave, while the rule and the sequencer
+       document cover every failure in both roles (``c_clear_int_other_failure``). The README still
+       places the frequency window around the frequency held at a warm start, which after a failure is 0.
+       The pulse cases of ``clear_int`` are stated in both the sequencer and the timing recovery documents
+       and the clear itself in four places, all in agreement.
+     - low
+     - Open, proposed fix: the register section names both presets, the checker paragraph names the DD
+       and qualification flags only, the test plan adds the cover point for the other failures, and the
+       timing recovery document refers to the sequencer for the pulse cases.
+     - Documentation only.
