@@ -383,9 +383,12 @@ acquisition is done, or a master still in SEARCH when its transmitter starts, fa
 echo training on a receiver that has not locked cannot work.
 
 With the defaults the schedule needs, from the start of each window: about 10,800 cycles of window 1 for a
-slave (blind phase plus 640 x 16 cycles of timing and FFE gears), 12,300 cycles plus the echo convergence in
-the echo windows (768 x 16 cycles of echo gears), and in window 4 the MSE decay from the preset (about 840
-cycles) plus 1024 cycles of qualification.
+slave (blind phase plus 640 x 16 cycles of timing and FFE gears), about 19,100 cycles plus the blind phase of
+window 2 for a master (about 170 cycles to see the far end, 16 x (``SEARCH_DWELL`` + 11) = 8,368 cycles of
+coarse search, walks of up to 364 cycles and the same 640 x 16 cycles of gears), 7,168 cycles plus the echo
+convergence in the echo windows (448 x 16 cycles of echo gears), and in window 4 the MSE decay from the
+preset (about 840 cycles) plus 1024 cycles of qualification. A PHY control that ends the master's window 2
+earlier makes the master fail with ACQ_TIMEOUT when its transmitter starts window 3.
 
 Retrain
 -------
