@@ -326,6 +326,8 @@ module dfy_tb
   `include "dfy_test_agc.sv"
   `include "dfy_test_cover.sv"
   `include "dfy_test_leak.sv"
+  `include "dfy_test_relink.sv"
+  `include "dfy_test_start.sv"
 `ifdef DFY_HAVE_TEST_REGS
   `include "dfy_test_regs.sv"
 `endif
@@ -384,6 +386,9 @@ module dfy_tb
       "cover_windows": test_cover_windows();
       "cover_retrain_loss": test_cover_retrain_loss();
       "leak": test_leak();
+      "relink_acq", "relink_qualify": test_relink(test.substr(7, test.len() - 1));
+      "start_cold_soft_reset", "start_cold_role": test_start_cold(test == "start_cold_role");
+      "far_start_idle", "far_start_soft": test_far_start(test == "far_start_soft");
       default: fail($sformatf("unknown test %s", test));
     endcase
 
