@@ -968,7 +968,7 @@ def run_cycles(loop, cycles, mode, error=None, **flags):
 
 
 def check_clear_int(report):
-    """Frequency after clear_int in each role, after a pull-in that ran into its clip."""
+    """Frequency and window after clear_int in each role, after a pull-in that ran into its clip."""
     limit = frequency_limit()
     held = int(round(200 * FREQ_PER_PPM))
     for master in (False, True):
@@ -978,23 +978,21 @@ def check_clear_int(report):
         run_cycles(loop, 3000, TRACK, error=-40)
         clipped = loop.freq
         run_cycles(loop, 1, HOLD, clear_int=True)
-        expected = 0 if master else held
         report.info(f"{role} pull-in clipped at", f"{(clipped - held) / FREQ_PER_PPM:+.1f} ppm from the held freq")
-        report.figure(f"{role} freq after clear_int", (loop.freq - expected) / FREQ_PER_PPM,
-                      f"{expected / FREQ_PER_PPM:.0f} ppm", loop.freq == expected and clipped == held - limit, "ppm")
+        report.figure(f"{role} freq after clear_int", loop.freq / FREQ_PER_PPM, "0 ppm",
+                      loop.freq == 0 and loop.centre == 0 and clipped == held - limit, "ppm")
         run_cycles(loop, 3000, TRACK, error=40)
-        top = expected + limit
-        report.figure(f"{role} retry clip - freq after it", (loop.freq - top) / FREQ_PER_PPM,
-                      f"0 (window {top / FREQ_PER_PPM:+.0f} ppm)", loop.freq == top, "ppm")
+        report.figure(f"{role} retry clip - freq after it", (loop.freq - limit) / FREQ_PER_PPM,
+                      f"0 (window {limit / FREQ_PER_PPM:+.0f} ppm)", loop.freq == limit, "ppm")
 
-        # In TRACK_FD the slave keeps its freq and drops the pending nudge
+        # In TRACK_FD as well, with a nudge pending
         loop = rule_loop(master, held)
         run_cycles(loop, 10, TRACK_FD)
         loop.nudge = TR_FREQ_NUDGE
         run_cycles(loop, 1, TRACK_FD, clear_int=True)
         run_cycles(loop, 1, TRACK_FD)
-        report.figure(f"{role} freq after clear_int in TRACK_FD", (loop.freq - expected) / FREQ_PER_PPM,
-                      f"{expected / FREQ_PER_PPM:.0f} ppm", loop.freq == expected and loop.centre == expected, "ppm")
+        report.figure(f"{role} freq after clear_int in TRACK_FD", loop.freq / FREQ_PER_PPM, "0 ppm",
+                      loop.freq == 0 and loop.centre == 0, "ppm")
 
 
 def check_freeze(report):

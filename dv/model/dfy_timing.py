@@ -188,11 +188,9 @@ class TimingLoop:
                 self.freq = self.clip(freq + inc + self.nudge)
 
         # Integrator clear and the window centre
-        if cold_start or (clear_int and self.master):
+        if cold_start or clear_int:
             self.freq = 0
             self.centre = 0
-        elif clear_int:
-            self.freq = self.centre
         elif mode in (HOLD, TRACK_FD) or freeze:
             self.centre = freq
         self.nudge = TR_FREQ_NUDGE * step if mode == TRACK_FD and not (cold_start or self.master) else 0
