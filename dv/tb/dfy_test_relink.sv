@@ -51,6 +51,7 @@ task automatic relink_judge(input longint first_start, input longint decay, outp
   int early = 0;
   int nonzero = 0;
   longint start = first_start;
+  longint early_start = -1;
   bit after_failure = 1'b0;
   bit waiting = 1'b0;
   int pending[$];
@@ -73,7 +74,9 @@ task automatic relink_judge(input longint first_start, input longint decay, outp
     end
 
     if (take_status) begin
-      if (relink_status_state[status_index] == int'(SEQ_ACQ_DD) && cycle - start < decay) begin
+      if (relink_status_state[status_index] == int'(SEQ_ACQ_DD) && cycle - start < decay &&
+          start != early_start) begin
+        early_start = start;
         early++;
         if (early <= RelinkShownMisses)
           relink_miss($sformatf("SEQ_ACQ_DD %0d cycles after the training start at %0d, the preset needs %0d",
@@ -113,7 +116,7 @@ task automatic relink_judge(input longint first_start, input longint decay, outp
 
   $display("relink: %0d training starts after a failure, %0d state reads, %0d FREQ reads checked",
            relink_starts.size(), relink_status_cycle.size(), freq_checks);
-  if (early > RelinkShownMisses) relink_miss($sformatf("%0d early SEQ_ACQ_DD reads in all", early));
+  if (early > RelinkShownMisses) relink_miss($sformatf("%0d training starts with an early SEQ_ACQ_DD", early));
   if (nonzero > RelinkShownMisses) relink_miss($sformatf("%0d nonzero FREQ reads in all", nonzero));
 endtask
 
