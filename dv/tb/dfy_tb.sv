@@ -329,6 +329,8 @@ module dfy_tb
   `include "dfy_test_slip2.sv"
   `include "dfy_test_fd_sat.sv"
   `include "dfy_test_main_pos.sv"
+  `include "dfy_test_relink.sv"
+  `include "dfy_test_start.sv"
 `ifdef DFY_HAVE_TEST_REGS
   `include "dfy_test_regs.sv"
 `endif
@@ -390,6 +392,9 @@ module dfy_tb
       "slip2_pairs", "slip2_bound": test_slip2(test);
       "fd_sat": test_fd_sat();
       "main_pos": test_main_pos();
+      "relink_acq", "relink_qualify": test_relink(test.substr(7, test.len() - 1));
+      "start_cold_soft_reset", "start_cold_role": test_start_cold(test == "start_cold_role");
+      "far_start_idle", "far_start_soft": test_far_start(test == "far_start_soft");
       default: fail($sformatf("unknown test %s", test));
     endcase
 
