@@ -647,10 +647,10 @@ issues).
        ``test-model-timing`` passes on the reload while ``test-tr`` passes on the RTL's clear (frequency
        and centre 0 after -429,620 LSB held).
      - low
-     - Open, proposed fix: the loop object clears the frequency, the centre and the nudge on ``clear_int``
-       in both roles, ``timing-rules`` expects 0 and a retry clip at +244 ppm in each role, and the
-       reference model document describes the clear as the timing recovery document does.
-     - None written. ``timing-rules`` in ``test-model-timing`` still checks the reload and passes.
+     - Fixed: the loop object clears the frequency, the centre and the nudge on ``clear_int`` in both
+       roles, ``timing-rules`` expects 0 and a retry clip at +244 ppm in each role, and the reference model
+       document describes the clear as the timing recovery document does.
+     - ``timing-rules`` in ``test-model-timing``.
    * - DR-53
      - With ``MSE_CFG.SHIFT`` at 0 the average keeps only its last input, so the preset lasts one edge and
        the flags read errors from before it. Take ``mse_preset`` high in cycle 0 and the first cycle of the
@@ -713,8 +713,8 @@ issues).
        (about 40,000 plus the echo convergence), and the testbench's 40,000-symbol window 2 hides the
        omission.
      - medium
-     - Open, proposed fix: the sequencer document takes the echo gear time from the gear table and adds
-       the master's window-2 need with its dependence on ``SEARCH_DWELL``.
+     - Fixed in the sequencer document, which takes the echo gear time from the gear table and gives the
+       master's window-2 need with its dependence on ``SEARCH_DWELL``.
      - None written. ``test-top-cold`` runs the master with a window 2 of 40,000 symbols only.
    * - DR-57
      - Some documents disagree on the new rules. The register section says the ``MSE`` estimate is preset
@@ -727,7 +727,7 @@ issues).
        The pulse cases of ``clear_int`` are stated in both the sequencer and the timing recovery documents
        and the clear itself in four places, all in agreement.
      - low
-     - Open, proposed fix: the register section names both presets, the checker paragraph names the DD
-       and qualification flags only, the test plan adds the cover point for the other failures, and the
-       timing recovery document refers to the sequencer for the pulse cases.
+     - Fixed: the register section names both presets, the checker paragraph names the DD and
+       qualification flags only, the test plan lists ``clear_int_other_failure``, and the README gives the
+       window around 0 after a failure. The pulse cases stay in both documents, which agree.
      - Documentation only.

@@ -301,9 +301,9 @@ that meets its condition.
 
 The reset values of ``STATUS``, ``MSE``, ``LEVEL``, ``PI_CODE``, ``FREQ``, ``AGC_GAIN``, ``OFFSET``, ``BW`` and
 ``BW_TRAIN`` are those of the units in reset. From the first cycle after a reset these registers follow the
-units (Resets), and when training starts the ``MSE`` estimate is preset to 0xFFFFF and decays from there. The
-register header ``include/dfy_regs.h`` gives every address, field and reset value above, and ``make test``
-checks it against the package.
+units (Resets), and at every training start and on entry into QUALIFY the ``MSE`` estimate is preset to
+0xFFFFF and decays from there. The register header ``include/dfy_regs.h`` gives every address, field and
+reset value above, and ``make test`` checks it against the package.
 
 Control
 ~~~~~~~

@@ -506,7 +506,8 @@ LOSS left after one cycle; restarts only in WAIT and an echo restart only with a
 WAIT rule after a retrain; the window-1 far-end rule ending window 1 at the edge after the 64th cycle of
 overlap and at no other edge; and ``clear_int`` in exactly the two cases of the retrain section. It also
 pins the rules above cycle by cycle: the MSE flags equal the comparison of the previous cycle's MSE, or of
-the preset value in the two cycles after a preset, none is high in the three cycles after one, and no MSE
+the preset value in the two cycles after a preset, neither the DD nor the qualification flag is high in the
+three cycles after one (the loss flag is, from the preset value), and no MSE
 exit or ``link_up_event`` comes before cycle 5 (``a_mse_flags_follow_preset``,
 ``a_mse_flags_low_after_preset``, ``a_acq_dd_after_decay``, ``a_link_up_after_decay``); ``cold_start``
 only in the first cycle of a training start and exactly when no training has started since reset or the

@@ -37,7 +37,8 @@ tx_symbol -->| echo canceller  |           +-> timing recovery (MM) -+--> pi_cod
   full-duplex tracking both roles hold their frequency and the code follows a reference that moves only when
   the filtered detector error leaves a dead band, at once or after a dwell, so a still far end leaves the
   code still. The slave's reference turns at its held frequency, which each correction nudges. The
-  frequency is clipped to a window around the frequency held at a warm start.
+  frequency is clipped to a window around the frequency held at a warm start, or around 0 after a
+  training failure, which clears the frequency in both roles.
 - Start-up sequencer for both roles through the four training windows, gear schedules, MSE, quality and loss
   detection, retrain without reset, and a four-entry output elastic buffer for master slips.
 - APB3 register bank with configuration, status, saturating counters, interrupt, per-loop freeze and force, and
