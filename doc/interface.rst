@@ -409,8 +409,10 @@ with a reset are given under Resets.
 
 A write to a configuration register while its loop runs or its window is open takes effect from cycle A + 1.
 The loop keeps its state and is not restarted, and the sequencer keeps its state and timers. A new limit is
-compared with what has already been counted, so a dwell, timeout, qualification or loss run or leak interval
-that has already reached a lowered limit ends at its next comparison. Six writes have further effects:
+compared with what has already been counted, so a dwell, timeout, qualification or loss run or FFE leak
+interval that has already reached a lowered limit ends at its next comparison. The echo leak counter counts
+down instead and takes a new ``EC_LEAK.INTERVAL`` only when it reloads, after its next leak step. Six writes
+have further effects:
 
 * ``FFE_CFG.MAIN_POS`` moves the anchored main tap. From cycle A + 2 the new position holds ``MAIN_VALUE``,
   and the tap at the old position keeps its value and adapts as an ordinary tap until a restart clears it.

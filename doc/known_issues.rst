@@ -253,6 +253,8 @@ Features and tests not run
 - The timing loop's gears 1 to 3 can hold a wrong frequency while the FFE and the DFE adapt along with the
   turning code. After the 20 dB burst of ``loss_burst`` over the start of window 1, a frequency limit of
   305 ppm left the slave at about -240 ppm until the next schedule, and a limit of 427 ppm at the limit.
+  A training that then fails clears the frequency and its window centre, so the state does not pass to the
+  next training (``test-top-relink``). A training that qualifies in that state keeps it.
   The default limit of 244 ppm sits just above that state, and with it the slave pulls in during gear 3 and
   qualifies in the same schedule (102,523 symbols after the burst, and 102,486 and 102,493 with two other
   seeds, against 232,548 without a limit). The sequencer still cannot tell the clipped burst from a far
