@@ -277,3 +277,20 @@ Features and tests not run
   interface document does not state. This was seen in a probe outside the suite and has not been followed up.
 - After the link returns, the disturbance sweep checks only that ``link_ok`` holds for 5,000 symbols and, at
   a far-end offset, ``FREQ`` against the far end. It counts no symbol errors and measures no SNR there.
+- Three low findings of the design review on the rules of a failed training are open, with their cases and
+  proposed fixes in the design review. At ``MSE_CFG.SHIFT`` = 0 the MSE flags of the fourth and fifth cycle
+  after a preset still come from errors of before it (DR-53). A transmitter gap of about 150 to 159 symbols
+  is too short to raise ``tx_settled`` but empties the energy average, so a master's window 1 can report a
+  false FAR_END_IN_ECHO in the reviewer's cycle model (DR-54). A ``CTRL`` write that disables training or
+  enters manual mode at the edge of a failure drops the failure, so ``clear_int`` does not pulse and the
+  interface gives no outcome for that meeting (DR-55). None of them has a test.
+- A slave's failure clears its frequency while its transmitter may still be on (window 2, or a
+  QUALIFY_TIMEOUT in window 4), so its loop-timed transmitter stops following the far end's crystal until the
+  next pull-in. The reviewer expects this to drop the master's link in window 4 at +/-200 ppm. It has not
+  been shown, because the testbench's far end is a model with its own crystal and not a second block.
+- In Verilator 5.052, ``back_to_back()`` of the APB bus-functional model called inside a loop drops the new
+  ``psel``, so the second chained transfer gets no ``pready``. The new tests space their transfers by one
+  idle cycle instead. Chained transfers written out one after another work, and no existing test chains
+  inside a loop. Whether the model or the simulator causes it was not found.
+- The dead-band case of the timing unit test passes with 9 code changes against a limit of 8.2, and the count
+  depends on the absolute cycle of the run. Moving the case by 1,004 cycles gave 8 and a failure.
