@@ -1,8 +1,8 @@
-// Slip correction at the echo filter output. A forward slip leaves the old last tap at lag 80
-// in the 79 partial sums in flight, a backward slip leaves the new last tap out of them. We keep
-// one term per direction with its own count, lag and coefficient. A slip the other way inside
-// the window moves the pending sums by one sample, so it switches that term's lag and stretches
-// (backward term) or shortens (forward term) its window by one.
+// Slip correction at the echo filter output. Every partial sum in flight carries the parity of
+// the slip count at its creation, and it moves with the chain. Slips less than 128 cycles apart
+// alternate in direction, so a sum whose parity differs from the present one was made one tap
+// away, and the only wrong term of any sum sits at the old or new last tap's lag. That term comes
+// from the tap 79 a forward slip last saw (the head term) or from the backward slip's new tap 79.
 module dfy_ec_correction
   import dfy_pkg::*;
 #(
@@ -25,6 +25,10 @@ module dfy_ec_correction
   localparam int unsigned DROP = EC_COEF_FRAC - EC_CHAIN_FRAC;
   localparam logic signed [EC_CHAIN_W-1:0] ChainMax = {1'b0, {(EC_CHAIN_W - 1) {1'b1}}};
 
+  if (TAPS < 4) begin : g_taps_check
+    $error("dfy_ec_correction needs at least four taps");
+  end
+
   function automatic logic signed [EC_CHAIN_W-1:0] chain_round(
       input logic signed [EC_COEF_W-1:0] value);
     logic signed [EC_COEF_W:0] sum;
@@ -42,56 +46,102 @@ module dfy_ec_correction
     endcase
   endfunction
 
-  logic [COUNT_W-1:0] fwd_count_q;
-  logic fwd_outer_q;
-  logic signed [EC_CHAIN_W-1:0] fwd_coef_q;
-  logic [COUNT_W-1:0] bwd_count_q;
-  logic bwd_outer_q;
-  logic signed [EC_CHAIN_W-1:0] bwd_coef_q;
+  // Slip parity and the creation parity of each partial sum, moved like the chain registers
+  logic parity_q;
+  logic forward_last_q;
+  logic tag_q[1:TAPS-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fwd_count_q <= '0;
-      fwd_outer_q <= 1'b1;
-      fwd_coef_q  <= '0;
+      parity_q <= 1'b0;
+      forward_last_q <= 1'b0;
+    end else if (shift_fwd || shift_bwd) begin
+      parity_q <= !parity_q;
+      forward_last_q <= shift_fwd;
+    end
+  end
+
+  for (genvar k = 1; k < TAPS; k++) begin : g_tag
+    logic from_above;
+    logic from_two_above;
+
+    if (k == TAPS - 1) begin : g_tail
+      assign from_above = parity_q;
+    end else begin : g_body
+      assign from_above = tag_q[k+1];
+    end
+
+    if (k >= TAPS - 2) begin : g_tail2
+      assign from_two_above = parity_q;
+    end else begin : g_body2
+      assign from_two_above = tag_q[k+2];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        tag_q[k] <= 1'b0;
+      end else if (shift_fwd) begin
+        tag_q[k] <= tag_q[k];
+      end else if (shift_bwd) begin
+        tag_q[k] <= from_two_above;
+      end else begin
+        tag_q[k] <= from_above;
+      end
+    end
+  end
+
+  // Head term: tap 79 before a forward slip, for the sums in flight at that slip
+  logic [COUNT_W-1:0] head_count_q;
+  logic signed [EC_CHAIN_W-1:0] head_coef_q;
+  logic head_active;
+
+  assign head_active = head_count_q != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_count_q <= '0;
+      head_coef_q  <= '0;
     end else if (shift_fwd) begin
-      fwd_count_q <= Window;
-      fwd_outer_q <= 1'b1;
-      fwd_coef_q  <= chain_round(last_tap);
-    end else if (shift_bwd && fwd_count_q != '0) begin
-      fwd_count_q <= (fwd_count_q > COUNT_W'(2)) ? fwd_count_q - COUNT_W'(2) : '0;
-      fwd_outer_q <= 1'b0;
-    end else if (fwd_count_q != '0) begin
-      fwd_count_q <= fwd_count_q - 1'b1;
+      if (!head_active) begin
+        head_count_q <= Window;
+        head_coef_q  <= chain_round(last_tap);
+      end
+    end else if (shift_bwd) begin
+      head_count_q <= (head_count_q > COUNT_W'(2)) ? head_count_q - COUNT_W'(2) : '0;
+    end else if (head_active) begin
+      head_count_q <= head_count_q - 1'b1;
     end
   end
+
+  // Back term: the new tap 79 of the last backward slip
+  logic signed [EC_CHAIN_W-1:0] back_coef_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bwd_count_q <= '0;
-      bwd_outer_q <= 1'b0;
-      bwd_coef_q  <= '0;
+      back_coef_q <= '0;
     end else if (shift_bwd) begin
-      bwd_count_q <= Window;
-      bwd_outer_q <= 1'b0;
-      bwd_coef_q  <= chain_round(last_tap_next);
-    end else if (shift_fwd && bwd_count_q != '0) begin
-      bwd_outer_q <= 1'b1;
-    end else if (bwd_count_q != '0) begin
-      bwd_count_q <= bwd_count_q - 1'b1;
+      back_coef_q <= chain_round(last_tap_next);
     end
   end
 
-  // Forward term removed, backward term added
-  logic signed [FIX_W-1:0] fwd_term;
-  logic signed [FIX_W-1:0] bwd_term;
+  // Correction of the sum at the output. After a forward slip a moved sum holds the old tap 79 at
+  // lag 80; after a backward slip a moved sum lacks the new tap 79, and an unmoved sum from before
+  // the head slip holds the head term where the new tap 79 belongs.
+  logic moved;
+  logic use_back;
+  logic use_head;
+  sym_t symbol;
+  sym_t back_symbol;
+  logic signed [FIX_W-1:0] back_term;
+  logic signed [FIX_W-1:0] head_term;
 
-  assign fwd_term = (fwd_count_q != '0) ? times(
-      fwd_coef_q, fwd_outer_q ? symbol_outer : symbol_inner
-  ) : '0;
-  assign bwd_term = (bwd_count_q != '0) ? times(
-      bwd_coef_q, bwd_outer_q ? symbol_outer : symbol_inner
-  ) : '0;
-  assign correction = bwd_term - fwd_term;
+  assign moved = tag_q[1] != parity_q;
+  assign symbol = forward_last_q ? symbol_outer : symbol_inner;
+  assign back_symbol = {symbol[1] ^ (forward_last_q && symbol[0]), symbol[0]};
+  assign use_back = forward_last_q ? (moved && !head_active) : (moved || head_active);
+  assign use_head = head_active && (moved == forward_last_q);
+  assign back_term = use_back ? times(back_coef_q, back_symbol) : '0;
+  assign head_term = use_head ? times(head_coef_q, symbol) : '0;
+  assign correction = back_term - head_term;
 
 endmodule

@@ -109,13 +109,14 @@ module dfy_ec_model
   longint gain_product;
   longint gain_step;
 
-  // Output correction, one state per direction
-  int fwd_count;
-  int fwd_lag;
-  longint fwd_coef;
-  int bwd_count;
-  int bwd_lag;
-  longint bwd_coef;
+  // Output correction: slip parity, the creation parity of every sample in flight, the head term
+  // of a forward slip and the new last tap of the last backward slip
+  logic parity;
+  logic forward_last;
+  logic made_odd[Ring];
+  int head_count;
+  longint head_coef;
+  longint back_coef;
 
   // Cycles since the main-tap position or the bulk delay last changed
   int settled;
@@ -219,12 +220,12 @@ module dfy_ec_model
     gain_valid3 = 1'b0;
     gain_product = 0;
     gain_step = 0;
-    fwd_count = 0;
-    fwd_lag = TAPS;
-    fwd_coef = 0;
-    bwd_count = 0;
-    bwd_lag = TAPS - 1;
-    bwd_coef = 0;
+    parity = 1'b0;
+    forward_last = 1'b0;
+    for (int i = 0; i < Ring; i++) made_odd[i] = 1'b0;
+    head_count = 0;
+    head_coef = 0;
+    back_coef = 0;
     leak_count = 0;
     leak_ptr = 0;
     leak_amount = 0;
@@ -306,14 +307,26 @@ module dfy_ec_model
       for (int k = TAPS - 1; k >= 0; k--) begin
         longint n;
         n = cycle - 1 + k;
-        if (k == TAPS - 1) acc[idx(n)] = Round;
+        if (k == TAPS - 1) begin
+          acc[idx(n)] = Round;
+          made_odd[idx(n)] = parity;
+        end
         acc[idx(n)] += rho(w[k]) * x;
       end
 
       // Output: finished chain sum of sample cycle-1, tail term and slip correction
       correction = 0;
-      if (fwd_count > 0) correction -= fwd_coef * bulk_sym[idx(cycle-fwd_lag)];
-      if (bwd_count > 0) correction += bwd_coef * bulk_sym[idx(cycle-bwd_lag)];
+      if (made_odd[idx(cycle-1)] != parity) begin
+        // Made one tap away: the old tap 79 at lag 80, or the new tap 79 missing at lag 79
+        if (forward_last) begin
+          correction = -((head_count > 0) ? head_coef : back_coef) * bulk_sym[idx(cycle-TAPS)];
+        end else begin
+          correction = back_coef * bulk_sym[idx(cycle-(TAPS-1))];
+        end
+      end else if (!forward_last && head_count > 0) begin
+        // Made before the head slip and back at that tap: the head term stands for the new tap 79
+        correction = (back_coef - head_coef) * bulk_sym[idx(cycle-(TAPS-1))];
+      end
       sum = acc[idx(cycle-1)] + tail_term + correction;
       scaled = sum >>> EC_CHAIN_FRAC;
       est_sat = (scaled > 8191) || (scaled < -8192);
@@ -321,10 +334,17 @@ module dfy_ec_model
 
       // Slip: move the samples in flight to the new tap frame
       if (fwd_now) begin
-        for (longint n = cycle + TAPS - 2; n >= cycle; n--) acc[idx(n)] = acc[idx(n-1)];
+        for (longint n = cycle + TAPS - 2; n >= cycle; n--) begin
+          acc[idx(n)] = acc[idx(n-1)];
+          made_odd[idx(n)] = made_odd[idx(n-1)];
+        end
       end else if (bwd_now) begin
-        for (longint n = cycle; n <= cycle + TAPS - 3; n++) acc[idx(n)] = acc[idx(n+1)];
+        for (longint n = cycle; n <= cycle + TAPS - 3; n++) begin
+          acc[idx(n)] = acc[idx(n+1)];
+          made_odd[idx(n)] = made_odd[idx(n+1)];
+        end
         acc[idx(cycle+TAPS-2)] = Round;
+        made_odd[idx(cycle+TAPS-2)] = parity;
       end
 
       // Adaptation gate and leak step
@@ -398,23 +418,21 @@ module dfy_ec_model
       any_sat = clamped_g;
       for (int k = 0; k < TAPS; k++) if (loaded_clamped[k]) any_sat = 1'b1;
 
-      // Correction state for the next 79 estimates
+      // Correction state: the head term is taken by a forward slip with no head window open
       if (fwd_now) begin
-        fwd_count = TAPS - 1;
-        fwd_lag   = TAPS;
-        fwd_coef  = rho(w[TAPS-1]);
-        if (bwd_count > 0) bwd_lag = TAPS;
-      end else if (bwd_now) begin
-        if (fwd_count > 0) begin
-          fwd_count = max_int(fwd_count - 2, 0);
-          fwd_lag   = TAPS - 1;
+        if (head_count == 0) begin
+          head_count = TAPS - 1;
+          head_coef  = rho(w[TAPS-1]);
         end
-        bwd_count = TAPS - 1;
-        bwd_lag   = TAPS - 1;
-        bwd_coef  = rho(next_w[TAPS-1]);
+      end else if (bwd_now) begin
+        head_count = max_int(head_count - 2, 0);
+        back_coef  = rho(next_w[TAPS-1]);
       end else begin
-        fwd_count = max_int(fwd_count - 1, 0);
-        bwd_count = max_int(bwd_count - 1, 0);
+        head_count = max_int(head_count - 1, 0);
+      end
+      if (fwd_now || bwd_now) begin
+        parity = !parity;
+        forward_last = fwd_now;
       end
 
       // Leak pointer and the amount for the next step, read from this cycle's value

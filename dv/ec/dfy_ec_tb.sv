@@ -683,6 +683,7 @@ module dfy_ec_tb;
       "ec_snapshot": test_snapshot();
       "ec_reset": test_reset();
       "ec_slip_overlap": test_slip_overlap();
+      "ec_slip_walk": test_slip_walk();
       "ec_tail": test_tail();
       "ec_tail_decay": test_tail_decay();
       "ec_tail_outlier": test_tail_outlier();

@@ -754,6 +754,93 @@ task automatic test_slip_overlap();
   overlap_run(dfy_tb_pkg::ec_tail_word(4.0e3), "tail at 4 kHz");
 endtask
 
+// Master code walks near the wrap, one code step per clock at most as the interface allows: short
+// walks across the wrap and back give alternating slips 1 to 12 cycles apart, longer ones single
+// slips. Static forced taps and g, loops on HOLD, every estimate against the direct form.
+task automatic walk_run(input logic [31:0] tail_word, input longint gain_range, input int bulk,
+                        input int walks, input logic full_scale_end, input string label);
+  int code;
+  int target;
+  int dwell;
+  int forward_slips;
+  int backward_slips;
+  int gaps_covered;
+  int gap_seen[13];
+  longint last_slip;
+  longint checked_before;
+
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_W'(bulk);
+  set_tail(tail_word);
+  set_mode(MODE_HOLD, 0);
+  timing_bus.role_master = 1'b1;
+  tx_on = 1'b1;
+  illegal_per_mille = 0;
+  tick(2);
+  for (int k = 0; k < TAPS; k++) begin
+    direct_w[k] = longint'($urandom_range(6000)) - 3000;
+    // The last two taps and g at full scale hold the largest partial sums a slip can leave
+    if (full_scale_end && k >= TAPS - 2) direct_w[k] = CoefMax;
+    force_tap(k, direct_w[k]);
+  end
+  direct_g = full_scale_end ? CoefMax : longint'($urandom_range(2 * gain_range)) - gain_range;
+  force_tap(EC_TAIL_INDEX, direct_g);
+  tick(TAPS + 4);
+  checked_before = direct_checked;
+  direct_from = now;
+  direct_check = 1'b1;
+
+  code = int'($urandom_range(127));
+  forward_slips = 0;
+  backward_slips = 0;
+  gaps_covered = 0;
+  last_slip = -1000;
+  for (int j = 0; j < 13; j++) gap_seen[j] = 0;
+  for (int i = 0; i < walks; i++) begin
+    // Mostly a code within two steps of the wrap, sometimes one far from it
+    if ($urandom_range(9) == 0) target = 32 + int'($urandom_range(63));
+    else target = (int'($urandom_range(4)) + 126) % 128;
+    dwell = int'($urandom_range(10));
+    while (code != target) begin
+      int up;
+      int next;
+      up = (target - code + 128) % 128;
+      next = (up <= 64) ? (code + 1) % 128 : (code + 127) % 128;
+      timing_bus.slip_fwd = code == 127 && next == 0;
+      timing_bus.slip_bwd = code == 0 && next == 127;
+      if (timing_bus.slip_fwd || timing_bus.slip_bwd) begin
+        if (now - last_slip <= 12) gap_seen[now-last_slip]++;
+        if (timing_bus.slip_fwd) forward_slips++;
+        else backward_slips++;
+        last_slip = now;
+      end
+      code = next;
+      tick(1);
+    end
+    timing_bus.slip_fwd = 1'b0;
+    timing_bus.slip_bwd = 1'b0;
+    tick(dwell);
+  end
+  tick(TAPS + 8);
+  direct_check = 1'b0;
+  for (int j = 1; j < 13; j++) if (gap_seen[j] > 0) gaps_covered++;
+  $display(
+      "ec_slip_walk: %s, bulk %0d, g %0d: %0d forward and %0d backward slips, %0d of the gaps 1 to 12 seen, %0d estimates equal to the direct form",
+      label, bulk, direct_g, forward_slips, backward_slips, gaps_covered,
+      direct_checked - checked_before);
+  if (direct_checked - checked_before < now - direct_from - LAT_FE_ECHO - 2) begin
+    fail("direct-form check skipped samples");
+  end
+  if (gaps_covered < 12) fail("the walks did not give every gap from 1 to 12 cycles");
+endtask
+
+task automatic test_slip_walk();
+  walk_run(32'h0, 2000000, int'(EC_BULK_DEF), 1500, 1'b0, "tail off");
+  walk_run(32'h0, 2000000, 0, 1500, 1'b0, "tail off");
+  walk_run(dfy_tb_pkg::ec_tail_word(150.0e3), 100000, (1 << EC_BULK_W) - 1, 1500, 1'b0,
+           "tail at 150 kHz");
+endtask
+
 // Tail gain on a high-pass coupling tail past the taps, at both corners
 task automatic tail_run(input real corner_hz, output string problem);
   localparam real tail_db = -30.0;

@@ -482,68 +482,76 @@ module dfy_echo_canceller_chk
   a_estimate_direct_form :
   assert property (@(posedge clk) disable iff (!rst_n) direct_valid_q |-> estimate == direct_q);
 
-  // Correction terms from the table: count, lag and coefficient per direction
-  int fwd_count_q;
-  int fwd_lag_q;
-  longint fwd_coef_q;
-  int bwd_count_q;
-  int bwd_lag_q;
-  longint bwd_coef_q;
-  logic bwd_load_q;
+  // Correction from the creation parity of each sum in flight, the head window of a forward slip
+  // and the new last tap of the last backward slip
+  logic   parity_q;
+  logic   forward_last_q;
+  logic   made_q         [1:TAPS+1];
+  int     head_count_q;
+  longint head_coef_q;
+  longint back_coef_q;
+  logic   back_load_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fwd_count_q <= 0;
-      fwd_lag_q   <= TAPS;
-      fwd_coef_q  <= 0;
-      bwd_count_q <= 0;
-      bwd_lag_q   <= TAPS - 1;
-      bwd_load_q  <= 1'b0;
+      parity_q <= 1'b0;
+      forward_last_q <= 1'b0;
+      for (int k = 1; k <= TAPS + 1; k++) made_q[k] <= 1'b0;
+      head_count_q <= 0;
+      head_coef_q  <= 0;
+      back_load_q  <= 1'b0;
     end else begin
-      bwd_load_q <= shift_bwd;
+      back_load_q <= shift_bwd;
+      if (shift_fwd || shift_bwd) begin
+        parity_q <= !parity_q;
+        forward_last_q <= shift_fwd;
+      end
+      // Sums entering at the last stage, and the empty one a backward slip loads there, carry
+      // the parity from before the slip
+      for (int k = 1; k < TAPS; k++) begin
+        if (shift_fwd) made_q[k] <= made_q[k];
+        else if (shift_bwd) made_q[k] <= (k + 2 >= TAPS) ? parity_q : made_q[k+2];
+        else made_q[k] <= (k + 1 >= TAPS) ? parity_q : made_q[k+1];
+      end
       if (shift_fwd) begin
-        fwd_count_q <= TAPS - 1;
-        fwd_lag_q   <= TAPS;
-        fwd_coef_q  <= chain_round(longint'(coef[TAPS-1]));
-        if (bwd_count_q > 0) bwd_lag_q <= TAPS;
-      end else if (shift_bwd) begin
-        bwd_count_q <= TAPS - 1;
-        bwd_lag_q   <= TAPS - 1;
-        if (fwd_count_q > 0) begin
-          fwd_count_q <= (fwd_count_q > 2) ? fwd_count_q - 2 : 0;
-          fwd_lag_q   <= TAPS - 1;
+        if (head_count_q == 0) begin
+          head_count_q <= TAPS - 1;
+          head_coef_q  <= chain_round(longint'(coef[TAPS-1]));
         end
-      end
-      if (!shift_fwd && fwd_count_q > 0 && !(shift_bwd && fwd_count_q > 0)) begin
-        fwd_count_q <= fwd_count_q - 1;
-      end
-      if (!shift_bwd && !shift_fwd && bwd_count_q > 0) begin
-        bwd_count_q <= bwd_count_q - 1;
+      end else if (shift_bwd) begin
+        head_count_q <= (head_count_q > 2) ? head_count_q - 2 : 0;
+      end else if (head_count_q > 0) begin
+        head_count_q <= head_count_q - 1;
       end
     end
   end
 
   // The backward coefficient is the new last tap, which shows one cycle after the slip
-  longint bwd_coef_now;
+  longint back_coef_now;
   longint correction_expected;
 
-  assign bwd_coef_now = bwd_load_q ? chain_round(longint'(coef[TAPS-1])) : bwd_coef_q;
+  assign back_coef_now = back_load_q ? chain_round(longint'(coef[TAPS-1])) : back_coef_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bwd_coef_q <= 0;
+      back_coef_q <= 0;
     end else begin
-      bwd_coef_q <= bwd_coef_now;
+      back_coef_q <= back_coef_now;
     end
   end
 
   always_comb begin
+    sym_t inner;
+    sym_t outer;
+    inner = tx_hist_q[int'(bulk_delay)+TAPS-1];
+    outer = tx_hist_q[int'(bulk_delay)+TAPS];
     correction_expected = 0;
-    if (fwd_count_q > 0) begin
-      correction_expected -= signed_term(fwd_coef_q, tx_hist_q[int'(bulk_delay)+fwd_lag_q]);
-    end
-    if (bwd_count_q > 0) begin
-      correction_expected += signed_term(bwd_coef_now, tx_hist_q[int'(bulk_delay)+bwd_lag_q]);
+    if (made_q[1] != parity_q && forward_last_q) begin
+      correction_expected = -signed_term((head_count_q > 0) ? head_coef_q : back_coef_now, outer);
+    end else if (made_q[1] != parity_q) begin
+      correction_expected = signed_term(back_coef_now, inner);
+    end else if (!forward_last_q && head_count_q > 0) begin
+      correction_expected = signed_term(back_coef_now - head_coef_q, inner);
     end
   end
 
