@@ -839,6 +839,7 @@ task automatic test_slip_walk();
   walk_run(32'h0, 2000000, 0, 1500, 1'b0, "tail off");
   walk_run(dfy_tb_pkg::ec_tail_word(150.0e3), 100000, (1 << EC_BULK_W) - 1, 1500, 1'b0,
            "tail at 150 kHz");
+  walk_run(32'h0, 0, int'(EC_BULK_DEF), 600, 1'b1, "taps 78, 79 and g at full scale");
 endtask
 
 // Tail gain on a high-pass coupling tail past the taps, at both corners

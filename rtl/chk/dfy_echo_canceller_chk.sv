@@ -380,13 +380,32 @@ module dfy_echo_canceller_chk
   a_gain_gated :
   assert property (@(posedge clk) disable iff (!rst_n) adapt_off |-> !gain_update && !gain_leak);
 
-  // Partial sums stay within the range their rounded taps can reach, so none can wrap
+  // Partial sums stay within the range of the rounded taps they hold, so none can wrap. Stage k
+  // holds TAPS - k terms plus the forward slips less the backward ones since its sum was made: a
+  // forward slip keeps the sum in place with one term more, a backward one moves it two stages
+  // with one term added.
+  int terms_extra_q[1:TAPS+1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 1; k <= TAPS + 1; k++) terms_extra_q[k] <= 0;
+    end else begin
+      for (int k = 1; k < TAPS; k++) begin
+        if (shift_fwd) terms_extra_q[k] <= terms_extra_q[k] + 1;
+        else if (shift_bwd) terms_extra_q[k] <= terms_extra_q[k+2] - 1;
+        else terms_extra_q[k] <= terms_extra_q[k+1];
+      end
+    end
+  end
+
   for (genvar k = 1; k < TAPS; k++) begin : g_partial
-    localparam longint Reach = (longint'(TAPS) - longint'(k)) <<< (EC_CHAIN_W - 1);
+    longint reach;
+
+    assign reach = (longint'(TAPS) - longint'(k) + longint'(terms_extra_q[k])) <<< (EC_CHAIN_W - 1);
 
     a_partial_sum_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
-        longint'(partial[k]) - Round <= Reach && longint'(partial[k]) - Round >= -Reach);
+        longint'(partial[k]) - Round <= reach && longint'(partial[k]) - Round >= -reach);
   end
 
   // Pure cycles: taps unchanged except by a slip shift, with g into the last tap going backward
