@@ -1,8 +1,8 @@
 // Slip correction at the echo filter output. Every partial sum in flight carries the parity of
 // the slip count at its creation, and it moves with the chain. Slips less than 128 cycles apart
 // alternate in direction, so a sum whose parity differs from the present one was made one tap
-// away, and the only wrong term of any sum sits at the old or new last tap's lag. That term comes
-// from the tap 79 a forward slip last saw (the head term) or from the backward slip's new tap 79.
+// away, and all its wrong terms fall on the one symbol at lag 79 or 80. We correct it from tap
+// 79 as the forward slips and the last backward slip saw it.
 module dfy_ec_correction
   import dfy_pkg::*;
 #(
@@ -13,6 +13,7 @@ module dfy_ec_correction
     input  logic                        rst_n,
     input  logic                        shift_fwd,
     input  logic                        shift_bwd,
+    input  logic                        coef_event,
     input  logic signed [EC_COEF_W-1:0] last_tap,
     input  logic signed [EC_COEF_W-1:0] last_tap_next,
     input  sym_t                        symbol_inner,
@@ -90,19 +91,35 @@ module dfy_ec_correction
     end
   end
 
-  // Head term: tap 79 before a forward slip, for the sums in flight at that slip
+  // Head term: tap 79 before a forward slip, for the sums in flight at that slip. A new head
+  // opens when the last one has closed, or when a force, restart or leak step has moved tap 79
+  // since the last forward slip. Tap 79 then differs from the g that the backward slips brought
+  // in, and the sums made since hold the new value.
   logic [COUNT_W-1:0] head_count_q;
   logic signed [EC_CHAIN_W-1:0] head_coef_q;
   logic head_active;
+  logic last_jump;
+  logic jumped_q;
 
   assign head_active = head_count_q != '0;
+  assign last_jump   = coef_event && !shift_fwd && !shift_bwd && (last_tap_next != last_tap);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jumped_q <= 1'b0;
+    end else if (shift_fwd) begin
+      jumped_q <= 1'b0;
+    end else if (last_jump) begin
+      jumped_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_count_q <= '0;
       head_coef_q  <= '0;
     end else if (shift_fwd) begin
-      if (!head_active) begin
+      if (!head_active || jumped_q) begin
         head_count_q <= Window;
         head_coef_q  <= chain_round(last_tap);
       end
@@ -113,35 +130,41 @@ module dfy_ec_correction
     end
   end
 
-  // Back term: the new tap 79 of the last backward slip
+  // Tap 79 before the last forward slip, and the new tap 79 of the last backward slip
+  logic signed [EC_CHAIN_W-1:0] fore_coef_q;
   logic signed [EC_CHAIN_W-1:0] back_coef_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      fore_coef_q <= '0;
       back_coef_q <= '0;
+    end else if (shift_fwd) begin
+      fore_coef_q <= chain_round(last_tap);
     end else if (shift_bwd) begin
       back_coef_q <= chain_round(last_tap_next);
     end
   end
 
-  // Correction of the sum at the output. After a forward slip a moved sum holds the old tap 79 at
-  // lag 80; after a backward slip a moved sum lacks the new tap 79, and an unmoved sum from before
-  // the head slip holds the head term where the new tap 79 belongs.
+  // Correction of the sum at the output. After a forward slip a moved sum still holds the tap 79
+  // it was made with, at lag 80. After a backward slip a moved sum lacks the new tap 79, and an
+  // unmoved sum from before the head slip holds the head term where the new tap 79 belongs.
   logic moved;
-  logic use_back;
+  logic use_main;
   logic use_head;
   sym_t symbol;
-  sym_t back_symbol;
-  logic signed [FIX_W-1:0] back_term;
+  sym_t main_symbol;
+  logic signed [EC_CHAIN_W-1:0] main_coef;
+  logic signed [FIX_W-1:0] main_term;
   logic signed [FIX_W-1:0] head_term;
 
   assign moved = tag_q[1] != parity_q;
   assign symbol = forward_last_q ? symbol_outer : symbol_inner;
-  assign back_symbol = {symbol[1] ^ (forward_last_q && symbol[0]), symbol[0]};
-  assign use_back = forward_last_q ? (moved && !head_active) : (moved || head_active);
-  assign use_head = head_active && (moved == forward_last_q);
-  assign back_term = use_back ? times(back_coef_q, back_symbol) : '0;
+  assign main_symbol = {symbol[1] ^ (forward_last_q && symbol[0]), symbol[0]};
+  assign use_main = moved || (!forward_last_q && head_active);
+  assign use_head = !forward_last_q && !moved && head_active;
+  assign main_coef = !forward_last_q ? back_coef_q : head_active ? head_coef_q : fore_coef_q;
+  assign main_term = use_main ? times(main_coef, main_symbol) : '0;
   assign head_term = use_head ? times(head_coef_q, symbol) : '0;
-  assign correction = back_term - head_term;
+  assign correction = main_term - head_term;
 
 endmodule

@@ -340,6 +340,7 @@ module dfy_echo_canceller
       .rst_n        (rst_n),
       .shift_fwd    (shift_fwd),
       .shift_bwd    (shift_bwd),
+      .coef_event   (loop.force_valid || loop.restart || leak_step),
       .last_tap     (coef[TAPS-1]),
       .last_tap_next(last_next),
       .symbol_inner (history_q[TAPS-1]),

@@ -110,12 +110,14 @@ module dfy_ec_model
   longint gain_step;
 
   // Output correction: slip parity, the creation parity of every sample in flight, the head term
-  // of a forward slip and the new last tap of the last backward slip
+  // of a forward slip, tap 79 before the last forward slip and the new one of the last backward
   logic parity;
   logic forward_last;
   logic made_odd[Ring];
   int head_count;
+  logic jumped;
   longint head_coef;
+  longint fore_coef;
   longint back_coef;
 
   // Cycles since the main-tap position or the bulk delay last changed
@@ -224,7 +226,9 @@ module dfy_ec_model
     forward_last = 1'b0;
     for (int i = 0; i < Ring; i++) made_odd[i] = 1'b0;
     head_count = 0;
+    jumped = 1'b0;
     head_coef = 0;
+    fore_coef = 0;
     back_coef = 0;
     leak_count = 0;
     leak_ptr = 0;
@@ -319,7 +323,7 @@ module dfy_ec_model
       if (made_odd[idx(cycle-1)] != parity) begin
         // Made one tap away: the old tap 79 at lag 80, or the new tap 79 missing at lag 79
         if (forward_last) begin
-          correction = -((head_count > 0) ? head_coef : back_coef) * bulk_sym[idx(cycle-TAPS)];
+          correction = -((head_count > 0) ? head_coef : fore_coef) * bulk_sym[idx(cycle-TAPS)];
         end else begin
           correction = back_coef * bulk_sym[idx(cycle-(TAPS-1))];
         end
@@ -418,18 +422,23 @@ module dfy_ec_model
       any_sat = clamped_g;
       for (int k = 0; k < TAPS; k++) if (loaded_clamped[k]) any_sat = 1'b1;
 
-      // Correction state: the head term is taken by a forward slip with no head window open
+      // Correction state: the head term is taken by a forward slip with no head window open, or
+      // after a force, restart or leak step moved tap 79 since the last forward slip
       if (fwd_now) begin
-        if (head_count == 0) begin
+        if (head_count == 0 || jumped) begin
           head_count = TAPS - 1;
           head_coef  = rho(w[TAPS-1]);
         end
+        fore_coef = rho(w[TAPS-1]);
       end else if (bwd_now) begin
         head_count = max_int(head_count - 2, 0);
         back_coef  = rho(next_w[TAPS-1]);
       end else begin
         head_count = max_int(head_count - 1, 0);
       end
+      if (fwd_now) jumped = 1'b0;
+      else if (!bwd_now && (force_valid || restart || leak_step) && next_w[TAPS-1] != w[TAPS-1])
+        jumped = 1'b1;
       if (fwd_now || bwd_now) begin
         parity = !parity;
         forward_last = fwd_now;

@@ -145,6 +145,8 @@ module dfy_ec_tb;
   logic direct_check = 1'b0;
   longint direct_from = 0;
   longint direct_checked = 0;
+  longint direct_hold_until = 0;
+  longint direct_held = 0;
   longint direct_w[TAPS];
   longint direct_g = 0;
   longint direct_u = 0;
@@ -373,7 +375,9 @@ module dfy_ec_tb;
         void'(shift_at.pop_front());
         void'(shift_dir.pop_front());
       end
-      if (direct_check && target >= direct_from) begin
+      if (direct_check && target >= direct_from && target < direct_hold_until) begin
+        direct_held++;
+      end else if (direct_check && target >= direct_from) begin
         expected = direct_estimate(target);
         if (int'(seen_estimate()) != expected) begin
           fail($sformatf(

@@ -756,9 +756,12 @@ endtask
 
 // Master code walks near the wrap, one code step per clock at most as the interface allows: short
 // walks across the wrap and back give alternating slips 1 to 12 cycles apart, longer ones single
-// slips. Static forced taps and g, loops on HOLD, every estimate against the direct form.
+// slips. Static forced taps and g, loops on HOLD, every estimate against the direct form. With
+// forces, a tap near the end or g is forced again in some pauses of the walk, and the samples
+// whose sums were in flight at the force are left to the checker.
 task automatic walk_run(input logic [31:0] tail_word, input longint gain_range, input int bulk,
-                        input int walks, input logic full_scale_end, input string label);
+                        input int walks, input logic full_scale_end, input logic with_forces,
+                        input string label);
   int code;
   int target;
   int dwell;
@@ -768,6 +771,8 @@ task automatic walk_run(input logic [31:0] tail_word, input longint gain_range, 
   int gap_seen[13];
   longint last_slip;
   longint checked_before;
+  longint held_before;
+  int forces;
 
   apply_reset(2);
   cfg_bus.ec.bulk_delay = EC_BULK_W'(bulk);
@@ -787,9 +792,11 @@ task automatic walk_run(input logic [31:0] tail_word, input longint gain_range, 
   force_tap(EC_TAIL_INDEX, direct_g);
   tick(TAPS + 4);
   checked_before = direct_checked;
+  held_before = direct_held;
   direct_from = now;
   direct_check = 1'b1;
 
+  forces = 0;
   code = int'($urandom_range(127));
   forward_slips = 0;
   backward_slips = 0;
@@ -820,26 +827,43 @@ task automatic walk_run(input logic [31:0] tail_word, input longint gain_range, 
     timing_bus.slip_fwd = 1'b0;
     timing_bus.slip_bwd = 1'b0;
     tick(dwell);
+    if (with_forces && $urandom_range(7) == 0) begin
+      int index;
+      // Every shift so far has reached the direct form's taps before the force
+      tick(LAT_FE_ECHO + 3);
+      index = (TAPS - 4) + int'($urandom_range(4));
+      direct_hold_until = now + TAPS + 4;
+      if (index == TAPS) begin
+        direct_g = longint'($urandom_range(2 * gain_range)) - gain_range;
+        force_tap(EC_TAIL_INDEX, direct_g);
+      end else begin
+        direct_w[index] = longint'($urandom_range(6000)) - 3000;
+        force_tap(index, direct_w[index]);
+      end
+      forces++;
+    end
   end
   tick(TAPS + 8);
   direct_check = 1'b0;
   for (int j = 1; j < 13; j++) if (gap_seen[j] > 0) gaps_covered++;
   $display(
-      "ec_slip_walk: %s, bulk %0d, g %0d: %0d forward and %0d backward slips, %0d of the gaps 1 to 12 seen, %0d estimates equal to the direct form",
-      label, bulk, direct_g, forward_slips, backward_slips, gaps_covered,
-      direct_checked - checked_before);
-  if (direct_checked - checked_before < now - direct_from - LAT_FE_ECHO - 2) begin
+      "ec_slip_walk: %s, bulk %0d, g %0d: %0d forward and %0d backward slips, %0d of the gaps 1 to 12 seen, %0d forces, %0d estimates equal to the direct form, %0d after forces left to the checker",
+      label, bulk, direct_g, forward_slips, backward_slips, gaps_covered, forces,
+      direct_checked - checked_before, direct_held - held_before);
+  if (direct_checked - checked_before + direct_held - held_before <
+      now - direct_from - LAT_FE_ECHO - 2) begin
     fail("direct-form check skipped samples");
   end
   if (gaps_covered < 12) fail("the walks did not give every gap from 1 to 12 cycles");
 endtask
 
 task automatic test_slip_walk();
-  walk_run(32'h0, 2000000, int'(EC_BULK_DEF), 1500, 1'b0, "tail off");
-  walk_run(32'h0, 2000000, 0, 1500, 1'b0, "tail off");
-  walk_run(dfy_tb_pkg::ec_tail_word(150.0e3), 100000, (1 << EC_BULK_W) - 1, 1500, 1'b0,
+  walk_run(32'h0, 2000000, int'(EC_BULK_DEF), 1500, 1'b0, 1'b0, "tail off");
+  walk_run(32'h0, 2000000, 0, 1500, 1'b0, 1'b0, "tail off");
+  walk_run(dfy_tb_pkg::ec_tail_word(150.0e3), 100000, (1 << EC_BULK_W) - 1, 1500, 1'b0, 1'b0,
            "tail at 150 kHz");
-  walk_run(32'h0, 0, int'(EC_BULK_DEF), 600, 1'b1, "taps 78, 79 and g at full scale");
+  walk_run(32'h0, 0, int'(EC_BULK_DEF), 600, 1'b1, 1'b0, "taps 78, 79 and g at full scale");
+  walk_run(32'h0, 2000000, int'(EC_BULK_DEF), 1500, 1'b0, 1'b1, "tail off, forces in the walk");
 endtask
 
 // Tail gain on a high-pass coupling tail past the taps, at both corners

@@ -431,7 +431,7 @@ module dfy_echo_canceller_chk
   end
 
   always_comb begin
-    only_shifted = bulk_prev_q == bulk_delay;
+    only_shifted = bulk_prev_q == bulk_delay && gain == gain_prev_q;
     for (int k = 0; k < TAPS; k++) begin
       logic signed [EC_COEF_W-1:0] shifted;
       if (shift_fwd_prev_q) begin
@@ -501,15 +501,22 @@ module dfy_echo_canceller_chk
   a_estimate_direct_form :
   assert property (@(posedge clk) disable iff (!rst_n) direct_valid_q |-> estimate == direct_q);
 
-  // Correction from the creation parity of each sum in flight, the head window of a forward slip
-  // and the new last tap of the last backward slip
+  // Correction from the creation parity of each sum in flight, the head window of a forward slip,
+  // tap 79 before the last forward slip and the new last tap of the last backward slip
   logic   parity_q;
   logic   forward_last_q;
   logic   made_q         [1:TAPS+1];
   int     head_count_q;
+  logic   jumped_q;
+  logic   event_q;
+  logic   jump_seen;
   longint head_coef_q;
+  longint fore_coef_q;
   longint back_coef_q;
   logic   back_load_q;
+
+  // A force, restart or leak step of the cycle before moved tap 79
+  assign jump_seen = event_q && coef[TAPS-1] != coef_prev_q[TAPS-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -517,7 +524,10 @@ module dfy_echo_canceller_chk
       forward_last_q <= 1'b0;
       for (int k = 1; k <= TAPS + 1; k++) made_q[k] <= 1'b0;
       head_count_q <= 0;
+      jumped_q     <= 1'b0;
+      event_q      <= 1'b0;
       head_coef_q  <= 0;
+      fore_coef_q  <= 0;
       back_load_q  <= 1'b0;
     end else begin
       back_load_q <= shift_bwd;
@@ -532,11 +542,15 @@ module dfy_echo_canceller_chk
         else if (shift_bwd) made_q[k] <= (k + 2 >= TAPS) ? parity_q : made_q[k+2];
         else made_q[k] <= (k + 1 >= TAPS) ? parity_q : made_q[k+1];
       end
+      event_q <= (force_valid || restart || leak_step) && !shift_fwd && !shift_bwd;
+      if (shift_fwd) jumped_q <= 1'b0;
+      else if (jump_seen) jumped_q <= 1'b1;
       if (shift_fwd) begin
-        if (head_count_q == 0) begin
+        if (head_count_q == 0 || jumped_q || jump_seen) begin
           head_count_q <= TAPS - 1;
           head_coef_q  <= chain_round(longint'(coef[TAPS-1]));
         end
+        fore_coef_q <= chain_round(longint'(coef[TAPS-1]));
       end else if (shift_bwd) begin
         head_count_q <= (head_count_q > 2) ? head_count_q - 2 : 0;
       end else if (head_count_q > 0) begin
@@ -566,7 +580,7 @@ module dfy_echo_canceller_chk
     outer = tx_hist_q[int'(bulk_delay)+TAPS];
     correction_expected = 0;
     if (made_q[1] != parity_q && forward_last_q) begin
-      correction_expected = -signed_term((head_count_q > 0) ? head_coef_q : back_coef_now, outer);
+      correction_expected = -signed_term((head_count_q > 0) ? head_coef_q : fore_coef_q, outer);
     end else if (made_q[1] != parity_q) begin
       correction_expected = signed_term(back_coef_now, inner);
     end else if (!forward_last_q && head_count_q > 0) begin
