@@ -92,24 +92,22 @@ module dfy_ec_correction
   end
 
   // Head term: tap 79 before a forward slip, for the sums in flight at that slip. A new head
-  // opens when the last one has closed, or when a force, restart or leak step has moved tap 79
-  // since the last forward slip. Tap 79 then differs from the g that the backward slips brought
-  // in, and the sums made since hold the new value.
+  // opens when the last one has closed, or when a force, restart or leak step came since the last
+  // forward slip. Tap 79 or g can then differ from the g that earlier backward slips brought in,
+  // and the sums made since hold the new value.
   logic [COUNT_W-1:0] head_count_q;
   logic signed [EC_CHAIN_W-1:0] head_coef_q;
   logic head_active;
-  logic last_jump;
   logic jumped_q;
 
   assign head_active = head_count_q != '0;
-  assign last_jump   = coef_event && !shift_fwd && !shift_bwd && (last_tap_next != last_tap);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       jumped_q <= 1'b0;
     end else if (shift_fwd) begin
-      jumped_q <= 1'b0;
-    end else if (last_jump) begin
+      jumped_q <= coef_event;
+    end else if (coef_event) begin
       jumped_q <= 1'b1;
     end
   end

@@ -423,7 +423,7 @@ module dfy_ec_model
       for (int k = 0; k < TAPS; k++) if (loaded_clamped[k]) any_sat = 1'b1;
 
       // Correction state: the head term is taken by a forward slip with no head window open, or
-      // after a force, restart or leak step moved tap 79 since the last forward slip
+      // after a force, restart or leak step since the last forward slip
       if (fwd_now) begin
         if (head_count == 0 || jumped) begin
           head_count = TAPS - 1;
@@ -436,9 +436,8 @@ module dfy_ec_model
       end else begin
         head_count = max_int(head_count - 1, 0);
       end
-      if (fwd_now) jumped = 1'b0;
-      else if (!bwd_now && (force_valid || restart || leak_step) && next_w[TAPS-1] != w[TAPS-1])
-        jumped = 1'b1;
+      if (fwd_now) jumped = force_valid || restart || leak_step;
+      else if (force_valid || restart || leak_step) jumped = 1'b1;
       if (fwd_now || bwd_now) begin
         parity = !parity;
         forward_last = fwd_now;

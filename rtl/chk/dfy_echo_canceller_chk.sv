@@ -408,11 +408,13 @@ module dfy_echo_canceller_chk
         longint'(partial[k]) - Round <= reach && longint'(partial[k]) - Round >= -reach);
   end
 
-  // Pure cycles: taps unchanged except by a slip shift, with g into the last tap going backward
+  // Pure cycles: taps unchanged except by a slip shift, with g into the last tap going backward, g
+  // unchanged, and no force, restart or leak step in the cycle before, even one that changed nothing
   logic signed [EC_COEF_W-1:0] coef_prev_q[TAPS];
   logic signed [EC_COEF_W-1:0] gain_prev_q;
   logic shift_fwd_prev_q;
   logic shift_bwd_prev_q;
+  logic event_prev_q;
   logic only_shifted;
   int unsigned quiet_q;
 
@@ -422,16 +424,18 @@ module dfy_echo_canceller_chk
       gain_prev_q <= '0;
       shift_fwd_prev_q <= 1'b0;
       shift_bwd_prev_q <= 1'b0;
+      event_prev_q <= 1'b0;
     end else begin
       for (int k = 0; k < TAPS; k++) coef_prev_q[k] <= coef[k];
       gain_prev_q <= gain;
       shift_fwd_prev_q <= shift_fwd;
       shift_bwd_prev_q <= shift_bwd;
+      event_prev_q <= force_valid || restart || leak_step;
     end
   end
 
   always_comb begin
-    only_shifted = bulk_prev_q == bulk_delay && gain == gain_prev_q;
+    only_shifted = bulk_prev_q == bulk_delay && gain == gain_prev_q && !event_prev_q;
     for (int k = 0; k < TAPS; k++) begin
       logic signed [EC_COEF_W-1:0] shifted;
       if (shift_fwd_prev_q) begin
@@ -508,15 +512,10 @@ module dfy_echo_canceller_chk
   logic   made_q         [1:TAPS+1];
   int     head_count_q;
   logic   jumped_q;
-  logic   event_q;
-  logic   jump_seen;
   longint head_coef_q;
   longint fore_coef_q;
   longint back_coef_q;
   logic   back_load_q;
-
-  // A force, restart or leak step of the cycle before moved tap 79
-  assign jump_seen = event_q && coef[TAPS-1] != coef_prev_q[TAPS-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -525,7 +524,6 @@ module dfy_echo_canceller_chk
       for (int k = 1; k <= TAPS + 1; k++) made_q[k] <= 1'b0;
       head_count_q <= 0;
       jumped_q     <= 1'b0;
-      event_q      <= 1'b0;
       head_coef_q  <= 0;
       fore_coef_q  <= 0;
       back_load_q  <= 1'b0;
@@ -542,11 +540,10 @@ module dfy_echo_canceller_chk
         else if (shift_bwd) made_q[k] <= (k + 2 >= TAPS) ? parity_q : made_q[k+2];
         else made_q[k] <= (k + 1 >= TAPS) ? parity_q : made_q[k+1];
       end
-      event_q <= (force_valid || restart || leak_step) && !shift_fwd && !shift_bwd;
-      if (shift_fwd) jumped_q <= 1'b0;
-      else if (jump_seen) jumped_q <= 1'b1;
+      if (shift_fwd) jumped_q <= force_valid || restart || leak_step;
+      else if (force_valid || restart || leak_step) jumped_q <= 1'b1;
       if (shift_fwd) begin
-        if (head_count_q == 0 || jumped_q || jump_seen) begin
+        if (head_count_q == 0 || jumped_q) begin
           head_count_q <= TAPS - 1;
           head_coef_q  <= chain_round(longint'(coef[TAPS-1]));
         end
