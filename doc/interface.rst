@@ -153,7 +153,7 @@ In the master it moves the far-end symbol grid by one symbol against ``clk`` (a 
 The placeholder goes through a four-entry elastic buffer at the output. A later forward slip drains one entry
 instead of making a bubble at ``rx_valid``. Four net backward slips fill the buffer, which counts as a link
 loss and starts a retrain. Slips are counted in both directions. The master's echo canceller shifts its taps
-by one at every slip and corrects the estimates already in flight, so the echo estimate stays exact. A wrap hysteresis (``TR_CFG.HYSTERESIS``, 3 codes by
+by one at every slip and corrects the estimates already in flight, so the echo estimate stays exact for every code sequence, also when the code crosses the wrap back and forth within a few clocks. A wrap hysteresis (``TR_CFG.HYSTERESIS``, 3 codes by
 default) keeps phase dither around the wrap from causing repeated slips in the master's half-duplex tracking.
 
 Receive stream

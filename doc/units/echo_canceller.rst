@@ -318,8 +318,9 @@ next p errors pair with symbols one sample too old. The unit keeps its own recor
   and G is registered with the step, G_q(c+1) = G(c). Reset clears G_q.
 
 G is 1 when a bubble lies between the main-tap sample and the newest sample of the error, and the unit
-counts at most one. Forward slips are at least 128 clocks apart, so in operation the p+1 samples never span
-two bubbles.
+counts at most one. Two forward slips less than 128 clocks apart have a backward slip between them, so only
+a code that crosses the wrap forward, back and forward again within p+1 samples puts two bubbles among them.
+The errors whose span holds both are then paired with symbols one sample off.
 
 .. list-table::
    :header-rows: 1
@@ -940,9 +941,17 @@ without ``role_master``, slips change nothing.
 ``timing.slip_fwd`` or ``slip_bwd`` in cycle t0, with ``role_master`` in that cycle, marks the sample taken
 in cycle t0, which is on ``adc_data`` in cycle m0 = t0 + ``LAT_AFE_NOMINAL``. The unit delays the pulse by
 ``LAT_AFE_NOMINAL`` + ``LAT_FE_ECHO`` - 2 = 2 clocks and realigns in cycle R = m0. Both slips in one cycle
-cancel. Slips in one direction must be at least 128 cycles apart, which the code slew guarantees. A forward
-slip costs no estimate; the front end drops the repeated sample, but the echo canceller runs every clock
-regardless.
+cancel. A forward slip costs no estimate; the front end drops the repeated sample, but the echo canceller
+runs every clock regardless.
+
+Slips can come in quick succession. The code sequence 1, 0, 127, 0, 127 is allowed and gives a backward, a
+forward and a backward slip in three consecutive clocks. Forced walks give such sequences within a few
+clocks, and the timing loop can dither across the wrap wherever the wrap hysteresis does not act. What the
+code slew does guarantee is that ``pi_code`` needs 127 steps from one wrap to the next wrap in the same
+direction. Two slips in one direction less than 128 cycles apart therefore always have a slip the other way
+between them, so slips closer than 128 cycles alternate in direction. A partial sum lives at most 80 cycles,
+and within its life the tap frame takes at most two positions one tap apart. The correction below relies on
+this and on nothing else about the sequence.
 
 Chain and taps
 ~~~~~~~~~~~~~~
@@ -967,6 +976,11 @@ and the coefficients shift at the same edge (step 4): forward, tap 0 takes 0 and
 the filter; backward, tap 79 takes g exactly, because the tail's first term sits at lag 80, which becomes lag
 79. At the head the zero is exact, because the bulk delay leaves one tap of margin ahead of the echo.
 
+A forward realignment leaves each stage with one term more than it holds without a slip, and a backward one
+with one term fewer. P_k therefore holds 80 - k + e terms, where e is the number of forward less backward
+realignments since its sum was made (-1, 0 or +1 for alternating slips). P_1 then holds at most 80 terms,
+which its 25 bits take with the rounding constant.
+
 With the default bulk delay of 2, and a transmitter that launches the symbol of cycle t at edge t+1 with a
 2-cycle AFE, the echo head is at lag 3 (tap 1) for codes near 127 and at lag 4 (tap 2) for codes near 0, so
 tap 0 is the margin and every wrap keeps the head inside the filter.
@@ -976,51 +990,88 @@ Output correction
 
 The realignment leaves one wrong term in the partial sums of the 79 samples R to R+78. After a forward slip
 each still holds the old tap 79 at lag 80, which has left the filter. After a backward slip each lacks the
-new tap 79 at lag 79, which the stage above had not yet added. The output stage corrects both with one term
-per direction:
+new tap 79 at lag 79, which the stage above had not yet added.
 
-.. math::
+Call the two positions of the tap frame within a sum's life the lower and the upper frame (a forward slip
+goes from the lower to the upper one). Every wrong term that slips leave in a sum falls on the same symbol,
+the one at lag 79 in the lower frame and at lag 80 in the upper one. On that symbol the sum holds the tap 79
+it was made with if it was made in the lower frame, and nothing if it was made in the upper frame. At the
+output it needs the present tap 79 if it leaves in the lower frame, and nothing otherwise. We call a sum
+moved when it leaves in the other frame than it was made in. For example, after a forward slip at R1 and a
+backward slip at R2 = R1 + 5, the sums of samples R2 to R1+78 are back in their own (lower) frame and are not
+moved, but they still hold the tap 79 from before R1 where the new tap 79 (g) belongs.
 
-   X(c) = -[n_F(c) > 0]\; q_F\; b[c - l_F(c)] + [n_B(c) > 0]\; q_B\; b[c - l_B(c)]
-
-in 1/16 SAMPLE, where b[c - l] is entry l of the symbol history, so for the sample n = c-1 of the output
-stage it is s[n - B - l]. Each direction keeps a count n (0 to 80), a lag l (79 or 80) and a coefficient q in
-the chain format, updated at every edge c+1:
+The unit keeps a parity π that every realignment flips, and a parity bit t_k for each stage that moves with
+its partial sum: t_k takes t_(k+1) in a cycle without a slip, keeps its value at a forward realignment and
+takes t_(k+2) at a backward one, where t_80 and t_81 read as π before the flip. A sum is moved when t_1(c)
+differs from π(c). The unit also keeps the direction of the last realignment and three coefficients in the
+chain format, updated at every edge c+1:
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 37 37
+   :widths: 26 74
 
    * - Cycle c
-     - Forward state (n_F, l_F, q_F)
-     - Backward state (n_B, l_B, q_B)
+     - Loads
    * - forward realignment
-     - 79, 80, ρ(w_79(c)) (the old tap 79)
-     - if n_B(c) > 0: n_B held (not counted down), l_B = 80
+     - q_F = ρ(w_79(c)). If n_H(c) = 0 or J(c) = 1, also n_H = 79 and q_H = ρ(w_79(c)), which opens a head
+       window; otherwise n_H holds. J clears.
    * - backward realignment
-     - if n_F(c) > 0: n_F = max(n_F - 2, 0), l_F = 79
-     - 79, 79, ρ(w_79(c+1)) (the new tap 79, which is g or a force)
+     - q_B = ρ(w_79(c+1)) (the new tap 79, which is g or a force), n_H = max(n_H - 2, 0)
    * - neither
-     - n_F = max(n_F - 1, 0)
-     - n_B = max(n_B - 1, 0)
+     - n_H = max(n_H - 1, 0)
 
-Reset clears n, q and sets l to 80 (forward) and 79 (backward). A correction applies in cycles R+1 to R+79,
-to the estimates of samples R to R+78.
+and J(c+1) = E(c) after a forward realignment, J(c+1) = J(c) or E(c) otherwise, where E(c) is high in a cycle
+with ``force_valid`` (any index), ``restart`` or a leak step. The head window covers the sums in flight at
+the forward slip that opened it, and n_H counts its remaining estimates. J marks that tap 79 or g may have
+jumped since the last forward slip, so the sums made since then can hold another tap 79 than the g that
+earlier backward slips brought in. With m = [t_1(c) ≠ π(c)] and h = [n_H(c) > 0] the correction of the
+sample c-1 is
 
-A slip the other way inside the 79-sample window moves the partial sums that still carry the pending term.
-After a forward slip at R1 and a backward slip at R2 (R1 < R2 <= R1+78), the sums of the samples after R2 move
-one sample toward the head and the sum of sample R2 is dropped, so the pending forward term applies at lag 80
-to samples R1 to R2-1 and at lag 79 to samples R2 to R1+77. After a backward slip at R1 and a forward slip at
-R2, the sum of sample R2-1 serves both R2-1 and R2, so the pending backward term applies at lag 79 to samples
-R1 to R2-1 and at lag 80 to samples R2 to R1+79. The table implements exactly that, so with coefficients that
-do not change apart from the shift, every estimate equals the direct form above with the shifted taps from
-sample R on and the old taps before it, for any sequence of slips that keeps same-direction slips 128 cycles
-apart. A second slip in the same direction inside the window replaces the pending term and is not exact.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 50
+
+   * - Last realignment
+     - m
+     - h
+     - X(c), in 1/16 SAMPLE
+   * - forward
+     - 1
+     - 1
+     - -q_H b[c-80]
+   * - forward
+     - 1
+     - 0
+     - -q_F b[c-80]
+   * - backward
+     - 1
+     - either
+     - +q_B b[c-79]
+   * - backward
+     - 0
+     - 1
+     - (q_B - q_H) b[c-79]
+
+and X(c) = 0 otherwise. Here b[c - l] is entry l of the symbol history, which for the sample n = c-1 of the
+output stage is s[n - B - l]. Reset clears π, every t_k, n_H, J and the three coefficients, and sets the last
+direction to backward. After a single slip this gives -ρ(old tap 79) at lag 80 (forward) or +ρ(new tap 79) at
+lag 79 (backward) for the estimates of samples R to R+78, and nothing after them.
+
+The estimate of sample n (``echo.estimate`` in cycle n+2) is exact, that is equal to the direct form above
+with the taps after every realignment in cycles up to n, when the sum of sample n saw no change of the
+coefficients: from cycle n - 80 to cycle n, no cycle has E high, and the taps and g in cycles n - 79 to n + 1
+differ only by the slip shifts. This holds for every sequence of slips that the code slew allows, with
+``role_master`` set throughout. For a single slip, or one slip each way, a force of tap 79 in the cycle of a
+backward realignment also gives the exact estimate, because q_B takes the forced value. The testbench checks
+it on code walks that cross the wrap back and forth 1 to 12 cycles apart, with single slips in between, and
+the checker's direct form also with forces of the last taps and g during the walk.
 
 While the taps adapt, each partial sum holds ρ(w_79) from the cycle its tap-79 term was added, while the
-correction uses one value, so the 79 estimates differ from the transposed-time form by that change of tap 79.
-The regressor windows are not realigned: the 3 updates in training (11 + p in tracking) whose error samples
-were taken before the slip go to the shifted tap positions. Both effects are within one update step.
+correction uses the value captured at a slip, so the 79 estimates differ from the transposed-time form by the
+change of tap 79 over at most 80 cycles. An update does not open a head window. The regressor windows are not
+realigned: the 3 updates in training (11 + p in tracking) whose error samples were taken before the slip go
+to the shifted tap positions.
 
 Quantization
 ------------
@@ -1082,13 +1133,16 @@ Checker
    * - ``a_tail_term``
      - T equals the rounded, clamped product of g two cycles earlier and the checker's rounded state
    * - ``a_partial_sum_bounded``
-     - \|P_k - 8\| <= (80 - k) 2^17 for every stage, so no partial sum wraps
+     - \|P_k - 8\| <= (80 - k + e) 2^17 for every stage, with e the checker's own count of forward less
+       backward realignments since the stage's sum was made (see `Chain and taps`_), so no partial sum wraps
    * - ``a_estimate_direct_form``
-     - when the taps have not changed (apart from slip shifts) for 79 cycles, the estimate equals the direct
-       form of the rounded taps plus T over the checker's own symbol history, with the ``LAT_FE_ECHO``
-       alignment; this also checks the slip realignment and the output correction
+     - when the taps have not changed (apart from slip shifts), g has not changed and no force, restart or
+       leak step came for 79 cycles, the estimate equals the direct form of the rounded taps plus T over the
+       checker's own symbol history, with the ``LAT_FE_ECHO`` alignment; this also checks the slip
+       realignment and the output correction
    * - ``a_correction_terms``
-     - the correction equals the checker's own copy of the table in `Output correction`_
+     - the correction equals the checker's own copy of the rule in `Output correction`_, with its own
+       parity bits per stage
    * - ``a_regressor_aligned``
      - every regressor used in a tap update equals s[m - B - k] for the error's sample, with m from
        ``LAT_FE_RESIDUAL`` in training and, in tracking, from the cycle of the error that came p valid errors
@@ -1126,7 +1180,7 @@ Verification
 The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly, runs a cycle-level model
 written from this document next to the unit and compares ``estimate``, ``read_data``, ``sat_event`` and
 ``tx_illegal`` in every cycle. The checker is bound in every run. Each test runs from random initial state
-(``+verilator+rand+reset+2``) with seed 7. All 15 unit tests pass on this version.
+(``+verilator+rand+reset+2``) with seed 7. All 16 unit tests pass on this version.
 
 .. list-table::
    :header-rows: 1
@@ -1186,6 +1240,15 @@ written from this document next to the unit and compares ``estimate``, ``read_da
      - a forward slip followed by a backward one 2, 5 and 40 cycles later and the reverse, on random static
        taps and g, tail section off, at 150 kHz and at 4 kHz
      - 3 x 1086 estimates equal to the direct form with the shifted taps, g and the tail term
+   * - ``ec_slip_walk``
+     - master code walks near the wrap at one step per clock, on HOLD with random ternary symbols: targets
+       within two codes of the wrap with pauses of 0 to 10 cycles (alternating slips 1 to 12 cycles apart),
+       and one target in ten far from it (single slips). Taps forced within ±3000 and g within ±2,000,000
+       at bulk delays 2 and 0, g within ±100,000 with the tail section at 150 kHz at bulk delay 31, taps 78
+       and 79 and g at 0x7FFFFF, and a walk with 165 forces of taps 76 to 79 and g in its pauses
+     - every estimate equal to the direct form with the shifted taps (22028, 22704, 22217 and 8193
+       estimates, about 720, 690, 680 and 280 slips, every gap from 1 to 12 cycles); with forces, 14353
+       estimates and the 10743 of the sums in flight at a force checked by the checker's direct form
    * - ``ec_tail``
      - echo with a one-pole high-pass tail at 4 kHz and at 400 kHz, 30 dB below the main echo past the 80
        taps; the default training gears with the taps alone, then again with ``EC_TAIL`` from the corner,
@@ -1325,7 +1388,7 @@ placement:
    * - ``dfy_ec_correction``
      - 554
      - 52
-     - two correction terms
+     - two correction terms (before the parity bits, see below)
    * - ``dfy_echo_canceller`` itself
      - 2,130
      - 454
@@ -1341,6 +1404,12 @@ alone at 16 taps with the ``make synth`` recipe before and after the move. It ca
 After the same buffer repair as ``make synth``, the slack at the slow corner into the taps' step register
 went from 5.92 to 5.68 ns and into g's step register from 3.92 to 4.21 ns. These unit runs use the block's
 port delays of 4 ns, so only the differences carry over to the full top.
+
+The slip correction with a parity bit per stage came after these figures and has not been through
+``make synth``. A generic Yosys run of ``dfy_ec_correction`` alone (``read_slang``, ``synth -flatten``,
+``stat``) gives 1,006 cells and 143 flops, against 493 cells and 52 flops for the version in the table. The 79
+parity bits with their three-way selects are most of the difference. The output correction is still two
+ternary terms and one subtraction ahead of the output adder.
 
 The error bound of g (the 22-bit level, the bound's compare and the clamp of the error) came after these
 figures and has not been synthesized. It adds 26 flops (the level and the registered floor of 2E) to
