@@ -294,3 +294,6 @@ Features and tests not run
   inside a loop. Whether the model or the simulator causes it was not found.
 - The dead-band case of the timing unit test passes with 9 code changes against a limit of 8.2, and the count
   depends on the absolute cycle of the run. Moving the case by 1,004 cycles gave 8 and a failure.
+- The master's tracking bubble record holds at most one bubble, so a forward, backward and forward slip within
+  p + 1 samples pairs the echo errors with symbols one sample off until the record empties. The echo
+  estimate itself stays exact (``ec_slip_walk`` in ``test-ec``). The adaptation in such a walk has no test.
