@@ -189,7 +189,12 @@ A wrapper port is a net between two units, launched and captured by flops of the
 same clock tree. Those flops see the tree's insertion delay just as the unit's own flops do, so the port
 delays of the unit layouts are shifted by an insertion delay figure set in `syn/constraint.sdc`. An input is
 launched that much later, so its delay grows by the figure, and an output is captured that much later, so its
-delay shrinks by it. The chip-level top keeps the delays from the ideal clock edge.
+delay shrinks by it. The chip-level top keeps the delays from the ideal clock edge, and so do the chip's own
+ports where they sit in a unit wrapper, because the logic outside the block launches and captures them
+from the ideal edge: `adc_data` in the front end, `tx_symbol` in the echo canceller and the sequencer,
+`role_master`, `rx_symbol`, `rx_valid` and `link_ok` in the sequencer, `rst_n` and the APB ports and `irq` in
+the register bank, and `rst_n` and `timing_pi_code` in the timing recovery. `timing_pi_code` also feeds the
+register bank, so its minimum delay stays the wrapper's, the stricter of the two.
 
 A tree's insertion delay at the fast corner is only about half of that at the slow corner (0.78 and 0.43 ns in
 the 8-tap FFE after clock-tree synthesis, 0.42 and 0.19 ns in the front end), so no single figure lies near
@@ -197,12 +202,12 @@ both. The maximum delays take the slow corner's figure, 0.65 ns, because their s
 corner, and the minimum delays take the fast corner's, 0.35 ns, because their hold checks bind at the fast
 corner.
 
-| Port delay | `dfy_top` (`make synth`, reduced top) | Unit wrapper `dfy_pnr_<unit>` |
+| Port delay | `dfy_top` (`make synth`, reduced top) and chip ports in a wrapper | Other ports of a unit wrapper `dfy_pnr_<unit>` |
 |---|---|---|
 | Input, maximum | 4.0 ns | 4.65 ns |
 | Input, minimum | 0.5 ns | 0.85 ns |
 | Output, maximum | 4.0 ns | 3.35 ns |
-| Output, minimum | 0.5 ns | 0.15 ns |
+| Output, minimum | 0.5 ns (`timing_pi_code` 0.15 ns) | 0.15 ns |
 
 Take an input that drives a flop directly in a unit whose tree has 0.35 ns of insertion delay at the fast
 corner. Its data can change 0.85 ns after the ideal edge, and the flop's clock arrives at 0.35 ns, so the hold
