@@ -112,9 +112,10 @@ Missed targets
   one AND-OR per bit (428 cells per tap instead of 486). The rest of the bank is the update adder, the 24 flops
   of each tap and the snapshot shadow with its enable multiplexers. The FFE is 31.1k cells against about 13k.
 - Layout. ``make pnr`` lays out the seven units one at a time (see the README), because no top the parameters
-  allow is near 40k cells. The timing recovery, the FFE at 8 taps, the front end and the sequencer are signed
-  off on this tree's RTL. The echo canceller, the register bank and the DFE and slicer are not. The runs were
-  made on a shared 8-core machine, two to four cores each and up to five at a time, next to a ``.ci/run``.
+  allow is near 40k cells. The timing recovery, the FFE at 8 taps, the front end, the sequencer and the
+  register bank are signed off on this tree's RTL and constraints. The echo canceller and the DFE and slicer
+  are not. The runs were made on a shared 8-core machine, two or three cores each and up to four at a time,
+  next to the helpers' test builds.
 
   - DFE and slicer. Its earlier sign-off (tree 601bb39) came from RTL before the shared step scaler and from
     port delays taken from the ideal edge, so it was taken out of the README's table. The run on this tree's
@@ -122,25 +123,24 @@ Missed targets
     buffers from clock-tree synthesis. Detailed routing ended iteration 0 with 12,691 violations and was
     stopped in iteration 1, after about an hour, to give its cores to the other units, so it gave no
     sign-off figure. The earlier run needed 27 iterations, and eight Metal3 spacing violations stayed until
-    iteration 26.
-  - Echo canceller at 4 taps (tree 26c3988, two cores). Global routing left -1.22 ns of setup slack at the
-    slow corner (estimated parasitics) after repair, so the unit would miss setup unless detailed routing
-    and the final repair recover it, and the path was not looked at. Clock-tree synthesis added 136 hold
-    buffers. Detailed routing ended iterations 0 and 1 with 11,279 and 5,943 violations, and the run was
-    stopped in iteration 2 to free the machine for the CI measurement, so it gave no sign-off figure.
-  - Register bank. Its first run stopped in clock-tree synthesis with RSZ-0060: hold repair reached the
-    resizer's budget of 20 % of the instances (2,533 buffers) with -0.054 ns of hold slack left. The worst
-    endpoints it reported were configuration and counter flops, and why their paths needed so many buffers
-    was not looked at. The register bank's layout
-    now gives hold repair a budget of 50 % (``syn/hold_buffers.tcl``). In the second run (tree 3f1bf8e, two
-    cores) clock-tree synthesis added only 335 hold buffers, why so many fewer than in the first run was not
-    found, and global routing left +1.18 ns of setup slack. Detailed routing ended iterations 0 and 1 with
-    14,240 and 8,432 violations, and the run was stopped in iteration 2 for the same reason.
+    iteration 26. Its wrapper has no chip port, so the chip-port delays do not change its constraints.
+  - Echo canceller at 4 taps. Its slip correction changed (echo canceller document, Master slips), and the
+    unit has not been laid out on this RTL. It needs about two hours on three cores on its own. The last
+    run, on older RTL (tree 26c3988, two cores), left -1.22 ns of setup slack at the slow corner after global
+    routing (estimated parasitics) and was stopped in detailed routing iteration 2 with 5,943 violations
+    after iteration 1, so it gave no sign-off figure, and its worst path was not looked at.
+  - Register bank. Signed off in its third run (tree 5ce734c, three cores, about two hours), with hold repair
+    at a budget of 50 % of the instances (``syn/hold_buffers.tcl``). Detailed routing needed seven iterations
+    (14,429, 8,692 and 8,018 violations after the first three, 0 after the seventh). It has 2,950 hold
+    buffers, where clock-tree synthesis of the second run added 335. The APB inputs now keep the 0.5 ns
+    minimum delay of chip ports, where the second run had 0.85 ns, and whether that accounts for the
+    difference was not checked. The first run stopped in clock-tree synthesis with RSZ-0060 at the
+    resizer's budget of 20 %.
   - Port delays of the unit layouts. A tree's insertion delay at the fast corner is about half of that at
     the slow corner, so the unit port delays take one figure per corner (README). The signed-off units have
-    mean insertion delays of 0.42 to 0.63 ns at the slow and 0.19 to 0.31 ns at the fast corner, inside the
+    mean insertion delays of 0.42 to 0.70 ns at the slow and 0.19 to 0.32 ns at the fast corner, inside the
     0.30 ns margin of 0.65 and 0.35 ns. Internal hold repair stays large (946 buffers in the 8-tap FFE,
-    1,003 in the timing recovery), because every short flop-to-flop path must cover the 0.3 ns uncertainty
+    1,010 in the timing recovery), because every short flop-to-flop path must cover the 0.3 ns uncertainty
     and the 0.2 ns hold margin.
   - Front end. The first run (tree 6306796) missed setup by -0.26 ns on the path from ``cfg_ec``
     (``tail_k1``) through the wander training floor. The floor is now registered, the training step is

@@ -260,14 +260,16 @@ must match the RTL cycle for cycle (test plan, gate-level datapath test).
 |---|---|---|---|---|---|---|---|---|---|---|
 | DFE and slicer (12 taps) | a48faac | stopped in detailed routing, no sign-off figure (known issues) | | | | | | | | `make pnr` |
 | FFE (8 taps) | 7f32a31 | 18,934 | 234,065 um2, 47.8 % | +0.25, +5.90 ns | +0.32, +0.13 ns | 0, 0 | 946 | 0.63, 0.31 ns | passed | `make pnr` |
-| Echo canceller (4 taps) | 26c3988 | stopped in detailed routing, no sign-off figure (known issues) | | | | | | | | `make pnr` |
-| Front end | 38d2ac9 | 5,866 | 69,199 um2, 52.0 % | +0.12, +5.82 ns | +0.38, +0.14 ns | 0, 0 | 279 | 0.42, 0.19 ns | passed | `make pnr` |
-| Timing recovery | 7f32a31 | 7,668 | 103,101 um2, 55.0 % | +0.40, +5.96 ns | +0.39, +0.14 ns | 0, 0 | 1,003 | 0.48, 0.22 ns | passed | `make pnr` |
+| Echo canceller (4 taps) | | not laid out on this tree's RTL (known issues) | | | | | | | | `make pnr` |
+| Front end | 5ce734c | 5,878 | 69,395 um2, 52.1 % | +0.12, +5.82 ns | +0.38, +0.14 ns | 0, 0 | 291 | 0.42, 0.19 ns | passed | `make pnr` |
+| Timing recovery | 74c719b | 7,628 | 102,817 um2, 54.9 % | +0.51, +5.98 ns | +0.36, +0.16 ns | 0, 0 | 1,010 | 0.49, 0.22 ns | passed | `make pnr` |
 | Start-up sequencer | 01f7edd | 10,115 | 130,299 um2, 27.1 % | +0.43, +5.14 ns | +0.30, +0.13 ns | 0, 0 | 84 | 0.52, 0.24 ns | passed | `make pnr` |
-| APB register bank | 3f1bf8e | stopped in detailed routing, no sign-off figure (known issues) | | | | | | | | `make pnr` |
+| APB register bank | 5ce734c | 15,700 | 220,143 um2, 25.2 % | +1.57, +4.21 ns | +0.46, +0.14 ns | 0, 0 | 2,950 | 0.70, 0.32 ns | passed | `make pnr` |
 | Reduced top, synthesized only | 16f7dc1 | 73,423 | | | | | | | passed, register reads as specified, datapath test passed (3,296 cycles) | `make pnr PNR_UNITS=top` |
 
-The timing recovery, the FFE at 8 taps, the front end and the sequencer are signed off. Each row names the
-commit whose RTL and wrapper it ran on, and none of those units' RTL, wrappers or constraints has changed since.
-The echo canceller, the register bank and the DFE and slicer have no sign-off on this tree (known issues), and
-the DFE and slicer's earlier sign-off, on older RTL and port delays, was removed from the table.
+The timing recovery, the FFE at 8 taps, the front end, the sequencer and the register bank are signed off.
+Each row names the commit whose RTL, wrapper and constraints it ran on, and none of those units' RTL or
+wrappers has changed since. The FFE's wrapper has no chip port, so the chip-port delays leave its
+constraints as they were. The echo canceller and the DFE and slicer have no sign-off on this tree (known
+issues), and the DFE and slicer's earlier sign-off, on older RTL and port delays, was removed from the
+table.
