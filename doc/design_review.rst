@@ -20,8 +20,12 @@ dead band, the hysteresis of 3 and the aligned entry) were reviewed once more by
 requirements, the specification and the reference model, who worked the cases in the timing model
 (DR-45 to DR-51). DR-45 to DR-48 are open. Their fixes are proposals, not yet made in RTL or
 specification, and they are listed in the known issues. DR-49 to DR-51 needed no RTL change and are fixed in
-the tests, the reference model and the timing recovery document. Every other fix is part of the
-specification. The last column names the test or run that covers the case, and says so plainly where that
+the tests, the reference model and the timing recovery document. The rules for a failed training (the
+frequency cleared in both roles after every failure, the MSE flags formed from the preset, the cold start
+decided by training starts only and the far-end hold-off restarted by the transmitter) and the new schedule
+needs were reviewed the same way by one reviewer with the requirements and the specification (DR-52 to
+DR-57). DR-53 to DR-55 are open with proposed fixes and listed in the known issues. Every other fix is part
+of the specification. The last column names the test or run that covers the case, and says so plainly where that
 test is not written yet. The runs of ``make accept`` that it names have not been run on this tree (known
 issues).
 
