@@ -140,6 +140,11 @@ comes from a run of 1e6 symbols.
 | Forces out of range into every loop: stored value, saturation count, interrupt | as specified | met | `test-top-force` |
 | Each reset alone in mid-traffic, every soft-reset error response, an access in the first cycle after each reset | as specified | met | `test-top-reset`, `test-top-regs` |
 | Master slips: symbols lost on a forward slip, placeholders on a backward slip | 0, 1 | 0, 1 | `test-top-slip` |
+| Master slips 0 to 12 cycles apart in alternating directions and random code walks across the wrap, forced taps and tail gain: echo estimate against the direct form of the shifted taps | exact | 0 wrong, three seeds | `test-top-slip2` |
+| Slave retrain after acquisition timeouts (`SEQ_TIMEOUT_ACQ` = 52) and after a qualification timeout at +100 ppm: blind acquisition after each start, `FREQ` after each failure, `link_ok` after the restarted schedule | MSE decay from the preset, 0, <= 150,000 symbols | met, met, 101,884 to 101,888 | `test-top-relink` |
+| Training start after a soft reset that ended in manual mode, and after a manual entry with the other role: echo taps, tail gain and `FREQ` | cleared (cold start) | met | `test-top-start-cold` |
+| Master started from IDLE inside a transmit window, then window 1 after a silent gap, and the same after a soft reset: `TRAIN_FAIL`, `CNT_RETRAIN` over 3,000 symbols of window 1 | 0, 0 | 0, 0 in four runs | `test-top-far-start` |
+| Full-duplex tracking at gear shifts 12 and 2 to 6: `CNT_SAT_TR` | 0 | 0 | `test-top-fd-sat` |
 | Master with the partner's holdover error at its limit (DR-7, DR-27), `len07_con4` and the noisy `len15_con4`: ERLE, slicer SNR, code changes in window 4 | >= 40 dB, >= 21 dB, 0 per 1e5 symbols | 41.9 to 49.4 dB, 28.3 to 31.6 dB, 0 | `test-top-holdover` |
 | Master under a 4-code wander of the round trip: sampling phase, ERLE | within the timing document's bound (4.32 codes), >= 40 dB | 3.47 codes, 42.7 dB | `test-top-drift` |
 | Master on a still round trip 0.3 code off its code for 2e5 symbols, then the same wander (DR-25): `FREQ` changes, `CNT_SAT_TR`, phase, ERLE | 0, 0, 4.32 codes, >= 40 dB | 0 in 802 reads, 0, 3.51 codes, 42.5 dB | `test-top-drift` |
