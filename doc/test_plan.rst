@@ -825,6 +825,57 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        slicer SNR at least 21 dB.
      - Use case 3
      - DR-4, R2-1
+   * - ``slip2_pairs``
+     - ``test-top-slip2``
+     - Master in manual mode with every loop on HOLD, echo taps forced within +/-3,000 and ``EC_TAIL_GAIN``
+       within +/-2,000,000, random ternary transmit symbols and ADC samples. ``FORCE_PI`` walks make single
+       slips, then six backward, forward and backward triples and six forward, backward and forward triples 0
+       to 10 cycles apart, then 1,500 cycles of random walks across the wrap. Every echo estimate equals the
+       testbench's direct form of the shifted taps, tail and rounding, and the taps in a final snapshot match.
+       Three seeds.
+     - Use case 3, master slips
+     - none
+   * - ``slip2_bound``
+     - ``test-top-slip2-bound``
+     - Echo taps 78 and 79 at 0x7FFFFF, the others within +/-200, symbols +/-1, then a ``FORCE_PI`` walk 126
+       to 0. No bound assertion fires and every estimate equals the direct form.
+     - Invariants, no accumulator wraps
+     - none
+   * - ``relink``
+     - ``test-top-relink``
+     - Slave on ``len07_con4`` with ``SEQ_TIMEOUT_ACQ`` = 52, then 2500 and a restarted schedule after 500 to
+       3,000 symbols of silence (three seeds), and a slave at +100 ppm whose training ends in
+       QUALIFY_TIMEOUT. Every ACQ_BLIND after a training start lasts at least the MSE decay from the preset,
+       ``FREQ`` reads 0 after each failure, and ``link_ok`` comes within 150,000 symbols of the restarted
+       schedule without a reset.
+     - Use cases 3 and 4
+     - DR-52
+   * - ``start_cold``
+     - ``test-top-start-cold``
+     - A training start after a soft reset that ended in manual mode, and after a manual entry with the other
+       role: the snapshot shows forced echo taps and tail gain cleared and ``FREQ`` reads 0. A start after a
+       manual entry with the role of the last start stays warm.
+     - Use case 4, retrain without reset
+     - none
+   * - ``far_start``
+     - ``test-top-far-start``
+     - Master started from IDLE, and after a soft reset, while both ends transmit, then a silent gap and
+       window 1 with the far end silent (four delay and gap pairs). No ``TRAIN_FAIL``, no interrupt and no
+       ``CNT_RETRAIN`` over the first 3,000 symbols of window 1.
+     - Corner case, far end silent during echo training
+     - none
+   * - ``fd_sat``
+     - ``test-top-fd-sat``
+     - Fixed chain on ``len05_con2``, timing loop in TRACK_FD through ``MANUAL_MODE`` at gear shift 12 and
+       second shift 2 (master) or 6 (slave). ``CNT_SAT_TR`` reads 0 over 4,000 cycles.
+     - Invariants, saturation events
+     - none
+   * - ``main_pos``
+     - ``test-top-main-pos``
+     - ``MAIN_POS`` moved 3, 2, 4 and 3 while ``CTRL.ENABLE`` = 0, then manual mode: no bound assertion fires,
+       no symbol error, and the receive lag changes by the change of p.
+     - Resets and requests that meet
+     - none
    * - ``code_sweep``
      - ``test-top-sweep``
      - One revolution up and one down, 400 symbols per code, same profiles. Every code has at least 200
