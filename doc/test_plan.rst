@@ -849,7 +849,7 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        ``FREQ`` reads 0 after each failure, and ``link_ok`` comes within 150,000 symbols of the restarted
        schedule without a reset.
      - Use cases 3 and 4
-     - DR-52
+     - none
    * - ``start_cold``
      - ``test-top-start-cold``
      - A training start after a soft reset that ended in manual mode, and after a manual entry with the other
