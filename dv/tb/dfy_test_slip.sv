@@ -241,22 +241,27 @@ task automatic slip_load_echo(input int code);
   end
 endtask
 
-// Snapshot of the echo window against the model
-task automatic slip_check_echo(input string when);
+// Snapshot of the echo window against expected taps
+task automatic echo_snapshot_compare(input logic [31:0] expected[EC_TAPS], output int wrong,
+                                     output string first);
   logic [31:0] word;
-  int wrong = 0;
-  string first = "";
+  wrong = 0;
+  first = "";
   apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT));
   for (int k = 0; k < EC_TAPS; k++) begin
     apb_read(REG_EC_COEF_BASE + 12'(4 * k), word);
-    if (word !== slip_ec_model[k]) begin
+    if (word !== expected[k]) begin
       if (wrong == 0)
-        first = $sformatf(
-            "tap %0d reads %0d, expected %0d", k, $signed(word), $signed(slip_ec_model[k])
-        );
+        first = $sformatf("tap %0d reads %0d, expected %0d", k, $signed(word), $signed(expected[k]));
       wrong++;
     end
   end
+endtask
+
+task automatic slip_check_echo(input string when);
+  int wrong;
+  string first;
+  echo_snapshot_compare(slip_ec_model, wrong, first);
   if (wrong != 0) fail($sformatf("echo taps %s: %0d wrong, %s", when, wrong, first));
 endtask
 

@@ -263,18 +263,11 @@ endtask
 
 // Taps against the model after every shift, through a snapshot
 task automatic slip2_check_taps();
-  logic [31:0] word;
-  int wrong = 0;
-  string first = "";
-  apb_write(REG_CMD, 32'(1 << CMD_SNAPSHOT));
-  for (int k = 0; k < EC_TAPS; k++) begin
-    apb_read(REG_EC_COEF_BASE + 12'(4 * k), word);
-    if (int'($signed(word)) != slip2_taps[k]) begin
-      if (wrong == 0)
-        first = $sformatf("tap %0d reads %0d, expected %0d", k, $signed(word), slip2_taps[k]);
-      wrong++;
-    end
-  end
+  logic [31:0] expected[EC_TAPS];
+  int wrong;
+  string first;
+  for (int k = 0; k < EC_TAPS; k++) expected[k] = 32'(slip2_taps[k]);
+  echo_snapshot_compare(expected, wrong, first);
   if (wrong != 0)
     slip2_failures.push_back($sformatf("%0d taps differ from the shifted model, %s", wrong, first));
 endtask
