@@ -18,7 +18,7 @@ tree unless a line says otherwise.
 Failing tests
 -------------
 
-- ``test:leak-slave-len15_con3`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 27.3 dB in
+- ``test:leak-slave-len15_con3`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 27.7 dB in
   full-duplex tracking against 40 dB, with leakage on at the specified setting and with leakage off alike, and
   the model's own estimate on the same samples gives the same figure. On the tree where this figure was taken
   the slave had no dead band, and its code moved 13,448 times in 1e5 symbols with a net of 0, and the best
@@ -28,7 +28,7 @@ Failing tests
   its echo reached 74.0 dB. The canceller had not converged: g went from -8,607 to -7,832 over the record
   against about -1,558 for the fit, and the model run from the same snapshot follows the RTL within 10.3 LSBs.
   This is the slave's short echo training described under equalizer optimum. SNR 26.5 dB, no symbol error.
-- ``test:leak-slave-len01_con2`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 36.4 dB
+- ``test:leak-slave-len01_con2`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 36.2 dB
   against 40 dB, 35.9 dB with leakage off. The estimate alone gives 38.4 dB, and the code moved 386 times with
   a net of 0 (36.1 dB with 3 moves under the full-duplex rules of the timing recovery document). The offset
   correction is the only correction that moves in tracking, and the model's offset loop run on the recorded
@@ -36,24 +36,24 @@ Failing tests
   SAMPLE values the figure is 36.4 dB as well, so the whole SAMPLE units are not the cause. The loop follows
   the whole corrected sample, far end included, at shift 15 and moves by 0.24 LSB rms. At shift 17 the same
   record gives 38.2 dB, still short because of the estimate. SNR 34.3 dB, g within 0.7 LSB of the model.
-- ``test:leak-master-len01_con2`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 39.2 dB
+- ``test:leak-master-len01_con2`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 39.0 dB
   against 40 dB, 38.9 dB with leakage off. The estimate alone gives 41.0 dB. As for the slave, fractional
   offset values give 39.2 dB, and a slower offset loop gives 40.8 dB at shift 17 and 41.0 dB at shift 19. SNR
   34.4 dB, g within 0.6 LSB of the model.
-- ``test:leak-slave-len05_con2-p200`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 37.9
+- ``test:leak-slave-len05_con2-p200`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 37.7
   dB against 40 dB with the far end at +200 ppm, over the last 20,000 of 60,000 symbols. The model's estimate
   alone gives 38.2 dB. The code moved 1,542 times, every step downward, against the 1,536 that the frequency
   offset needs. The same case at 0 ppm with a record of 1e5 symbols, run outside the suite, gave 37.6 dB with
   5,565 code moves and a net of -1, and under the full-duplex rules of the timing recovery document the +200
   ppm case gave 38.0 dB with the same steps. So the steps that the offset needs are not what limits the
   figure. SNR and g comparison met.
-- ``test:leak-slave-len05_con2-m200`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 38.0
+- ``test:leak-slave-len05_con2-m200`` ``check:erle_db #, target >= 40 dB`` ERLE at the echo subtraction 37.8
   dB against 40 dB with the far end at -200 ppm. The model's estimate alone gives 38.2 dB, and the code moved
   1,543 times, every step upward (1,536 needed). Under the full-duplex rules of the timing recovery document
   it gave 38.1 dB. SNR and g comparison met.
 
 - ``test:drift-crossing`` ``check:ERLE # dB after slip #`` A master drifting at 2 ppm across the wrap (code
-  121 to 7 and back): ERLE 39.62 dB after the forward slip and 40.73 dB after the backward one, 20,000 symbols
+  121 to 7 and back): ERLE 39.57 dB after the forward slip and 40.42 dB after the backward one, 20,000 symbols
   after each, no link loss, one symbol error (8 allowed), under the full-duplex rules with the held frequency
   and the dwell. Before them it gave 40.3 and 38.1 dB. On the tree before the symmetric rounding and the tail
   gain's new leak it gave 40.6 and 38.4 dB with no symbol error, and the tail gain was -0.164 after both

@@ -150,7 +150,7 @@ comes from a run of 1e6 symbols.
 | Master on a still round trip 0.3 code off its code for 2e5 symbols, then the same wander (DR-25): `FREQ` changes, `CNT_SAT_TR`, phase, ERLE | 0, 0, 4.32 codes, >= 40 dB | 0 in 802 reads, 0, 3.51 codes, 42.5 dB | `test-top-drift` |
 | Master lock point 10 and 5.9 codes beyond the wrap at the end of window 2 (DR-26, DR-35): code changes in window 4, ERLE | 0, >= 40 dB | 0, 41.9 and 41.4 dB | `test-top-drift` |
 | Slave at +200 and -200 ppm, burst after the link, and at -200 ppm under a 20,000-symbol burst in window 1 (DR-28): loss, relink, `FREQ` after the relink against the far end | <= 2,000, <= 150,000 symbols, 0.2 ppm | met, met, 0.96, 2.35 and 57.8 ppm off (missed) | `test-top-disturb`, `test-top-disturb-sweep` |
-| Master drifting at 2 ppm across the wrap and back: ERLE 20,000 symbols after each slip | >= 40 dB | 39.6 and 40.7 dB (missed after the forward slip) | `test-top-drift` |
+| Master drifting at 2 ppm across the wrap and back: ERLE 20,000 symbols after each slip | >= 40 dB | 39.6 and 40.4 dB (missed after the forward slip) | `test-top-drift` |
 | Gate-level datapath test: netlist of the reduced top (16 echo and 8 FFE taps) against RTL, cycle for cycle | every output equal and known | passed, 3,296 cycles | `make gls` |
 | Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.5 %, 96.9 %, all 172 | `make coverage` |
 | Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | 30 of 30 (26 killed, M02, M20 and M32 proved equivalent, M10 waived) | `make mutants` |
