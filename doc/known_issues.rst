@@ -196,7 +196,7 @@ Missed targets
 Features and tests not run
 --------------------------
 
-- CI time. ``.ci/run`` passed on a clean clone of this tree with an empty HOME in 36.3 minutes and 229.8
+- CI time. ``.ci/run`` passed on a clean clone of an earlier tree with an empty HOME in 36.3 minutes and 229.8
   core-minutes of CPU (223.6 user, 6.3 system) on an otherwise idle 8-core machine, against under 30 minutes
   and at most 190 core-minutes. ``make test`` took 28 minutes of that, its test runs 121.7 core-minutes, and
   ``make mutants`` 10 minutes. One test run now serves both ``make test`` and ``make coverage``, and the
@@ -204,8 +204,13 @@ Features and tests not run
   took 128.7 minutes and 252.0 core-minutes. Both runs had all 16 ``restart_steady_short`` checks and all 16
   ERLE runs at the programmed corner in ``make test``. ``make test`` keeps one restart check per role and
   the ERLE runs on two profiles per role, and the other 14 restart checks (8.9 core-minutes in the idle run)
-  and 12 ERLE runs (about 16 core-minutes) run in ``make accept`` only. ``.ci/run`` has not been timed with
-  this split.
+  and 12 ERLE runs (about 16 core-minutes) run in ``make accept`` only. This tree adds the relink, cold
+  start, far-end start, close-slip, full-duplex saturation and main-tap tests (about 5 core-minutes, 219 s of
+  them the relink runs). On a clean clone of this tree ``.ci/run`` passed in 53.8 minutes and 327.8
+  core-minutes on the 8-core machine shared with two layouts and other builds (load 10 to 12), with 161.2
+  core-minutes in the test runs. Runs that share cores take more CPU time each (``drift-hold`` took 252 s
+  there), so the figure does not compare with the idle one, and this tree has not been timed on an idle
+  machine.
 
 - ``make accept`` was run in full once, on the tree before the loop changes of DR-17 to DR-24 and the new
   ERLE measurement. It gave 51 passed, 4 failed and 15 known: ``steady-master-len03_con3`` and
