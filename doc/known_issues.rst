@@ -115,7 +115,7 @@ Missed targets
   allow is near 40k cells. The timing recovery, the FFE at 8 taps, the front end, the sequencer and the
   register bank are signed off on this tree's RTL and constraints. The echo canceller and the DFE and slicer
   are not. The runs were made on a shared 8-core machine, two or three cores each and up to four at a time,
-  next to the helpers' test builds.
+  next to test builds.
 
   - DFE and slicer. Its earlier sign-off (tree 601bb39) came from RTL before the shared step scaler and from
     port delays taken from the ideal edge, so it was taken out of the README's table. The run on this tree's
