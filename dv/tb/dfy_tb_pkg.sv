@@ -10,6 +10,13 @@ package dfy_tb_pkg;
     $fatal(1, "%s", reason);
   endtask
 
+  // Missed checks on one verdict line, parted by '; ', which is how run_test.py tells them apart
+  function automatic string join_checks(input string checks[$]);
+    string line = "";
+    foreach (checks[i]) line = {line, (i == 0) ? "" : "; ", checks[i]};
+    return line;
+  endfunction
+
   task automatic pass();
     $display("TEST %s PASS", test_name);
   endtask

@@ -62,7 +62,6 @@ task automatic test_agc_loop();
   logic [31:0] word;
   real blind_error;
   real track_error;
-  string reason = "";
 
   scenario_line("agc_loop");
 
@@ -175,9 +174,8 @@ task automatic test_agc_loop();
   $display("%s: %s, blind gain %0d (model %0d), decision-directed %0d (model %0d)", test_name,
            u_line.profile_name, gain_blind, scenario_agc_blind_gain, gain_track, scenario_agc_gain);
   if (agc_misses.size() != 0) begin
-    foreach (agc_misses[i]) reason = {reason, (i == 0) ? "" : "; ", agc_misses[i]};
     note_cover();
     u_recorder.write_summary();
-    fail(reason);
+    fail(join_checks(agc_misses));
   end
 endtask

@@ -12,12 +12,10 @@ task automatic corner_figure(input string name, input real value, input string u
 endtask
 
 task automatic corner_finish();
-  string reason = "";
   if (corner_misses.size() == 0) return;
-  foreach (corner_misses[i]) reason = {reason, (i == 0) ? "" : "; ", corner_misses[i]};
   note_cover();
   u_recorder.write_summary();
-  fail(reason);
+  fail(join_checks(corner_misses));
 endtask
 
 function automatic real ratio_db(input real numerator, input real denominator);

@@ -298,7 +298,6 @@ task automatic test_force();
   int count_before;
   int count_after;
   int count;
-  string reasons;
   string irq_loop = "fe";
   logic [APB_ADDR_W-1:0] irq_addr;
   cnt_e irq_counter;
@@ -422,11 +421,10 @@ task automatic test_force();
   u_recorder.note("force_checks", $sformatf("%0d", force_checks));
   u_recorder.note("force_failures", $sformatf("%0d", force_failures.size()));
   if (force_failures.size() != 0) begin
-    reasons = force_failures[0];
-    for (int i = 1; i < force_failures.size(); i++) reasons = {reasons, "; ", force_failures[i]};
     note_cover();
     u_recorder.write_summary();
-    fail($sformatf("%0d of %0d force checks: %s", force_failures.size(), force_checks, reasons));
+    fail($sformatf("%0d of %0d force checks: %s", force_failures.size(), force_checks,
+                   join_checks(force_failures)));
   end
 endtask
 

@@ -83,7 +83,6 @@ task automatic test_leak();
   longint freq_end;
   longint steps_against;
   real far_missed_ppm;
-  string reason = "";
 
   void'($value$plusargs("role=%s", role));
   void'($value$plusargs("target=%s", leak_target));
@@ -194,9 +193,8 @@ task automatic test_leak();
   if (!u_monitor.aligned) leak_misses.push_back("receive stream never aligned");
 
   if (leak_misses.size() != 0) begin
-    foreach (leak_misses[i]) reason = {reason, (i == 0) ? "" : "; ", leak_misses[i]};
     note_cover();
     u_recorder.write_summary();
-    fail(reason);
+    fail(join_checks(leak_misses));
   end
 endtask

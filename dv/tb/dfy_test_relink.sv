@@ -242,9 +242,5 @@ task automatic test_relink(input string kind);
   u_recorder.note("link_time_symbols", $sformatf("%0d", link_time));
   u_recorder.note("failures", $sformatf("%0d", relink_starts.size()));
   u_recorder.note("freq_checks", $sformatf("%0d", freq_checks));
-  if (relink_misses.size() != 0) begin
-    string reasons = relink_misses[0];
-    for (int i = 1; i < relink_misses.size(); i++) reasons = {reasons, "; ", relink_misses[i]};
-    fail(reasons);
-  end
+  if (relink_misses.size() != 0) fail(join_checks(relink_misses));
 endtask

@@ -20,11 +20,7 @@ task automatic start_miss(input string reason);
 endtask
 
 task automatic start_finish();
-  if (start_misses.size() != 0) begin
-    string reasons = start_misses[0];
-    for (int i = 1; i < start_misses.size(); i++) reasons = {reasons, "; ", start_misses[i]};
-    fail(reasons);
-  end
+  if (start_misses.size() != 0) fail(join_checks(start_misses));
 endtask
 
 // In manual mode the timing loop tracks the far end until FREQ has moved. Then every loop holds, the

@@ -361,12 +361,9 @@ task automatic startup_report(input string target);
            target);
   foreach (startup_log[i]) $display("  %s", startup_log[i]);
   if (startup_failures.size() != 0) begin
-    string reasons = startup_failures[0];
-    for (int i = 1; i < startup_failures.size(); i++)
-    reasons = {reasons, "; ", startup_failures[i]};
     note_cover();
     u_recorder.write_summary();
-    fail(reasons);
+    fail(join_checks(startup_failures));
   end
 endtask
 

@@ -75,7 +75,6 @@ task automatic test_steady();
   int link_window = -1;
   longint short_of;
   real ser;
-  string reason = "";
 
   void'($value$plusargs("role=%s", role));
   void'($value$plusargs("target=%s", steady_target));
@@ -152,9 +151,8 @@ task automatic test_steady();
     steady_misses.push_back($sformatf("monitor realigned %0d times", u_monitor.realigns));
 
   if (steady_misses.size() != 0) begin
-    foreach (steady_misses[i]) reason = {reason, (i == 0) ? "" : "; ", steady_misses[i]};
     note_cover();
     u_recorder.write_summary();
-    fail(reason);
+    fail(join_checks(steady_misses));
   end
 endtask
