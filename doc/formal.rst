@@ -9,9 +9,11 @@ APB), compares the design with a reference written from the specification, and s
 immediate assertions, because the Yosys flow accepts no temporal operators. Every property also exists as
 concurrent SVA in a bound checker, so the unit and top-level tests check it in Verilator.
 
-``make formal`` runs every proof. Each target fails unless SymbiYosys reports PASS, so a counterexample, an
-induction that does not close, an unreached cover or the 180 s timeout in the ``.sby`` file fails the target.
-Work files go to ``build/formal/<name>/``.
+``make formal`` runs every proof but the bounded proof of the echo canceller's slip correction, which takes
+longer than the others together and runs alone with ``make formal-ec_slip``. Each target fails unless
+SymbiYosys reports PASS, so a counterexample, an induction that does not close, an unreached cover or the
+timeout in the ``.sby`` file (180 s, 3600 s for the slip correction) fails the target. Work files go to
+``build/formal/<name>/``.
 
 Results
 -------
@@ -45,6 +47,11 @@ Results
      - k-induction
      - unbounded
      - 31 s
+   * - ``formal-ec_slip``
+     - ``dfy_echo_canceller`` at 4 taps, taps frozen, tail state off, five fixed tap values
+     - bounded, abc bmc3
+     - 24 cycles
+     - 204 s
 
 The run times were measured on the shared build host while other jobs were running. The DFE proof shows that
 the look-ahead DFE equals direct-form feedback, and it is described under Verification in the DFE and slicer
@@ -115,6 +122,38 @@ reads of ``AGC_GAIN`` and ``STATUS``, and a ``PI_CODE`` read and a plain ``CMD``
 with ``rst_n`` low are left out of the checks, because the units are then in reset themselves. A force pulse
 registered in the cycle before ``rst_n`` falls is still visible to the units in the first reset cycle, where
 their own reset wins.
+
+Echo canceller slips
+--------------------
+
+The harness runs ``dfy_echo_canceller`` at ``TAPS`` = 4, the smallest length the unit allows, in the master
+role with ``loop.freeze`` high and ``EC_TAIL`` K1 = 0, so the taps move only by the slip shifts and the tail
+term is 0 while g still goes into tap 3 at a backward slip. Reset is the first cycle. The transmit symbols,
+the bulk delay (any value, held through the run) and every input that freeze makes irrelevant are free. Slips
+come in any cycle from the reset on, never both at once, and two in one direction have one the other way
+between them or lie at least 128 cycles apart, which is what the code slew allows.
+
+In the first 8 cycles after the reset, forces and restarts load the taps and g. Each index has its own value:
+tap k takes 64 x 16^k, so its chain value is 16^k, and g takes 64 x 16^4. The chain and the correction only
+add and subtract rounded coefficients, so the sum before rounding is a combination of these five values with
+integer multiples. A sample's sum holds at most 5 chain terms and 2 correction terms, and the direct form 4,
+so no multiple of a difference reaches 16, and a difference of zero means every multiple is zero. A pass
+therefore holds for any five tap values whose rounding to the chain format is as specified. We use fixed
+values because with free ones the solver did not get past the first checked sample (cycle 9) in 3 minutes:
+it has to match the transposed sums against the direct form term by term across cycles.
+
+For every sample n with no force or restart from cycle n - 4 to cycle n, the proof shows within 24 cycles:
+
+- the output stage's sum before rounding, O(n+1), equals 8 plus the direct form of the taps of cycle n+1
+  (after every realignment up to cycle n) on s[n-B] to s[n-B-3];
+- ``echo.estimate`` in cycle n+2 equals that sum shifted by 4 and saturated to SAMPLE;
+- in every cycle the taps and g equal a model of restart, slip shift and force written from the echo
+  canceller document (Update, leakage, restart, shift and force of the taps), and the unit's symbol history
+  holds b as that document defines it.
+
+The proof does not cover adapting taps, leak steps, a tail term other than 0, the rounding of other
+coefficient values to the chain format, or a force between slips that gives a tap the value it had. The
+last one means the jump marker J is not exercised: the correction with J held at 0 also passes to 28 cycles.
 
 Bound checkers
 --------------

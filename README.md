@@ -72,6 +72,7 @@ make lint elab formal test coverage mutants
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | Unit and top-level tests, with the closing line `N passed, N failed` |
 | `make formal` | SymbiYosys proofs (look-ahead DFE, output buffer, slew limiter, register bank) |
+| `make formal-ec_slip` | Bounded proof of the echo canceller's slip correction, not part of `make formal` (3.5 minutes) |
 | `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, merged from the runs of `make test` |
 | `make mutants` | Planted one-line faults (deliberate test bugs) applied to copies, each against its test |
 | `make accept` | The acceptance runs of 1e6 symbols and the ERLE runs at mismatched corners, with the list of missed figures |
