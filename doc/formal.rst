@@ -151,6 +151,9 @@ For every sample n with no force or restart from cycle n - 4 to cycle n, the pro
   canceller document (Update, leakage, restart, shift and force of the taps), and the unit's symbol history
   holds b as that document defines it.
 
+The same harness also passed at 32 cycles (403 s). With the correction reading the lag-79 symbol after a
+forward slip instead of the lag-80 one, it fails at cycle 7.
+
 The proof does not cover adapting taps, leak steps, a tail term other than 0, the rounding of other
 coefficient values to the chain format, or a force between slips that gives a tap the value it had. The
 last one means the jump marker J is not exercised: the correction with J held at 0 also passes to 28 cycles.
