@@ -31,7 +31,6 @@ module dfy_ec_coef_bank
     output logic                         leak_gain,
     output logic signed [ EC_COEF_W-1:0] leak_amount_q,
     output logic signed [ EC_COEF_W-1:0] coef         [TAPS],
-    output logic signed [ EC_COEF_W-1:0] last_next,
     output logic        [    WORD_W-1:0] read_data,
     output logic                         coef_sat_q
 );
@@ -178,10 +177,6 @@ module dfy_ec_coef_bank
 
     always_ff @(posedge clk) begin
       coef[k] <= next;
-    end
-
-    if (k == TAPS - 1) begin : g_last
-      assign last_next = next;
     end
   end
 

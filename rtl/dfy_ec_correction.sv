@@ -9,34 +9,24 @@ module dfy_ec_correction
     parameter int unsigned TAPS  = EC_TAPS,
     parameter int unsigned FIX_W = EC_CHAIN_W + 2
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        shift_fwd,
-    input  logic                        shift_bwd,
-    input  logic                        coef_event,
-    input  logic signed [EC_COEF_W-1:0] last_tap,
-    input  logic signed [EC_COEF_W-1:0] last_tap_next,
-    input  sym_t                        symbol_inner,
-    input  sym_t                        symbol_outer,
-    output logic signed [    FIX_W-1:0] correction
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         shift_fwd,
+    input  logic                         shift_bwd,
+    input  logic                         coef_event,
+    input  logic signed [ EC_COEF_W-1:0] last_tap,
+    input  logic signed [EC_CHAIN_W-1:0] last_round_next,
+    input  sym_t                         symbol_inner,
+    input  sym_t                         symbol_outer,
+    output logic signed [     FIX_W-1:0] correction
 );
 
   localparam int unsigned COUNT_W = $clog2(TAPS + 1);
   localparam logic [COUNT_W-1:0] Window = COUNT_W'(TAPS - 1);
-  localparam int unsigned DROP = EC_COEF_FRAC - EC_CHAIN_FRAC;
-  localparam logic signed [EC_CHAIN_W-1:0] ChainMax = {1'b0, {(EC_CHAIN_W - 1) {1'b1}}};
 
   if (TAPS < 4) begin : g_taps_check
     $error("dfy_ec_correction needs at least four taps");
   end
-
-  function automatic logic signed [EC_CHAIN_W-1:0] chain_round(
-      input logic signed [EC_COEF_W-1:0] value);
-    logic signed [EC_COEF_W:0] sum;
-    sum = (EC_COEF_W + 1)'(value) + (EC_COEF_W + 1)'(1 << (DROP - 1));
-    sum = sum >>> DROP;
-    return (sum > (EC_COEF_W + 1)'(ChainMax)) ? ChainMax : EC_CHAIN_W'(sum);
-  endfunction
 
   function automatic logic signed [FIX_W-1:0] times(input logic signed [EC_CHAIN_W-1:0] value,
                                                     input sym_t symbol);
@@ -119,7 +109,7 @@ module dfy_ec_correction
     end else if (shift_fwd) begin
       if (!head_active || jumped_q) begin
         head_count_q <= Window;
-        head_coef_q  <= chain_round(last_tap);
+        head_coef_q  <= ec_chain_round(last_tap);
       end
     end else if (shift_bwd) begin
       head_count_q <= (head_count_q > COUNT_W'(2)) ? head_count_q - COUNT_W'(2) : '0;
@@ -128,7 +118,8 @@ module dfy_ec_correction
     end
   end
 
-  // Tap 79 before the last forward slip, and the new tap 79 of the last backward slip
+  // Tap 79 before the last forward slip, and the new tap 79 of the last backward slip. The new tap
+  // arrives rounded already, because rounding it here would put a second adder behind g's update.
   logic signed [EC_CHAIN_W-1:0] fore_coef_q;
   logic signed [EC_CHAIN_W-1:0] back_coef_q;
 
@@ -137,9 +128,9 @@ module dfy_ec_correction
       fore_coef_q <= '0;
       back_coef_q <= '0;
     end else if (shift_fwd) begin
-      fore_coef_q <= chain_round(last_tap);
+      fore_coef_q <= ec_chain_round(last_tap);
     end else if (shift_bwd) begin
-      back_coef_q <= chain_round(last_tap_next);
+      back_coef_q <= last_round_next;
     end
   end
 

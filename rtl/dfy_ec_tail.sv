@@ -35,6 +35,7 @@ module dfy_ec_tail
     input  logic                           snap_req,
     output logic signed [   EC_COEF_W-1:0] gain,
     output logic signed [   EC_COEF_W-1:0] gain_kept,
+    output logic signed [  EC_CHAIN_W-1:0] gain_round,
     output logic                           gain_sat,
     output logic signed [   EC_COEF_W-1:0] gain_shadow,
     output logic                           gain_sat_q
@@ -387,6 +388,32 @@ module dfy_ec_tail
   end
 
   assign gain_kept = accumulator_kept[GAIN_W-1:EC_TAIL_GAIN_EXTRA];
+
+  // g as it will load, in the chain's format, for a backward slip. A second sum carries the
+  // rounding constant beside g's own, so the rounding does not wait behind g's update.
+  localparam int unsigned ROUND_AT = EC_TAIL_GAIN_EXTRA + EC_COEF_FRAC - EC_CHAIN_FRAC;
+  localparam logic signed [EC_CHAIN_W-1:0] RoundMax =
+      ec_chain_round(GainMax[GAIN_W-1:EC_TAIL_GAIN_EXTRA]);
+  localparam logic signed [EC_CHAIN_W-1:0] RoundMin =
+      ec_chain_round(GainMin[GAIN_W-1:EC_TAIL_GAIN_EXTRA]);
+  logic signed [RAW_W-1:0] raw_half;
+  logic signed [RAW_W-ROUND_AT-1:0] rounded;
+  logic [ROUND_AT-1:0] unused_round_low;
+
+  assign raw_half = RAW_W'(accumulator_q) + RAW_W'(1 << (ROUND_AT - 1)) + increment;
+  assign {rounded, unused_round_low} = raw_half;
+
+  always_comb begin
+    if (restart) begin
+      gain_round = '0;
+    end else if (gain_sat) begin
+      gain_round = raw[RAW_W-1] ? RoundMin : RoundMax;
+    end else if (rounded > (RAW_W - ROUND_AT)'(EC_CHAIN_MAX)) begin
+      gain_round = EC_CHAIN_MAX;
+    end else begin
+      gain_round = EC_CHAIN_W'(rounded);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

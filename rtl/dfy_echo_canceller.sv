@@ -258,7 +258,8 @@ module dfy_echo_canceller
   localparam int unsigned TAIL_W = 26;
   localparam int unsigned FIX_W = EC_CHAIN_W + 2;
   logic signed [EC_COEF_W-1:0] coef[TAPS];
-  logic signed [EC_COEF_W-1:0] last_next;
+  logic signed [EC_CHAIN_W-1:0] gain_round;
+  logic signed [EC_CHAIN_W-1:0] last_round_next;
   logic signed [EC_COEF_W-1:0] gain;
   logic signed [EC_COEF_W-1:0] gain_kept;
   logic gain_sat;
@@ -296,7 +297,6 @@ module dfy_echo_canceller
       .leak_gain    (leak_gain),
       .leak_amount_q(leak_amount),
       .coef         (coef),
-      .last_next    (last_next),
       .read_data    (loop.read_data),
       .coef_sat_q   (coef_sat_q)
   );
@@ -327,25 +327,30 @@ module dfy_echo_canceller
       .snap_req   (loop.snap_req),
       .gain       (gain),
       .gain_kept  (gain_kept),
+      .gain_round (gain_round),
       .gain_sat   (gain_sat),
       .gain_shadow(gain_shadow),
       .gain_sat_q (gain_sat_q)
   );
 
+  // New tap 79 of a backward slip in the chain's format: a force of the last tap, or g
+  assign last_round_next = (loop.force_valid && (32'(loop.force_index) == TAPS - 1)) ?
+      ec_chain_round(force_value) : gain_round;
+
   dfy_ec_correction #(
       .TAPS (TAPS),
       .FIX_W(FIX_W)
   ) u_correction (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .shift_fwd    (shift_fwd),
-      .shift_bwd    (shift_bwd),
-      .coef_event   (loop.force_valid || loop.restart || leak_step),
-      .last_tap     (coef[TAPS-1]),
-      .last_tap_next(last_next),
-      .symbol_inner (history_q[TAPS-1]),
-      .symbol_outer (history_q[TAPS]),
-      .correction   (correction)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .shift_fwd      (shift_fwd),
+      .shift_bwd      (shift_bwd),
+      .coef_event     (loop.force_valid || loop.restart || leak_step),
+      .last_tap       (coef[TAPS-1]),
+      .last_round_next(last_round_next),
+      .symbol_inner   (history_q[TAPS-1]),
+      .symbol_outer   (history_q[TAPS]),
+      .correction     (correction)
   );
 
   dfy_ec_chain #(

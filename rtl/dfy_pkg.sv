@@ -35,6 +35,16 @@ package dfy_pkg;
   // The filter chain adds each coefficient rounded to EC_CHAIN_FRAC fraction bits
   localparam int unsigned EC_CHAIN_FRAC = 4;
   localparam int unsigned EC_CHAIN_W = EC_COEF_W - EC_COEF_FRAC + EC_CHAIN_FRAC;
+  localparam logic signed [EC_CHAIN_W-1:0] EC_CHAIN_MAX = {1'b0, {(EC_CHAIN_W - 1) {1'b1}}};
+
+  // Coefficient in the chain's format: rounded half up, clamped at the top
+  function automatic logic signed [EC_CHAIN_W-1:0] ec_chain_round(
+      input logic signed [EC_COEF_W-1:0] value);
+    logic signed [EC_COEF_W:0] sum;
+    sum = (EC_COEF_W + 1)'(value) + (EC_COEF_W + 1)'(1 << (EC_COEF_FRAC - EC_CHAIN_FRAC - 1));
+    sum = sum >>> (EC_COEF_FRAC - EC_CHAIN_FRAC);
+    return (sum > (EC_COEF_W + 1)'(EC_CHAIN_MAX)) ? EC_CHAIN_MAX : EC_CHAIN_W'(sum);
+  endfunction
 
   // Echo tail section: pole 1 - 2^-k1 +/- 2^-k2, state u in symbol units
   localparam int unsigned EC_TAIL_K1_W = 4;

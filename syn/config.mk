@@ -53,6 +53,14 @@ export PRE_GLOBAL_ROUTE_TCL = $(DFY_ROOT)/syn/hold_buffers.tcl
 endif
 export PLACE_DENSITY = 0.50
 export HOLD_SLACK_MARGIN = 0.2
+
+# In the echo canceller the loop and configuration ports reach every tap's adder, and a short path
+# from the tap's own register meets them at the last gates before the flop. Hold repair put its
+# delay cells there and cost these paths 1.2 ns once they were routed. A setup margin makes hold
+# repair place them where setup slack is left, earlier on the short path.
+ifeq ($(DFY_UNIT),echo_canceller)
+export SETUP_SLACK_MARGIN = 1.0
+endif
 export TNS_END_PERCENT = 100
 
 # Setup repair without buffering. Its rebuffer step chains up to 30 minimum-size buffers on one net
