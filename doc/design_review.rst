@@ -687,7 +687,8 @@ issues).
      - Open, proposed fix: the hold-off count restarts in every cycle after one with ``tx_active`` low, so
        ``echo_quiet`` needs 8 x 2^s cycles of unbroken transmission. A gap of under 32 symbols then lowers
        the average by at most about a fifth, which cannot take a residual above ``FAR_END_THRESH`` below
-       half of it. The two sentences give 160 symbols.
+       half of it. The two sentences of the sequencer document are corrected: a stop of about 160
+       symbols restarts the count, and a shorter one restarts nothing.
      - None written.
    * - DR-55
      - The interface gives no outcome for a ``CTRL`` write that meets a training failure. With
@@ -731,7 +732,8 @@ issues).
        The pulse cases of ``clear_int`` are stated in both the sequencer and the timing recovery documents
        and the clear itself in four places, all in agreement.
      - low
-     - Fixed: the register section names both presets, the checker paragraph names the DD and
-       qualification flags only, the test plan lists ``clear_int_other_failure``, and the README gives the
-       window around 0 after a failure. The pulse cases stay in both documents, which agree.
+     - Fixed: the register section names both presets, the checker paragraph names its
+       assertions and leaves the rule to the MSE section, the test plan lists ``clear_int_other_failure``, and the README gives the
+       window around 0 after a failure. The pulse cases are given in the sequencer document only, and what
+       the clear does in the timing recovery document only.
      - Documentation only.

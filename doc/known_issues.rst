@@ -84,8 +84,8 @@ Failing tests
   slave at -200 ppm under the 20,000-symbol burst in window 1 qualifies in the same schedule, with no loss,
   but enters full-duplex tracking with ``FREQ`` at 141.3 ppm against the far end's 200.04 ppm, and the slave's
   nudge has brought it only to 150.4 ppm (49.6 ppm off, and up to 57.8 ppm off over the check after the
-  relink) by the end of the record. Its acquisition reached ACQ_DD under the burst, so no ACQ_TIMEOUT cleared
-  the integrator, and gears 1 to 3 held the frequency in the trap that the frequency limit section of the
+  relink) by the end of the record. Its acquisition reached ACQ_DD under the burst, so no training failure
+  cleared the integrator, and gears 1 to 3 held the frequency in the trap that the frequency limit section of the
   timing recovery document describes, inside the window of +/-244 ppm around 0. The sequencer cannot tell this
   state from a settled pull-in. With the RTL before the nudge the link came up with ``FREQ`` between 76 and
   216 ppm, and before the clip window was centred on the held frequency at 137.7 ppm. The link carries correct
@@ -223,9 +223,9 @@ Features and tests not run
   1e6 symbols have never been run.
 - The fixes of DR-25 to DR-28 were reviewed again (DR-35 to DR-44), and the rules that fixed those (the
   hysteresis of 3, the held dead band under ``freeze``, the slave's frequency nudge, the reload of the slave's
-  frequency on ``clear_int`` with ``clear_int`` on every ACQ_TIMEOUT, and the entry on the code of the same
-  edge) were reviewed once more in the timing model. That review's seven findings are DR-45 to DR-51 in the
-  design review. DR-49 to DR-51 needed no RTL change and are fixed, and DR-45 to DR-48 are open, with their
+  frequency on every ACQ_TIMEOUT, since replaced by a clear in both roles after every failure, and the entry on
+  the code of the same edge) were reviewed once more in the timing model. That review's seven findings are
+  DR-45 to DR-51 in the design review. DR-49 to DR-51 needed no RTL change and are fixed, and DR-45 to DR-48 are open, with their
   cases and proposed fixes there. Two are medium. A slave that enters
   full-duplex tracking more than about 30 ppm off the far end, on the side where its sampling drifts early,
   slips whole UIs in the model (DR-45), and the slave's sweep across its dead band moves the master's round

@@ -450,7 +450,7 @@ module dfy_seq_fsm
         wait_armed <= (state == SEQ_WAIT) && (wait_armed || !tx_active);
       end
 
-      // The cold-start decision looks only at trainings, a manual entry just sets the role in use
+      // Only training starts count for the cold-start decision. A manual entry just sets the role in use.
       if (training_start || manual_enter) begin
         role_q <= role_master;
       end
@@ -474,8 +474,8 @@ module dfy_seq_fsm
       end
 
       // Quiet residual once the average has settled on the trained echo
-      // The energy average restarts from zero as tx_settled rises, so the hold-off also restarts in every
-      // settled cycle and only counts cycles in which our echo can be in the average.
+      // The energy average restarts from zero as tx_settled rises, so the hold-off restarts in every
+      // settled cycle as well.
       if (training_start ||
           (state_change && (state_next == SEQ_ECHO_TRAIN || state_next == SEQ_HOLDOVER))) begin
         echo_quiet <= 1'b0;

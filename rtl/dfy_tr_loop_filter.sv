@@ -138,8 +138,8 @@ module dfy_tr_loop_filter
   end
 
   // Stage 2: frequency integrator
-  // clear_int clears the frequency in both roles, so a failed pull-in does not carry into the
-  // retry. The integral step is zero after a full-duplex cycle, so the nudge takes its place
+  // cold_start and clear_int clear the frequency, its window centre and a pending nudge in both
+  // roles. The integral step is zero after a full-duplex cycle, so the nudge takes its place
   // without the mode on the adder input.
   assign freq_clear = cold_start || clear_int;
   assign nudge_due  = full_duplex && !role_master && (nudge_up || nudge_down);

@@ -18,8 +18,8 @@ set output_delay_min $chip_delay_min
 # Unit layouts
 # A port of a dfy_pnr_ wrapper that is not a chip port is a net to a neighbouring unit on the same
 # clock tree. Its flops see the tree's insertion delay just as this unit's own flops do, so we move
-# the launch of every such input and the capture of every such output by that delay. A virtual clock latency would do the same, but
-# OpenROAD drops it once the clock is propagated.
+# the launch of every such input and the capture of every such output by that delay. A virtual
+# clock latency would do the same, but OpenROAD drops it once the clock is propagated.
 # A tree's insertion delay at the fast corner is about half of that at the slow corner, so one figure
 # cannot serve both. The maximum delays, whose setup checks bind at the slow corner, take the slow
 # figure, and the minimum delays, whose hold checks bind at the fast corner, take the fast one. Each

@@ -946,9 +946,8 @@ runs every clock regardless.
 
 Slips can come in quick succession. The code sequence 1, 0, 127, 0, 127 is allowed and gives a backward, a
 forward and a backward slip in three consecutive clocks. Forced walks give such sequences within a few
-clocks, and the timing loop can dither across the wrap wherever the wrap hysteresis does not act. What the
-code slew does guarantee is that ``pi_code`` needs 127 steps from one wrap to the next wrap in the same
-direction. Two slips in one direction less than 128 cycles apart therefore always have a slip the other way
+clocks, and the timing loop can dither across the wrap wherever the wrap hysteresis does not act. The code
+slew only ensures that ``pi_code`` needs 127 steps from one wrap to the next wrap in the same direction. Two slips in one direction less than 128 cycles apart therefore always have a slip the other way
 between them, so slips closer than 128 cycles alternate in direction. A partial sum lives at most 80 cycles,
 and within its life the tap frame takes at most two positions one tap apart. The correction below relies on
 this and on nothing else about the sequence.
@@ -1015,7 +1014,7 @@ chain format, updated at every edge c+1:
      - Loads
    * - forward realignment
      - q_F = ρ(w_79(c)). If n_H(c) = 0 or J(c) = 1, also n_H = 79 and q_H = ρ(w_79(c)), which opens a head
-       window; otherwise n_H holds. J clears.
+       window; otherwise n_H holds.
    * - backward realignment
      - q_B = ρ(w_79(c+1)) (the new tap 79, which is g or a force), n_H = max(n_H - 2, 0)
    * - neither
@@ -1063,9 +1062,7 @@ with the taps after every realignment in cycles up to n, when the sum of sample 
 coefficients: from cycle n - 80 to cycle n, no cycle has E high, and the taps and g in cycles n - 79 to n + 1
 differ only by the slip shifts. This holds for every sequence of slips that the code slew allows, with
 ``role_master`` set throughout. For a single slip, or one slip each way, a force of tap 79 in the cycle of a
-backward realignment also gives the exact estimate, because q_B takes the forced value. The testbench checks
-it on code walks that cross the wrap back and forth 1 to 12 cycles apart, with single slips in between, and
-the checker's direct form also with forces of the last taps and g during the walk.
+backward realignment also gives the exact estimate, because q_B takes the forced value.
 
 While the taps adapt, each partial sum holds ρ(w_79) from the cycle its tap-79 term was added, while the
 correction uses the value captured at a slip, so the 79 estimates differ from the transposed-time form by the
@@ -1359,71 +1356,34 @@ issues explain.
 Implementation
 --------------
 
-Figures from ``make synth`` at full size (80 taps), Yosys mapped to the SG13G2 slow library, before
-placement:
+``make synth`` maps the canceller at full size (80 taps) to 66,765 cells and 7,430 flops, 835 cells per tap
+with the tail section against a budget of 740 (README, Measured results, and known issues, Area). The
+cells go to the modules roughly as follows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 12 44
+   :widths: 30 70
 
    * - Module
-     - Cells
-     - Flops
      - Contents
    * - ``dfy_ec_coef_bank``
-     - 34,238
-     - 3,896
      - 80 accumulators with update, clamp, shift, restart and force (about 370 cells per tap), the snapshot
-       shadow and readback (about 57 per tap), leak pointer and shared leak shifter
+       shadow and readback (about 57 per tap), leak pointer and shared leak shifter. About half the unit.
    * - ``dfy_ec_chain``
-     - 20,989
-     - 1,990
      - 79 stages of 25 bits with the rounding folded into the carry, the realignment multiplexers and the
        output stage (about 266 cells per stage)
    * - ``dfy_ec_tail``
-     - 8,684
-     - 920
-     - recursion, the two Booth multipliers (2,312 and 1,310 cells), the 28-entry delay line of u_r, the
-       step shift from the bit length of u_r, the step scaling and the 36-bit G
+     - recursion, the two Booth multipliers, the 28-entry delay line of u_r, the step shift from the bit
+       length of u_r, the error bound of g, the step scaling and the 36-bit G
    * - ``dfy_ec_correction``
-     - 554
-     - 52
-     - two correction terms (before the parity bits, see below)
+     - the 79 parity bits with their three-way selects, three coefficient registers and the head count
+       (about a thousand cells), and two ternary terms with one subtraction ahead of the output adder
    * - ``dfy_echo_canceller`` itself
-     - 2,130
-     - 454
      - symbol history, tracking window, bubble record, error scaling, leak timer, slip delay, force clamp
-   * - Total
-     - 66,595
-     - 7,312
-     - 832 cells per tap with the tail section, against the budget of 740
-
-The steps of the taps and of g moved onto ``dfy_loop_step`` after these figures. We synthesized the unit
-alone at 16 taps with the ``make synth`` recipe before and after the move. It came out 235 cells smaller
-(21,175 against 21,410), 256 of them in ``dfy_ec_tail``, and the scalers do not depend on the tap count.
-After the same buffer repair as ``make synth``, the slack at the slow corner into the taps' step register
-went from 5.92 to 5.68 ns and into g's step register from 3.92 to 4.21 ns. These unit runs use the block's
-port delays of 4 ns, so only the differences carry over to the full top.
-
-The slip correction with a parity bit per stage came after these figures and has not been through
-``make synth``. A generic Yosys run of ``dfy_ec_correction`` alone (``read_slang``, ``synth -flatten``,
-``stat``) gives 1,006 cells and 143 flops, against 493 cells and 52 flops for the version in the table. The 79
-parity bits with their three-way selects are most of the difference. The output correction is still two
-ternary terms and one subtraction ahead of the output adder.
-
-The error bound of g (the 22-bit level, the bound's compare and the clamp of the error) came after these
-figures and has not been synthesized. It adds 26 flops (the level and the registered floor of 2E) to
-``dfy_ec_tail``.
 
 The coefficient bank builds the operand of each tap's adder, and then the slip shift, the clamp, restart
 and force of each tap's next value, as one AND-OR per bit over shared buses. A sum is clamped where it is
 loaded, as one more term of that AND-OR, and reset enters through the selects, so neither costs a gate per
-bit. This took the bank from 486 to 428 cells per tap. What is left is mostly the 25-bit update adder, the
-24 flops of each tap and the snapshot shadow with its enable multiplexers, so the unit stays about 92 cells
-per tap above the budget.
-
-Timing at 14.88 ns, slow corner (1.08 V, 125 C), full top before placement: worst setup slack 0.816 ns. The
-longest path runs from the leak counter through the leak step, the update and the clamp of tap 79 into the
-backward slip correction. Hold slack at the fast corner is -0.158 ns before clock-tree synthesis. The
-leakage is round robin so that one shared shifter serves all taps. A leak on every tap at once would need
-80 barrel shifters and a third adder input per tap.
+bit. What is left is mostly the 25-bit update adder, the 24 flops of each tap and the snapshot shadow with
+its enable multiplexers. The leakage is round robin so that one shared shifter serves all taps. A leak on
+every tap at once would need 80 barrel shifters and a third adder input per tap.

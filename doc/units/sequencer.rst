@@ -135,16 +135,17 @@ echo-training state (ECHO_TRAIN or HOLDOVER). It is cleared on entry and set whe
 active, the energy is below ``FAR_END_THRESH`` / 2 and a hold-off of 8 x 2^s cycles has run, so that the
 average has seen the echo. The hold-off count is 0 in the first cycle of the state and in every cycle after
 one with ``tx_settled`` high, and goes up by one in every other cycle. It has run in a cycle whose count is
-at least 8 x 2^s, and ``echo_quiet`` is high from the next cycle. Restarting the count after the settled
-cycles matters when the transmitter stops for 128 cycles or more inside the state (the PHY control's
-restart gap): the average is cleared as ``tx_settled`` rises and then holds no echo, so the hold-off must
-cover 8 x 2^s cycles after the transmitter starts again. Once set, ``echo_quiet`` holds until the next
-entry into an echo-training state or the next training start. ``FAR_END_THRESH`` defaults to 400 (20 LSB
-rms). A far end at amplitude A LSB gives 2/3 A^2, so it is found from A = 25 LSB up.
+at least 8 x 2^s, and ``echo_quiet`` is high from the next cycle. The count restarts with the settled
+cycles because the average is cleared as ``tx_settled`` rises and holds no echo until the transmitter starts
+again. That takes a stop of about 160 symbols inside the state (32 cycles until ``tx_active`` falls and 128
+more), as in a long restart gap of the PHY control. A shorter stop restarts neither the average nor the
+count. Once set, ``echo_quiet`` holds until the next entry into an echo-training state or the next training
+start. ``FAR_END_THRESH`` defaults to 400 (20 LSB rms). A far end at amplitude A LSB gives 2/3 A^2, so it
+is found from A = 25 LSB up.
 
 The threshold comparisons (``energy``, ``mse`` against ``DD_THRESH``, ``QUAL_THRESH``, ``LOSS_THRESH`` and
 ``level`` against ``LEVEL_MIN``) are registered once more before the state machine uses them. After a
-preset the MSE comparisons use the preset value for two cycles, as described under MSE.
+preset the MSE comparisons follow the rule given under MSE.
 
 Gear schedules
 --------------
@@ -368,16 +369,15 @@ cleanly.
 
 The rule counts 64 cycles rather than one, which is twice the activity span. When window 2 follows window 1
 without a gap, ``tx_active`` still reads high for up to 32 cycles after our last symbol, while the
-partner's signal is already in the energy. With a one-cycle rule, a master cold start on ``len07_con4``
-reported FAR_END_IN_ECHO within the first 50 cycles of window 2 and retrained before its search. Window 3 and HOLDOVER
+partner's signal is already in the energy, so a one-cycle rule would fail a master in the first cycles of
+window 2 and retrain it before its search. Window 3 and HOLDOVER
 keep the immediate rule, because there a done echo and a far end is the normal way into the next window.
 
 The master's rule in WAIT is there because a retrain starts inside a transmit window. After a loss in
 window 4 the transmitter still reads as active for 32 cycles, and after a failure in window 1 or 3 until the
 window ends. Taking that activity as window 1 would start echo training in the PHY control's restart gap,
 where the echo timeout and the echo gears would run down without a transmitter. A start from IDLE or
-MANUAL takes ``tx_active`` at once, and if that activity is a window that ends in the restart gap, the
-hold-off of ``echo_quiet`` starts again when the transmitter returns. The master leaves window 1
+MANUAL takes ``tx_active`` at once. The master leaves window 1
 unconditionally because only the window-3 training counts. A slave whose transmitter starts before
 acquisition is done, or a master still in SEARCH when its transmitter starts, fails, because holdover or
 echo training on a receiver that has not locked cannot work.
@@ -406,8 +406,8 @@ ends in MANUAL is followed by a cold start when training begins, whatever softwa
 MANUAL. After a training with role R, a manual entry with the other role and a training with that role again
 give a cold start, while a training with R after the same manual entry is warm.
 
-``timing.clear_int`` is a one-cycle pulse on the frequency integrator that leaves the phase alone. It clears
-the frequency and its clip-window centre to 0 in both roles. It is high in two cases:
+``timing.clear_int`` is a one-cycle pulse that clears the timing unit's frequency integrator (what it clears
+is given in the timing recovery document, Frequency limit). It is high in two cases:
 
 - in the first cycle of the master's window-3 ECHO_TRAIN, so the master trains its echo on a frequency of 0;
 - in the first WAIT cycle after every failure, whatever its cause (ECHO_TIMEOUT, FAR_END_IN_ECHO,
@@ -492,8 +492,7 @@ Reset
 -----
 
 In reset every register clears: state IDLE, loops on HOLD, outputs low, estimators zero and no training
-recorded, so the first training start after the reset is a cold start, also when MANUAL came first. A soft
-reset does the same.
+recorded (see Retrain for the cold start that follows). A soft reset does the same.
 
 Checker
 -------
@@ -505,26 +504,18 @@ MSE; a legal state, one-hot failures and HOLD in IDLE and LOSS; every retrain an
 LOSS left after one cycle; restarts only in WAIT and an echo restart only with a cold start; the master's
 WAIT rule after a retrain; the window-1 far-end rule ending window 1 at the edge after the 64th cycle of
 overlap and at no other edge; and ``clear_int`` in exactly the two cases of the retrain section. It also
-pins the rules above cycle by cycle: the MSE flags equal the comparison of the previous cycle's MSE, or of
-the preset value in the two cycles after a preset, neither the DD nor the qualification flag is high in the
-three cycles after one (the loss flag is, from the preset value), and no MSE
-exit or ``link_up_event`` comes before cycle 5 (``a_mse_flags_follow_preset``,
-``a_mse_flags_low_after_preset``, ``a_acq_dd_after_decay``, ``a_link_up_after_decay``); ``cold_start``
-only in the first cycle of a training start and exactly when no training has started since reset or the
-role differs from the last training's (``a_cold_start_rule``, ``a_cold_start_at_start``); and
-``echo_quiet`` rising only after a hold-off count of 8 x 2^s (``a_echo_quiet_holdoff``).
+checks three rules above cycle by cycle: the MSE flags after a preset and the earliest MSE exit
+(``a_mse_flags_follow_preset``, ``a_mse_flags_low_after_preset``, ``a_acq_dd_after_decay``,
+``a_link_up_after_decay``), the cold-start decision (``a_cold_start_rule``, ``a_cold_start_at_start``) and
+the hold-off of ``echo_quiet`` (``a_echo_quiet_holdoff``).
 
 Verification status
 -------------------
 
-A scratch testbench drove the sequencer alone with a behavioural environment (echo residual that falls
-once trained, error amplitude from the loop modes, a search that finishes) and checked the state sequence
-of both roles through the four windows, loss and retrain, a role change as a cold start, a retrain request
-meeting a loss, a far end during echo training, an echo timeout, disable, manual modes and gears, and the
-elastic buffer against a queue model under random slips and bubbles, with the checker bound. It is not
-part of the committed test suite. The window-1 far-end rule is covered at the top level by ``test-top-far``
-(``far_retrain_gap`` and ``far_silent_window2``). ``cover_sequencer`` in ``test-top-cover`` reaches a disable
-and a manual entry from every training state, ``clear_int`` with an ACQ_TIMEOUT and with other failures
+The sequencer has no unit testbench in the suite. Its rules are checked by the bound checker in the
+top-level tests, and the test plan lists the top-level tests that exercise them. The window-1 far-end rule is
+covered by ``test-top-far`` (``far_retrain_gap`` and ``far_silent_window2``). ``cover_sequencer`` in
+``test-top-cover`` reaches a disable and a manual entry from every training state, ``clear_int`` with an ACQ_TIMEOUT and with other failures
 (``c_clear_int_acq_timeout``, ``c_clear_int_other_failure``), and a loss on a full output buffer, on
 one-cycle gears and thresholds set by the test. The thresholds and dwells have not been run against the
 real loops.

@@ -183,25 +183,19 @@ on 0.
 
 ``clear_int`` clears ``freq``, the centre and the slave's pending nudge at the same edge, in both roles, so
 ``freq`` is 0 from the next cycle until the loop integrates again. It leaves the phase and ``pi_code``
-alone. The sequencer pulses it in the first WAIT cycle after every training failure, and in the master's
-first window-3 ECHO_TRAIN cycle, which is how the master starts window 3 on a frequency of 0. A pull-in that
-ended at the clip, or settled at a wrong frequency inside the window, therefore never hands its frequency to
-the next training, and the retry pulls in from 0 with the window around 0, as after a cold start. The
-filtered error and the dwell count need no clear, because every cycle outside TRACK_FD clears them and
-``clear_int`` comes in WAIT and ECHO_TRAIN, where the loop is in HOLD. Within one training the centre
+alone. The sequencer decides when it pulses (Start-up sequencer, Retrain). The filtered error and the
+dwell count need no clear, because every cycle outside TRACK_FD clears them and ``clear_int`` comes in WAIT
+and ECHO_TRAIN, where the loop is in HOLD. Within one training the centre
 still follows the frequency through HOLD, so the window can move from one HOLD to the next, but never
 across a failure.
 
 The limit guards against a trap that is relative to the far end. While the FFE and the DFE adapt along with
 a turning code, gears 1 to 3 can hold the frequency near 240 ppm away from the far end (the code turns by
-0.03 code per symbol). Without a limit, a 20 dB burst over the start of a slave's acquisition took the
-integrator to about -2,680 ppm in gear 0, and the later gears could not pull it back. With a limit of 7
-(427 ppm) that burst left the frequency at the limit, and with 5 (305 ppm) at about -240 ppm, both until
-the next schedule. With 4 the loop pulled in during gear 3 and the link came up in the same schedule, with
-the test's seed and two others. The earlier window was absolute, so a slave at +200 ppm had its clips at
--444 and +44 ppm relative to the far end. With the window on the held frequency, a warm retrain of that slave
-runs from about -44 to +444 ppm, which is +/-244 ppm around the far end. A cold start still centres on 0,
-because nothing better is known then.
+0.03 code per symbol). A 20 dB burst over the start of a slave's acquisition can drive gear 0 thousands of
+ppm off, and the later gears cannot pull it back from there. A wider window leaves such a pull-in at the
+limit or in that trap until the next schedule, while the default of 4 lets it pull in during gear 3 (the
+figures are in the known issues). Because the window is centred on the held frequency, a warm retrain of a
+slave at +200 ppm runs from about -44 to +444 ppm, which is +/-244 ppm around the far end.
 
 The full range is +/-3906 ppm and the slew limit allows 7812 ppm. The detector has one stable zero per
 UI, so the loop pulls in from any phase. Pull-in on the gear schedule is tested at +/-200 ppm. Note that
@@ -481,7 +475,7 @@ then cancels ``freq`` and the filtered error settles 2^kp ``freq`` away (105 cod
 the leak pulls toward the reference, which carries the frequency.
 
 The gear-3 estimate can still be off, by far more than the 0.2 ppm that gear 3 is meant to leave when a
-burst disturbed the pull-in (a slave at -200 ppm once linked 28.6 ppm off), and the far end's crystal can
+burst disturbed the pull-in (tens of ppm, see the known issues), and the far end's crystal can
 change after gear 3. So every step of the dead band also nudges ``freq`` by ``TR_FREQ_NUDGE`` in the step's
 direction, one cycle later. A step is one code of phase that the reference missed, so the nudges move
 ``freq`` toward the far end at 512 / 2^24 of the error per symbol, a time constant of 2^24 /
@@ -489,7 +483,7 @@ direction, one cycle later. A step is one code of phase that the reference misse
 it stays there, and an exact estimate makes none, so a still far end sees no code change. A far end within
 0.01 ppm of ``freq`` moves the lock point by 0.13 code in 1e5 symbols.
 
-In the stand-alone model (Kd 0.75, 0.1 X) the nudges took the 28.6 ppm error below 1 ppm in 94,000 symbols
+In the stand-alone model (Kd 0.75, 0.1 X) the nudges took an error of 28.6 ppm below 1 ppm in 94,000 symbols
 and below 0.2 ppm in 131,000, with 120 steps. A far end that changed by 2 ppm after gear 3 was followed to
 within 0.15 ppm with 9 or 10 steps, and the worst block mean was 3.51 to 3.81 codes (2.05 to 2.25 after the
 first 1e5 symbols). With 256 the same cases needed 300,000 symbols and 17 steps. A slave whose ``freq`` was
@@ -533,9 +527,9 @@ In TRACK the code follows the phase without a dead band, so a lock point on the 
 it and slip every few hundred symbols. There the hysteresis holds the code at 127 or 0 until the phase is
 more than ``hysteresis`` codes beyond (default 3). It is off in every other mode:
 
-- In TRACK_FD the dead band already guards the wrap, and a crossing is one step like any other. The
-  hysteresis used to hold the code at the wrap there and then let it walk 8 codes at once, about -12 dB of
-  the echo, which cost the canceller about 16,000 symbols.
+- In TRACK_FD the dead band already guards the wrap, and a crossing is one step like any other. A
+  hysteresis there would hold the code at the wrap and then let it walk several codes at once, each of them
+  about -30 dB of the echo.
 - In HOLD and ``freeze`` the loop makes no updates, so nothing can dither.
 
 The price is one slip when the master leaves window 2. While the code is held, the phase settles at Kd x
@@ -548,14 +542,12 @@ rest of the offset, x - k codes, gives a filtered error Kd x - Kd k, which lies 
 With a hysteresis of 3 the worst case is 1.25 X at Kd 0.75, 0.25 X inside the 1.5 X of the default dead
 band, and for Kd above 1 the error only shrinks, so the code does not step away from the trained echo.
 
-The earlier default of 4 left up to 1.5 X. Take Kd 0.75 and a lock point 5.9 codes beyond with 0.1 X of
-filtered noise: the phase settled at 4.43 codes, the code was held at 127, window 3 walked 4 codes to code
-3, and in window 4 the mean error of 1.43 X stayed above the band for 4,096 cycles and stepped the code to
-4. With the default of 3 the same lock point is not held, because 4.43 rounds beyond 3, so the code crosses
-in window 2 and settles at code 5, and window 3 has nothing to walk. In the stand-alone model this case
-made no step in window 4 in 3 of 3 runs at 0.1 X and 3 of 3 at 0.3 X, and neither did lock points 5.7,
-4.6, 4.4 and 4.0 codes beyond (30 runs, 10 of them held at 127 and walked 3 codes in window 3). A
-default of 8 held lock points up to 11.3 codes beyond at Kd 0.75 and left up to 2.5 X.
+A hysteresis of 4 would leave up to 1.5 X. Take Kd 0.75 and a lock point 5.9 codes beyond with 0.1 X of
+filtered noise. The phase settles at 4.43 codes, so a hysteresis of 4 holds the code at 127, window 3 walks
+4 codes to code 3, and in window 4 the mean error of 1.43 X stays above the band for 4,096 cycles and steps
+the code to 4. With the default of 3 the same lock point is not held, because 4.43 rounds beyond 3, so the
+code crosses in window 2 and settles at code 5, and window 3 has nothing to walk. A hysteresis of 8 would
+hold lock points up to 11.3 codes beyond at Kd 0.75 and leave up to 2.5 X.
 
 We prefer this to the other choices. Keeping the hysteresis in TRACK_FD would bring back the multi-code walk
 at every crossing, and keeping it in HOLD would carry the offset into window 4. Values of ``hysteresis``
@@ -576,9 +568,7 @@ Holdover
 In HOLD, or with ``freeze`` outside TRACK_FD, the loop makes no updates and the frequency holds, but the
 phase keeps advancing by it every clock, so the code keeps ramping. In TRACK_FD with ``freeze`` the filtered
 error and the dwell count hold and no step is made, so the master's code stands and the slave's reference
-keeps turning the code at ``freq``. ``clear_int`` clears the frequency and the centre in both roles.
-``cold_start`` clears the frequency and aligns the phase with the code (fraction zero), which also drops
-any pending move against a held code. Neither touches ``pi_code``.
+keeps turning the code at ``freq``.
 
 At gear 3 the unit test measures the frequency within 0.01 ppm of the far-end offset, and 20,000 symbols of
 holdover at +200 ppm drift by less than one code.
@@ -626,18 +616,13 @@ Reset
      - code_next * 2^24
      - 0
      - centre 0, filtered error, dwell count and nudge 0, pending move against a held code dropped
-   * - ``clear_int``
-     - moves on
-     - moves on
-     - 0
-     - centre and nudge 0
 
 ``pi_code`` is never loaded in a soft reset, so the PHY clock generation only sees the jump from the block
 reset. The unit accepts a sample and a decision in the first cycle after either reset. ``sat_event`` is high
 for one cycle for every clock in which a step, the frequency (at its window or its full range), the
 filtered error or the search energy saturated. For a step it comes two cycles after the detector error, and
-for the others in the cycle that shows the clipped value. In TRACK_FD inc is 0 whatever the error, so a
-clamp of the integral step counts only outside TRACK_FD.
+for the others in the cycle that shows the clipped value. The integral step counts only outside TRACK_FD,
+because in TRACK_FD inc is 0 whatever the error.
 
 ``force_en`` itself never raises ``sat_event``, because every 7-bit ``force_code`` is a valid target and
 nothing is clamped. While the code is forced the loop makes no steps, the frequency holds and the search is
@@ -650,8 +635,8 @@ Checker
 ``dfy_timing_recovery_chk`` asserts that ``pi_code`` moves at most one step per clock modulo 128 outside
 ``rst_n`` and holds during a soft reset; that slips come only in the master, exactly on the 127/0 crossings
 and never together; that ``err.valid`` follows the FE valid by ``LAT_FFE_PIPE`` + ``LAT_DFE`` cycles and the
-cursor equals the sample that ``main_pos`` of the cycle before selects; that the steps equal the saturated
-shift of the detector error; that the frequency stays inside its window around the centre (or its full range)
+cursor equals the sample that ``main_pos`` of the cycle before selects (``a_align_cursor``); that the
+steps equal the saturated shift of the detector error, the integral step outside TRACK_FD only; that the frequency stays inside its window around the centre (or its full range)
 and the search energy saturates instead of wrapping; and that ``sat_event`` stays low from the third cycle of
 a force. For full-duplex tracking it asserts that the master's frequency does not move in a TRACK_FD cycle
 without ``clear_int`` or ``cold_start``, and that the slave's moves there only by ``TR_FREQ_NUDGE`` in the
@@ -666,16 +651,12 @@ more in TRACK_FD.
 Size
 ----
 
-Yosys and ABC map the unit to about 5,470 SG13G2 cells (slow corner), 565 of them flip-flops. The detector
+The unit has about 565 flip-flops (its cell count from ``make synth`` is in the README). The detector
 pipeline and history take about 200 flip-flops and the search energies 64. Full-duplex tracking adds 77
 flip-flops (the filtered error, the clip centre, the dwell count, the registered shift, the clip event of
 the filtered error and the two nudge flags) and about 1,600 cells, most of them in the adders and clips of
 the filtered error and of the clip window. The longest path runs from ``kp_shift`` through the leak shift of
-the held code and the phase adder. It meets 14.88 ns with 1.96 ns of slack when the inputs arrive 4 ns after
-the clock, and the longest path between flip-flops has 3.0 ns, in a synthesis of the unit's layout wrapper
-with Yosys, ABC and OpenSTA at the slow corner without the flow's repair step. A first version that put the
-mode on the input of the frequency adder left only 0.28 ns from ``force_en``, which is why the nudge
-replaces inc rather than being selected by the mode.
+the held code and the phase adder.
 
 Verification
 ------------

@@ -78,7 +78,7 @@ class TimingLoop:
     filtered error follows the detector error over 2^kp symbols, and a code step of the reference is due when
     its rounded level leaves the dead band at once or for TR_BAND_DWELL cycles on one side. Each such step
     nudges the slave's freq by TR_FREQ_NUDGE one cycle later, also in a TRACK or HOLD cycle right after
-    TRACK_FD, where inc is zero instead. Only a held code drops it.
+    TRACK_FD, where inc is zero instead. A held code, cold_start or clear_int drops it.
     """
 
     def __init__(self, master, limit, dead_band=DEAD_BAND, dwell=TR_BAND_DWELL, hysteresis=HYSTERESIS, code=0):

@@ -103,8 +103,8 @@ failed on the checks its entry names and on no other.
 
 Every simulation build is a coverage build, so `make test` runs each test once and `make coverage` only merges
 the data those runs left in the build folder. It runs `make test` first when the folder holds no test results.
-The counters add about a quarter to the CPU time of a run (the force test took 35 s on a build without them
-and 43 to 44 s with them, both run side by side). The C++ of each build goes through ccache, whose cache sits
+The counters add about a quarter to the CPU time of a run (`make test-top-force` took 35 s on a build
+without them and 43 to 44 s with them, both run side by side). The C++ of each build goes through ccache, whose cache sits
 in the build folder and is shared with the mutant copies of `make mutants`.
 
 ## Measured results
@@ -202,7 +202,7 @@ the register bank, and `rst_n` and `timing_pi_code` in the timing recovery. `tim
 register bank, so its minimum delay stays the wrapper's, the stricter of the two.
 
 A tree's insertion delay at the fast corner is only about half of that at the slow corner (0.78 and 0.43 ns in
-the 8-tap FFE after clock-tree synthesis, 0.42 and 0.19 ns in the front end), so no single figure lies near
+the 8-tap FFE after clock-tree synthesis in `make pnr`, 0.42 and 0.19 ns in the front end), so no single figure lies near
 both. The maximum delays take the slow corner's figure, 0.65 ns, because their setup checks bind at the slow
 corner, and the minimum delays take the fast corner's, 0.35 ns, because their hold checks bind at the fast
 corner.
@@ -227,7 +227,9 @@ absorb, because the 0.5 ns minimum delay is about 0.35 ns above a flop's fastest
 
 The flow's own synthesis maps with the same ABC recipe as `make synth`, through the flow's canonicalize step
 (`syn/synth_map.tcl`). With its own ABC scripts the flow gave about half as many cells again, and the
-difference is the ABC script alone. The figures below are for the DFE and slicer wrapper.
+difference is the ABC script alone. The figures below are for the DFE and slicer wrapper. Only the last row
+comes from a make target (`make pnr`). The others are single syntheses of the same wrapper by hand, with the
+recipe or flow setting that the row names.
 
 | Synthesis of the DFE and slicer wrapper | Cells |
 |---|---|
@@ -276,5 +278,4 @@ The timing recovery, the FFE at 8 taps, the front end, the sequencer and the reg
 Each row names the commit whose RTL, wrapper and constraints it ran on, and none of those units' RTL or
 wrappers has changed since. The FFE's wrapper has no chip port, so the chip-port delays leave its
 constraints as they were. The echo canceller and the DFE and slicer have no sign-off on this tree (known
-issues), and the DFE and slicer's earlier sign-off, on older RTL and port delays, was removed from the
-table.
+issues). The DFE and slicer's earlier sign-off was on older RTL and port delays and is not listed.
