@@ -155,7 +155,9 @@ instead of making a bubble at ``rx_valid``. Four net backward slips fill the buf
 loss and starts a retrain. Slips are counted in both directions. The master's echo canceller shifts its taps
 by one at every slip and corrects the estimates already in flight, for every code sequence, also when the
 code crosses the wrap back and forth within a few clocks. The echo estimate is exact while the taps change only
-by the shift, and within one update step while they adapt. A wrap hysteresis (``TR_CFG.HYSTERESIS``, 3 codes by
+by the shift. While they adapt, an estimate within 80 cycles of a slip can be off by the change of tap 79
+over those cycles, and by the difference of tap 79 and g after a force, restart or leak step between
+slips (echo canceller document, Master slips). A wrap hysteresis (``TR_CFG.HYSTERESIS``, 3 codes by
 default) keeps phase dither around the wrap from causing repeated slips in the master's half-duplex tracking.
 
 Receive stream

@@ -1066,7 +1066,10 @@ backward realignment also gives the exact estimate, because q_B takes the forced
 
 While the taps adapt, each partial sum holds ρ(w_79) from the cycle its tap-79 term was added, while the
 correction uses the value captured at a slip, so the 79 estimates differ from the transposed-time form by the
-change of tap 79 over at most 80 cycles. An update does not open a head window. The regressor windows are not
+change of tap 79 over at most 80 cycles. An update does not open a head window. Any cycle with E high does
+open one at the next forward slip, also when E changed neither tap 79 nor g. With a forward, a backward and a
+forward slip within 79 cycles and E between the last two, the sums made before the first slip then take
+-ρ(g) where they need -ρ of the tap 79 from before that slip, until they have left. The regressor windows are not
 realigned: the 3 updates in training (11 + p in tracking) whose error samples were taken before the slip go
 to the shifted tap positions.
 
@@ -1380,6 +1383,12 @@ cells go to the modules roughly as follows.
        (about a thousand cells), and two ternary terms with one subtraction ahead of the output adder
    * - ``dfy_echo_canceller`` itself
      - symbol history, tracking window, bubble record, error scaling, leak timer, slip delay, force clamp
+
+The new tap 79 of a backward slip, ρ(w_79(c+1)), is g's next value or a force of the last tap, and g's
+next value comes out of the update adder and clamp of g only late in the cycle, behind the loop and
+configuration ports. Rounding it behind that would put a second adder in series, so ``dfy_ec_tail`` forms
+ρ of g's next value from a second sum that adds the rounding constant beside g's own, and ``dfy_ec_correction``
+stores it as it comes. A force of the last tap is rounded from the force port.
 
 The coefficient bank builds the operand of each tap's adder, and then the slip shift, the clamp, restart
 and force of each tap's next value, as one AND-OR per bit over shared buses. A sum is clamped where it is
