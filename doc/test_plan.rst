@@ -1405,7 +1405,8 @@ Only the hardest units have a testbench of their own. The others are tested at t
    * - ``test-ec``
      - Echo canceller against a cycle model in the testbench: training, tracking, freeze, force, leakage (with
        the drift bound and the tail gain in full-duplex tracking), transmitter off, slips, snapshot, reset
-       and the tail section
+       and the tail section. Random code walks in both roles run on four seeds, and ``make test-ec-long``
+       runs them ten times longer outside ``make test``
    * - ``test-dfe``
      - Look-ahead DFE and slicer against a direct-form reference model in the testbench: fixed taps with
        bubbles, adaptation with every control colliding, soft reset in mid-traffic, force against an update,

@@ -1065,7 +1065,9 @@ differ only by the slip shifts. This holds for every sequence of slips that the 
 ``role_master`` set throughout. For a single slip, or one slip each way, a force of tap 79 in the cycle of a
 backward realignment also gives the exact estimate, because q_B takes the forced value. The testbench checks
 it on code walks that cross the wrap back and forth 1 to 12 cycles apart, with single slips in between, and
-the checker's direct form also with forces of the last taps and g during the walk.
+the checker's direct form also with forces of the last taps and g during the walk. Random walks that step
+the code by -1, 0 or +1 per clock check it on any mix of slips that the code slew allows
+(``ec_slip_random``).
 
 While the taps adapt, each partial sum holds ρ(w_79) from the cycle its tap-79 term was added, while the
 correction uses the value captured at a slip, so the 79 estimates differ from the transposed-time form by the
@@ -1180,7 +1182,8 @@ Verification
 The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly, runs a cycle-level model
 written from this document next to the unit and compares ``estimate``, ``read_data``, ``sat_event`` and
 ``tx_illegal`` in every cycle. The checker is bound in every run. Each test runs from random initial state
-(``+verilator+rand+reset+2``) with seed 7. All 16 unit tests pass on this version.
+(``+verilator+rand+reset+2``) with seed 7, except ``ec_slip_random``, which runs once for each of the
+seeds 1 to 4. All 17 unit tests pass on this version.
 
 .. list-table::
    :header-rows: 1
@@ -1287,6 +1290,22 @@ written from this document next to the unit and compares ``estimate``, ``read_da
        0x01000004, where the taps' own leakage limits it. Largest tap 716k, B 9.0e7 and up; largest
        \|G\| 3.1e7, B_G 2.2e12 and up. The same test on the model alone (``+model_only``) with g leaking
        like a tap gives g -22 % at 0x01000004 and fails
+   * - ``ec_slip_random``
+     - constrained-random code walks on HOLD with random ternary symbols. The code moves by -1, 0 or +1 per
+       clock in episodes: random steps within 1 to 8 codes of the wrap, runs of 2 to 40 slips one or two
+       clocks apart, whole turns (two crossings in one direction 128 or more clocks apart), trips out to 9
+       to 63 codes and back, drifts at a steady rate and pauses. The slips are the crossings as the timing
+       unit reports them. Taps within ±3000 or ±2^17 and g are forced anew every 300 to 1500 cycles of
+       walk. Master with the tail off at bulk delay 2 (g within ±2,000,000, taps 78, 79 and g at full scale
+       in one segment in four), at 150 kHz at bulk delay 31 (±100,000) and at 4 kHz at bulk delay 0
+       (±8192). Then the slave at 150 kHz, where the timing unit reports no slip, with every crossing
+       driven on ``slip_fwd`` and ``slip_bwd`` all the same. 6000 cycles of walk per run, and 60,000 in
+       ``make test-ec-long``
+     - every estimate equal to the direct form with the shifted taps (master) or the forced taps (slave),
+       and every snapshot at the end of a segment equal to them. Over the four seeds 73,056 master
+       estimates with 5,662 slips (4,161 of them 1 or 2 cycles after the one before, 121 whole turns) and
+       24,352 slave estimates over 2,184 crossings. Each run spent 56 to 78 % of its walk within 8 codes
+       of the wrap. ``test-ec-long``: 721,056 and 240,352 estimates, 59,743 slips
 
 The top-level echo tests ran with the checkers bound and no assertion fired. The figures are for the step
 of g normalized to the present u and the 36-bit G, with the previous version's in parentheses. The

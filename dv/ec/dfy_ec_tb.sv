@@ -667,7 +667,11 @@ module dfy_ec_tb;
 
   initial begin
     int seed;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "ec_train";
+    string test_kind;
+    // +name labels the verdict of a run, so runs of one test with other seeds count apart
+    if (!$value$plusargs("test=%s", test_kind)) test_kind = "ec_train";
+    test_name = test_kind;
+    void'($value$plusargs("name=%s", test_name));
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     model_only = $test$plusargs("model_only");
     void'($urandom(seed));
@@ -676,7 +680,7 @@ module dfy_ec_tb;
     tick(1);
     apply_reset(4);
     tick(2);
-    case (test_name)
+    case (test_kind)
       "ec_train": test_train();
       "ec_track": test_track();
       "ec_slip": test_slip();
@@ -693,6 +697,7 @@ module dfy_ec_tb;
       "ec_tail_outlier": test_tail_outlier();
       "ec_track_slip": test_track_slip();
       "ec_leak_track": test_leak_track();
+      "ec_slip_random": test_slip_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("TEST %s PASS (%0d cycles checked against the model)", test_name, checked_cycles);

@@ -1383,3 +1383,263 @@ task automatic test_leak_track();
   if (low != "") fail(low);
   if (high != "") fail(high);
 endtask
+
+// Random code walks on static taps. Every step is -1, 0 or +1 as the interface allows, in episodes
+// that mostly keep the code near the wrap. The master's slips come from the walk as the timing
+// unit reports them, every estimate is checked against the direct form with the shifted taps, and
+// a snapshot at the end of each segment against the shifted taps themselves.
+
+// Walk state and statistics
+int walk_code;
+logic walk_crossings;
+longint walk_budget;
+longint walk_cycles;
+longint walk_near;
+int walk_slips[2];
+int walk_gap_bins[5];
+int walk_pairs[2];
+longint walk_pair_min;
+longint walk_last_slip;
+int walk_last_dir;
+
+// Signed distance from the wrap: 0 to 63 above it, -1 to -64 below it
+function automatic int wrap_offset(input int code);
+  return (code < PI_STEPS / 2) ? code : code - int'(PI_STEPS);
+endfunction
+
+function automatic logic chance(input int per_mille);
+  return int'($urandom_range(999)) < per_mille;
+endfunction
+
+task automatic walk_slip(input int dir);
+  longint gap;
+  walk_slips[dir]++;
+  if (walk_last_slip >= 0) begin
+    gap = now - walk_last_slip;
+    if (gap == 1) walk_gap_bins[0]++;
+    else if (gap == 2) walk_gap_bins[1]++;
+    else if (gap <= 12) walk_gap_bins[2]++;
+    else if (gap < PI_STEPS) walk_gap_bins[3]++;
+    else walk_gap_bins[4]++;
+    if (dir == walk_last_dir) begin
+      walk_pairs[dir]++;
+      if (gap < walk_pair_min) walk_pair_min = gap;
+    end
+  end
+  walk_last_slip = now;
+  walk_last_dir  = dir;
+endtask
+
+// One clock of the walk. The slip pulse is high in the cycle that first shows the wrapped code,
+// and only with role_master (constant over a run). In the slave every crossing is driven anyway
+// when walk_crossings is set, to show that the unit ignores it.
+task automatic walk_step(input int delta);
+  int   next;
+  logic forward;
+  logic backward;
+  next = (walk_code + delta + int'(PI_STEPS)) % int'(PI_STEPS);
+  forward = walk_code == int'(PI_STEPS) - 1 && next == 0;
+  backward = walk_code == 0 && next == int'(PI_STEPS) - 1;
+  timing_bus.slip_fwd = forward && (timing_bus.role_master || walk_crossings);
+  timing_bus.slip_bwd = backward && (timing_bus.role_master || walk_crossings);
+  if (forward) walk_slip(1);
+  if (backward) walk_slip(0);
+  walk_code = next;
+  walk_budget--;
+  walk_cycles++;
+  if (wrap_offset(walk_code) >= -8 && wrap_offset(walk_code) < 8) walk_near++;
+  tick(1);
+endtask
+
+// Straight to a distance from the wrap, holding on some clocks
+task automatic walk_to(input int offset, input int hold_per_mille);
+  while (walk_budget > 0 && wrap_offset(walk_code) != offset) begin
+    if (chance(hold_per_mille)) walk_step(0);
+    else walk_step((wrap_offset(walk_code) < offset) ? 1 : -1);
+  end
+endtask
+
+// Random steps within a band around the wrap
+task automatic walk_dither(input int cycles, input int band, input int hold_per_mille,
+                           input int up_per_mille);
+  walk_to(int'($urandom_range(2 * band - 1)) - band, 0);
+  repeat (cycles) begin
+    int x;
+    int delta;
+    if (walk_budget <= 0) break;
+    x = wrap_offset(walk_code);
+    delta = chance(up_per_mille) ? 1 : -1;
+    if (x + delta >= band || x + delta < -band) delta = -delta;
+    walk_step(chance(hold_per_mille) ? 0 : delta);
+  end
+endtask
+
+// Back and forth across the wrap, a slip every clock or every second clock
+task automatic walk_toggle(input int slips, input int pause_per_mille);
+  walk_to($urandom_range(1) ? 0 : -1, 0);
+  repeat (slips) begin
+    if (walk_budget <= 0) break;
+    walk_step((walk_code == 0) ? -1 : 1);
+    if (chance(pause_per_mille) && walk_budget > 0) walk_step(0);
+  end
+endtask
+
+// Whole turns in one direction: the walk goes on until it has crossed the wrap the given number
+// of times, so the slips of that direction come 128 or more clocks apart
+task automatic walk_turn(input int delta, input int crossings, input int hold_per_mille);
+  int target;
+  target = walk_slips[0] + walk_slips[1] + crossings;
+  while (walk_budget > 0 && walk_slips[0] + walk_slips[1] < target) begin
+    walk_step(chance(hold_per_mille) ? 0 : delta);
+  end
+  walk_drift(delta, int'($urandom_range(5)), 1000);
+endtask
+
+// One step in a fixed direction at a given rate, as a frequency offset would move the code
+task automatic walk_drift(input int delta, input int cycles, input int step_per_mille);
+  repeat (cycles) begin
+    if (walk_budget <= 0) break;
+    walk_step(chance(step_per_mille) ? delta : 0);
+  end
+endtask
+
+task automatic walk_episodes(input longint cycles, input int first_turn);
+  int pick;
+  walk_budget = cycles;
+  if (first_turn != 0) walk_turn(first_turn, 2, $urandom_range(1) ? 0 : int'($urandom_range(400)));
+  while (walk_budget > 0) begin
+    pick = int'($urandom_range(99));
+    if (pick < 45) begin
+      walk_dither(1 + int'($urandom_range(299)), 1 + int'($urandom_range(7)),
+                  $urandom_range(3) * 300, 300 + int'($urandom_range(400)));
+    end else if (pick < 62) begin
+      walk_toggle(2 + int'($urandom_range(38)), $urandom_range(2) * 500);
+    end else if (pick < 69) begin
+      walk_turn($urandom_range(1) ? 1 : -1, 2 + int'($urandom_range(3) == 0),
+                $urandom_range(1) ? 0 : int'($urandom_range(400)));
+    end else if (pick < 79) begin
+      // Out to a code far from the wrap and back: single slips tens to hundreds of clocks apart
+      walk_to(($urandom_range(1) ? 1 : -1) * (9 + int'($urandom_range(54))),
+              $urandom_range(1) * int'($urandom_range(500)));
+      walk_to(int'($urandom_range(5)) - 3, $urandom_range(1) * int'($urandom_range(500)));
+    end else if (pick < 89) begin
+      walk_drift(0, 1 + int'($urandom_range(299)), 0);
+    end else begin
+      walk_drift($urandom_range(1) ? 1 : -1, 1 + int'($urandom_range(299)),
+                 (int'($urandom_range(3)) == 0) ? 1000 : 20 + int'($urandom_range(280)));
+    end
+  end
+  timing_bus.slip_fwd = 1'b0;
+  timing_bus.slip_bwd = 1'b0;
+endtask
+
+// New random taps and g with the code still; the samples whose sums see a force are not checked
+task automatic walk_load(input longint gain_range, input logic full_scale_end);
+  longint tap_range;
+  tap_range = $urandom_range(1) ? 3000 : (1 << 17);
+  direct_hold_until = now + 2 * TAPS + 8;
+  for (int k = 0; k < TAPS; k++) begin
+    direct_w[k] = longint'($urandom_range(2 * tap_range)) - tap_range;
+    if (full_scale_end && k >= TAPS - 2) direct_w[k] = $urandom_range(1) ? CoefMax : CoefMin;
+    force_tap(k, direct_w[k]);
+  end
+  if (full_scale_end) direct_g = $urandom_range(1) ? CoefMax : CoefMin;
+  else direct_g = longint'($urandom_range(2 * gain_range)) - gain_range;
+  force_tap(EC_TAIL_INDEX, direct_g);
+endtask
+
+// Snapshot against the direct form's taps, once the last shift has reached both
+task automatic walk_compare();
+  longint values[TAPS];
+  longint gain;
+  tick(LAT_FE_ECHO + 3);
+  read_taps(values);
+  expect_taps_equal(direct_w, values, "snapshot after the walk");
+  read_tail(gain);
+  if (gain != direct_g) fail($sformatf("g reads %0d after the walk, expected %0d", gain, direct_g));
+endtask
+
+task automatic random_walk_run(input logic master, input logic [31:0] tail_word,
+                               input longint gain_range, input int bulk, input longint cycles,
+                               input string label);
+  longint checked_before;
+  longint held_before;
+  longint walked;
+  int segments;
+  int turn;
+
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_W'(bulk);
+  set_tail(tail_word);
+  set_mode(MODE_HOLD, 0);
+  timing_bus.role_master = master;
+  walk_crossings = !master;
+  tx_on = 1'b1;
+  illegal_per_mille = 0;
+  tick(2);
+
+  walk_code = int'($urandom_range(PI_STEPS - 1));
+  walk_cycles = 0;
+  walk_near = 0;
+  walk_slips = '{0, 0};
+  walk_pairs = '{0, 0};
+  walk_gap_bins = '{0, 0, 0, 0, 0};
+  walk_pair_min = 1 << 30;
+  walk_last_slip = -1;
+  walk_last_dir = 0;
+  checked_before = direct_checked;
+  held_before = direct_held;
+  direct_from = now;
+  direct_check = 1'b1;
+
+  // Every second segment opens with a whole turn, the direction alternating from turn to turn
+  walked = 0;
+  segments = 0;
+  turn = $urandom_range(1) ? 1 : -1;
+  while (walked < cycles) begin
+    longint length;
+    length = 300 + longint'($urandom_range(1200));
+    if (length > cycles - walked) length = cycles - walked;
+    walk_load(gain_range, tail_word == 0 && $urandom_range(3) == 0);
+    walk_episodes(length, (segments % 2 == 0) ? turn : 0);
+    if (segments % 2 == 0) turn = -turn;
+    walk_compare();
+    walked += length;
+    segments++;
+  end
+  tick(TAPS + 8);
+  direct_check = 1'b0;
+
+  $display("ec_slip_random: %s, %s, bulk %0d: %0d cycles in %0d segments, %0.0f %% within 8 codes of the wrap",
+           master ? "master" : "slave", label, bulk, walk_cycles, segments,
+           100.0 * real'(walk_near) / real'(walk_cycles));
+  $display("ec_slip_random:   crossings %0d forward, %0d backward, gaps 1: %0d, 2: %0d, 3 to 12: %0d, 13 to 127: %0d, 128 and more: %0d",
+           walk_slips[1], walk_slips[0], walk_gap_bins[0], walk_gap_bins[1], walk_gap_bins[2],
+           walk_gap_bins[3], walk_gap_bins[4]);
+  $display("ec_slip_random:   same direction in a row %0d forward, %0d backward, closest %0d cycles; %0d estimates equal to the direct form, %0d after loads not checked",
+           walk_pairs[1], walk_pairs[0], (walk_pairs[0] + walk_pairs[1] > 0) ? walk_pair_min : 0,
+           direct_checked - checked_before, direct_held - held_before);
+
+  if (direct_checked - checked_before + direct_held - held_before <
+      now - direct_from - LAT_FE_ECHO - 2) begin
+    fail("direct-form check skipped samples");
+  end
+  if (walk_pairs[0] + walk_pairs[1] > 0 && walk_pair_min < PI_STEPS) begin
+    fail($sformatf("two crossings in one direction %0d cycles apart", walk_pair_min));
+  end
+  if (walk_gap_bins[0] == 0 || walk_gap_bins[1] == 0) fail("no crossings 1 and 2 cycles apart");
+  if (walk_pairs[0] == 0 || walk_pairs[1] == 0) fail("no whole turn in one of the directions");
+endtask
+
+task automatic test_slip_random();
+  longint cycles;
+  if (!$value$plusargs("walk_cycles=%d", cycles)) cycles = 6000;
+  random_walk_run(1'b1, 32'h0, 2000000, int'(EC_BULK_DEF), cycles, "tail off");
+  random_walk_run(1'b1, dfy_tb_pkg::ec_tail_word(150.0e3), 100000, (1 << EC_BULK_W) - 1, cycles,
+                  "tail at 150 kHz");
+  random_walk_run(1'b1, dfy_tb_pkg::ec_tail_word(4.0e3), 1 << 13, 0, cycles, "tail at 4 kHz");
+  random_walk_run(1'b0, dfy_tb_pkg::ec_tail_word(150.0e3), 100000, int'(EC_BULK_DEF), cycles,
+                  "tail at 150 kHz");
+  timing_bus.role_master = 1'b1;
+  walk_crossings = 1'b0;
+endtask

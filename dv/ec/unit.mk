@@ -23,6 +23,23 @@ $(EC_BIN): $(EC_RTL) $(EC_CHK) $(EC_TB) dv/ec/dfy_ec_tests.svh dv/ec/dfy_ec_tb.v
 $(addprefix run-,$(EC_TESTS)): run-%: $(EC_BIN)
 	$(RUN_TEST) $* -- $(EC_BIN) +test=$* +seed=$(EC_SEED) +verilator+rand+reset+2 +verilator+seed+$(EC_SEED)
 
-test-ec: $(addprefix run-,$(EC_TESTS))
+# Random code walks, one run per seed, with a form ten times longer outside make test
+EC_WALK_SEEDS := 1 2 3 4
+EC_WALK_CYCLES ?= 6000
+EC_WALK_LONG_CYCLES ?= 60000
+EC_WALK_RUNS := $(addprefix run-ec_slip_random-,$(EC_WALK_SEEDS))
+EC_WALK_LONG_RUNS := $(addprefix run-ec_slip_random_long-,$(EC_WALK_SEEDS))
+
+.PHONY: test-ec-long $(EC_WALK_RUNS) $(EC_WALK_LONG_RUNS)
+$(EC_WALK_RUNS): run-ec_slip_random-%: $(EC_BIN)
+	$(RUN_TEST) ec_slip_random-$* -- $(EC_BIN) +test=ec_slip_random +name=ec_slip_random-$* +seed=$* \
+		+walk_cycles=$(EC_WALK_CYCLES) +verilator+rand+reset+2 +verilator+seed+$*
+
+$(EC_WALK_LONG_RUNS): run-ec_slip_random_long-%: $(EC_BIN)
+	$(RUN_TEST) ec_slip_random_long-$* -- $(EC_BIN) +test=ec_slip_random +name=ec_slip_random_long-$* \
+		+seed=$* +walk_cycles=$(EC_WALK_LONG_CYCLES) +verilator+rand+reset+2 +verilator+seed+$*
+
+test-ec: $(addprefix run-,$(EC_TESTS)) $(EC_WALK_RUNS)
+test-ec-long: $(EC_WALK_LONG_RUNS)
 
 UNIT_TESTS += test-ec

@@ -141,6 +141,7 @@ comes from a run of 1e6 symbols.
 | Each reset alone in mid-traffic, every soft-reset error response, an access in the first cycle after each reset | as specified | met | `test-top-reset`, `test-top-regs` |
 | Master slips: symbols lost on a forward slip, placeholders on a backward slip | 0, 1 | 0, 1 | `test-top-slip` |
 | Master slips 0 to 12 cycles apart in alternating directions and random code walks across the wrap, forced taps and tail gain: echo estimate against the direct form of the shifted taps | exact | 0 wrong, three seeds | `test-top-slip2` |
+| Random code walks of -1, 0 and +1 steps per clock, mostly near the wrap, on forced taps and tail gain in both roles: echo estimate against the direct form of the shifted (master) or forced (slave) taps | exact | 0 wrong in 97,408 estimates with 5,662 master slips, four seeds (797,408 with 59,743 slips in `test-ec-long`) | `test-ec` |
 | Slave retrain after acquisition timeouts (`SEQ_TIMEOUT_ACQ` = 52) and after a qualification timeout at +100 ppm: blind acquisition after each start, `FREQ` after each failure, `link_ok` after the restarted schedule | MSE decay from the preset, 0, <= 150,000 symbols | met, met, 101,884 to 101,888 | `test-top-relink` |
 | Training start after a soft reset that ended in manual mode, and after a manual entry with the other role: echo taps, tail gain and `FREQ` | cleared (cold start) | met | `test-top-start-cold` |
 | Master started from IDLE inside a transmit window, then window 1 after a silent gap, and the same after a soft reset: `TRAIN_FAIL`, `CNT_RETRAIN` over 3,000 symbols of window 1 | 0, 0 | 0, 0 in four runs | `test-top-far-start` |
