@@ -302,3 +302,25 @@ Features and tests not run
 - The master's tracking bubble record holds at most one bubble, so a forward, backward and forward slip within
   p + 1 samples pairs the echo errors with symbols one sample off until the record empties. The echo
   estimate itself stays exact (``ec_slip_walk`` in ``test-ec``). The adaptation in such a walk has no test.
+- Two wrapper inputs of the unit layouts come through logic in the register bank, not from a flop:
+  ``dsp_rst_n`` (the chip's ``rst_n`` and the soft reset) and the ``*_read_index`` ports of the coefficient
+  windows, decoded from ``paddr``. The units assume them at 4.65 ns like any other net between units, but in
+  the routed register bank they arrive at 7.03 ns (``rst_n`` to ``dsp_rst_n``) and 7.96 ns (``paddr`` to
+  ``ec_loop_read_index``) at the slow corner. The signed-off sequencer, front end and timing recovery have
+  5.91, 7.13 and 5.54 ns of setup slack from their ``rst_n`` input, which covers the 2.4 ns. The readback
+  paths of the echo canceller, FFE and DFE were not checked against it, and no chip-level timing run covers
+  these paths. On the hold side the register bank gives at least 1.62 ns, above the 0.85 ns assumed.
+- ``syn/constraint.sdc`` sets an output delay on every port named ``timing_pi_code*``, which in the register
+  bank's wrapper is an input. OpenSTA ignores it there with seven STA-0440 warnings.
+- A cycle with E high (a force of any index, a restart or a leak step on any tap) opens a head window at the
+  next forward slip in the echo canceller, also when it changed neither tap 79 nor g. With a forward, a
+  backward and a forward slip within 79 cycles and E between the last two, the sums made before the first
+  slip take -ρ(g) where they need -ρ of the old tap 79. In a model of the RTL with constant taps (forward
+  slip at 300, backward at 302, forward at 305, an event that changes nothing at 303) 53 estimates were off
+  by ρ(tap 79) - ρ(g). The echo canceller document excludes these estimates from the exact ones, and the
+  checker's direct form skips them, so no test sees it. Opening the window only on a restart, a force of
+  tap 79 or g, and a leak step on tap 79 or g would remove it; that change was not made or tested.
+- The echo canceller document states that a force of tap 79 in the cycle of a backward realignment keeps
+  the estimate exact. ``ec_force`` checks only the tap's value, and the checker's direct form skips the 79
+  cycles after any force, so no test checks that estimate. In ``ec_slip_walk``'s run with forces during the
+  walk, 10,743 of 25,096 estimates are left to the checker and checked by neither.
