@@ -325,3 +325,12 @@ Features and tests not run
   the estimate exact. ``ec_force`` checks only the tap's value, and the checker's direct form skips the 79
   cycles after any force, so no test checks that estimate. In ``ec_slip_walk``'s run with forces during the
   walk, 10,743 of 25,096 estimates are left to the checker and checked by neither.
+- After a long WAIT on a silent line, ACQ_BLIND lasts only a few cycles. The MSE is preset at the training
+  start, and while the slave waits in WAIT for the far end it decays on the small errors of the silent line,
+  so it is already below ``DD_THRESH`` when ACQ_BLIND begins. In the qualification-timeout case of
+  ``test-top-relink`` the retry waited about 3,780 cycles in WAIT and then spent at most 3 cycles in
+  ACQ_BLIND, and in the acquisition-timeout case the last retry reached ACQ_DD in the PHY control's silent
+  restart gap. All these relinks met the 150,000-symbol budget, on 12 more seeds of each case than
+  ``make test`` runs and on three other cable profiles. A slave's first training after reset with the far
+  end starting long after the training start was not run. Presetting the MSE again when WAIT ends would keep
+  the decay in ACQ_BLIND. That change to the sequencer was not made.
