@@ -84,8 +84,8 @@ Failing tests
   slave at -200 ppm under the 20,000-symbol burst in window 1 qualifies in the same schedule, with no loss,
   but enters full-duplex tracking with ``FREQ`` at 141.3 ppm against the far end's 200.04 ppm, and the slave's
   nudge has brought it only to 150.4 ppm (49.6 ppm off, and up to 57.8 ppm off over the check after the
-  relink) by the end of the record. Its acquisition reached ACQ_DD under the burst, so no ACQ_TIMEOUT cleared
-  the integrator, and gears 1 to 3 held the frequency in the trap that the frequency limit section of the
+  relink) by the end of the record. Its acquisition reached ACQ_DD under the burst, so no training failure
+  cleared the integrator, and gears 1 to 3 held the frequency in the trap that the frequency limit section of the
   timing recovery document describes, inside the window of +/-244 ppm around 0. The sequencer cannot tell this
   state from a settled pull-in. With the RTL before the nudge the link came up with ``FREQ`` between 76 and
   216 ppm, and before the clip window was centred on the held frequency at 137.7 ppm. The link carries correct
@@ -103,8 +103,9 @@ the echo subtraction and now pass (46.3 dB for ``corner_m20`` and 45.9 dB for ``
 Missed targets
 --------------
 
-- Area. ``make synth`` gives 135,646 cells and 12,849 flops against the plan's 60k to 90k. The echo canceller
-  is 66,765 cells and 7,430 flops with its tail section and slip correction, 835 per tap against at most 740. It shrank by 1,398
+- Area. ``make synth`` gives 136,119 cells and 12,849 flops against the plan's 60k to 90k. The echo canceller
+  is 67,260 cells and 7,430 flops with its tail section and slip correction, 841 per tap against at most 740. Rounding the new tap 79 of a backward slip in a second sum beside g's
+  update, for its timing, added 495 cells to the 66,765 before. It shrank by 1,398
   cells when the tap and tail gain steps moved into the shared step scaler, against 67,892 before and an
   earlier figure of 66,458. Two tries were made:
   the chain now adds coefficients rounded to 4 fraction bits with no third operand (about 266 cells per
@@ -154,10 +155,10 @@ Missed targets
 
   The global routing step of the DFE and slicer took 27 minutes, nearly all of it pin access on one thread,
   and detailed routing spent about 20 minutes on pin access again before its first iteration.
-- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -733 ns) at the fast
+- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -732 ns) at the fast
   corner on flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. In the DFE and slicer layout,
   clock-tree synthesis added 1,564 hold buffers and left +0.20 ns, the flow's hold margin. Setup slack at
-  the slow corner is +0.98 ns in ``make synth``.
+  the slow corner is +1.43 ns in ``make synth``.
 - Equalizer optimum. Use case 1 reports the RTL against the least-squares fit of the same FFE and DFE
   structure on the same samples, without a target. On this tree ``make test-top-steady`` gives 0.5 to 4.6 dB
   below it, most on ``slave-len15_con4`` (24.0 dB against 28.6 dB). The fit has no slicer wander correction
@@ -223,9 +224,9 @@ Features and tests not run
   1e6 symbols have never been run.
 - The fixes of DR-25 to DR-28 were reviewed again (DR-35 to DR-44), and the rules that fixed those (the
   hysteresis of 3, the held dead band under ``freeze``, the slave's frequency nudge, the reload of the slave's
-  frequency on ``clear_int`` with ``clear_int`` on every ACQ_TIMEOUT, and the entry on the code of the same
-  edge) were reviewed once more in the timing model. That review's seven findings are DR-45 to DR-51 in the
-  design review. DR-49 to DR-51 needed no RTL change and are fixed, and DR-45 to DR-48 are open, with their
+  frequency on every ACQ_TIMEOUT, since replaced by a clear in both roles after every failure, and the entry on
+  the code of the same edge) were reviewed once more in the timing model. That review's seven findings are
+  DR-45 to DR-51 in the design review. DR-49 to DR-51 needed no RTL change and are fixed, and DR-45 to DR-48 are open, with their
   cases and proposed fixes there. Two are medium. A slave that enters
   full-duplex tracking more than about 30 ppm off the far end, on the side where its sampling drifts early,
   slips whole UIs in the model (DR-45), and the slave's sweep across its dead band moves the master's round
@@ -302,3 +303,34 @@ Features and tests not run
 - The master's tracking bubble record holds at most one bubble, so a forward, backward and forward slip within
   p + 1 samples pairs the echo errors with symbols one sample off until the record empties. The echo
   estimate itself stays exact (``ec_slip_walk`` in ``test-ec``). The adaptation in such a walk has no test.
+- Two wrapper inputs of the unit layouts come through logic in the register bank, not from a flop:
+  ``dsp_rst_n`` (the chip's ``rst_n`` and the soft reset) and the ``*_read_index`` ports of the coefficient
+  windows, decoded from ``paddr``. The units assume them at 4.65 ns like any other net between units, but in
+  the routed register bank they arrive at 7.03 ns (``rst_n`` to ``dsp_rst_n``) and 7.96 ns (``paddr`` to
+  ``ec_loop_read_index``) at the slow corner. The signed-off sequencer, front end and timing recovery have
+  5.91, 7.13 and 5.54 ns of setup slack from their ``rst_n`` input, which covers the 2.4 ns. The readback
+  paths of the echo canceller, FFE and DFE were not checked against it, and no chip-level timing run covers
+  these paths. On the hold side the register bank gives at least 1.62 ns, above the 0.85 ns assumed.
+- ``syn/constraint.sdc`` sets an output delay on every port named ``timing_pi_code*``, which in the register
+  bank's wrapper is an input. OpenSTA ignores it there with seven STA-0440 warnings.
+- A cycle with E high (a force of any index, a restart or a leak step on any tap) opens a head window at the
+  next forward slip in the echo canceller, also when it changed neither tap 79 nor g. With a forward, a
+  backward and a forward slip within 79 cycles and E between the last two, the sums made before the first
+  slip take -ρ(g) where they need -ρ of the old tap 79. In a model of the RTL with constant taps (forward
+  slip at 300, backward at 302, forward at 305, an event that changes nothing at 303) 53 estimates were off
+  by ρ(tap 79) - ρ(g). The echo canceller document excludes these estimates from the exact ones, and the
+  checker's direct form skips them, so no test sees it. Opening the window only on a restart, a force of
+  tap 79 or g, and a leak step on tap 79 or g would remove it; that change was not made or tested.
+- The echo canceller document states that a force of tap 79 in the cycle of a backward realignment keeps
+  the estimate exact. ``ec_force`` checks only the tap's value, and the checker's direct form skips the 79
+  cycles after any force, so no test checks that estimate. In ``ec_slip_walk``'s run with forces during the
+  walk, 10,743 of 25,096 estimates are left to the checker and checked by neither.
+- After a long WAIT on a silent line, ACQ_BLIND lasts only a few cycles. The MSE is preset at the training
+  start, and while the slave waits in WAIT for the far end it decays on the small errors of the silent line,
+  so it is already below ``DD_THRESH`` when ACQ_BLIND begins. In the qualification-timeout case of
+  ``test-top-relink`` the retry waited about 3,780 cycles in WAIT and then spent at most 3 cycles in
+  ACQ_BLIND, and in the acquisition-timeout case the last retry reached ACQ_DD in the PHY control's silent
+  restart gap. All these relinks met the 150,000-symbol budget, on 12 more seeds of each case than
+  ``make test`` runs and on three other cable profiles. A slave's first training after reset with the far
+  end starting long after the training start was not run. Presetting the MSE again when WAIT ends would keep
+  the decay in ACQ_BLIND. That change to the sequencer was not made.

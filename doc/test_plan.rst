@@ -587,7 +587,7 @@ Sign-off
      - ``syn/synth.sh``
      -
      - ``make synth``
-     - Setup met (+0.98 ns). Area is a listed miss (135,646 cells, 835 per echo tap). Hold before clock-tree
+     - Setup met (+1.43 ns). Area is a listed miss (136,119 cells, 841 per echo tap). Hold before clock-tree
        synthesis is -0.158 ns (known issues, Missed targets).
    * - Every unit routed without DRC or negative slack, netlist known out of reset from X
      - OpenROAD flow unit by unit, ``syn/signoff_table.py``, reset check on each routed netlist
@@ -1405,7 +1405,8 @@ Only the hardest units have a testbench of their own. The others are tested at t
    * - ``test-ec``
      - Echo canceller against a cycle model in the testbench: training, tracking, freeze, force, leakage (with
        the drift bound and the tail gain in full-duplex tracking), transmitter off, slips, snapshot, reset
-       and the tail section
+       and the tail section. Random code walks in both roles run on four seeds, and ``make test-ec-long``
+       runs them ten times longer outside ``make test``
    * - ``test-dfe``
      - Look-ahead DFE and slicer against a direct-form reference model in the testbench: fixed taps with
        bubbles, adaptation with every control colliding, soft reset in mid-traffic, force against an update,

@@ -946,9 +946,8 @@ runs every clock regardless.
 
 Slips can come in quick succession. The code sequence 1, 0, 127, 0, 127 is allowed and gives a backward, a
 forward and a backward slip in three consecutive clocks. Forced walks give such sequences within a few
-clocks, and the timing loop can dither across the wrap wherever the wrap hysteresis does not act. What the
-code slew does guarantee is that ``pi_code`` needs 127 steps from one wrap to the next wrap in the same
-direction. Two slips in one direction less than 128 cycles apart therefore always have a slip the other way
+clocks, and the timing loop can dither across the wrap wherever the wrap hysteresis does not act. The code
+slew only ensures that ``pi_code`` needs 127 steps from one wrap to the next wrap in the same direction. Two slips in one direction less than 128 cycles apart therefore always have a slip the other way
 between them, so slips closer than 128 cycles alternate in direction. A partial sum lives at most 80 cycles,
 and within its life the tap frame takes at most two positions one tap apart. The correction below relies on
 this and on nothing else about the sequence.
@@ -1015,7 +1014,7 @@ chain format, updated at every edge c+1:
      - Loads
    * - forward realignment
      - q_F = ρ(w_79(c)). If n_H(c) = 0 or J(c) = 1, also n_H = 79 and q_H = ρ(w_79(c)), which opens a head
-       window; otherwise n_H holds. J clears.
+       window; otherwise n_H holds.
    * - backward realignment
      - q_B = ρ(w_79(c+1)) (the new tap 79, which is g or a force), n_H = max(n_H - 2, 0)
    * - neither
@@ -1063,13 +1062,14 @@ with the taps after every realignment in cycles up to n, when the sum of sample 
 coefficients: from cycle n - 80 to cycle n, no cycle has E high, and the taps and g in cycles n - 79 to n + 1
 differ only by the slip shifts. This holds for every sequence of slips that the code slew allows, with
 ``role_master`` set throughout. For a single slip, or one slip each way, a force of tap 79 in the cycle of a
-backward realignment also gives the exact estimate, because q_B takes the forced value. The testbench checks
-it on code walks that cross the wrap back and forth 1 to 12 cycles apart, with single slips in between, and
-the checker's direct form also with forces of the last taps and g during the walk.
+backward realignment also gives the exact estimate, because q_B takes the forced value.
 
 While the taps adapt, each partial sum holds ρ(w_79) from the cycle its tap-79 term was added, while the
 correction uses the value captured at a slip, so the 79 estimates differ from the transposed-time form by the
-change of tap 79 over at most 80 cycles. An update does not open a head window. The regressor windows are not
+change of tap 79 over at most 80 cycles. An update does not open a head window. Any cycle with E high does
+open one at the next forward slip, also when E changed neither tap 79 nor g. With a forward, a backward and a
+forward slip within 79 cycles and E between the last two, the sums made before the first slip then take
+-ρ(g) where they need -ρ of the tap 79 from before that slip, until they have left. The regressor windows are not
 realigned: the 3 updates in training (11 + p in tracking) whose error samples were taken before the slip go
 to the shifted tap positions.
 
@@ -1180,7 +1180,8 @@ Verification
 The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces directly, runs a cycle-level model
 written from this document next to the unit and compares ``estimate``, ``read_data``, ``sat_event`` and
 ``tx_illegal`` in every cycle. The checker is bound in every run. Each test runs from random initial state
-(``+verilator+rand+reset+2``) with seed 7. All 16 unit tests pass on this version.
+(``+verilator+rand+reset+2``) with seed 7, except ``ec_slip_random``, which runs once for each of the
+seeds 1 to 4. All 17 unit tests pass on this version.
 
 .. list-table::
    :header-rows: 1
@@ -1287,6 +1288,22 @@ written from this document next to the unit and compares ``estimate``, ``read_da
        0x01000004, where the taps' own leakage limits it. Largest tap 716k, B 9.0e7 and up; largest
        \|G\| 3.1e7, B_G 2.2e12 and up. The same test on the model alone (``+model_only``) with g leaking
        like a tap gives g -22 % at 0x01000004 and fails
+   * - ``ec_slip_random``
+     - constrained-random code walks on HOLD with random ternary symbols. The code moves by -1, 0 or +1 per
+       clock in episodes: random steps within 1 to 8 codes of the wrap, runs of 2 to 40 slips one or two
+       clocks apart, whole turns (two crossings in one direction 128 or more clocks apart), trips out to 9
+       to 63 codes and back, drifts at a steady rate and pauses. The slips are the crossings as the timing
+       unit reports them. Taps within ±3000 or ±2^17 and g are forced anew every 300 to 1500 cycles of
+       walk. Master with the tail off at bulk delay 2 (g within ±2,000,000, taps 78, 79 and g at full scale
+       in one segment in four), at 150 kHz at bulk delay 31 (±100,000) and at 4 kHz at bulk delay 0
+       (±8192). Then the slave at 150 kHz, where the timing unit reports no slip, with every crossing
+       driven on ``slip_fwd`` and ``slip_bwd`` all the same. 6000 cycles of walk per run, and 60,000 in
+       ``make test-ec-long``
+     - every estimate equal to the direct form with the shifted taps (master) or the forced taps (slave),
+       and every snapshot at the end of a segment equal to them. Over the four seeds 73,056 master
+       estimates with 5,662 slips (4,161 of them 1 or 2 cycles after the one before, 121 whole turns) and
+       24,352 slave estimates over 2,184 crossings. Each run spent 56 to 78 % of its walk within 8 codes
+       of the wrap. ``test-ec-long``: 721,056 and 240,352 estimates, 59,743 slips
 
 The top-level echo tests ran with the checkers bound and no assertion fired. The figures are for the step
 of g normalized to the present u and the 36-bit G, with the previous version's in parentheses. The
@@ -1359,71 +1376,40 @@ issues explain.
 Implementation
 --------------
 
-Figures from ``make synth`` at full size (80 taps), Yosys mapped to the SG13G2 slow library, before
-placement:
+``make synth`` maps the canceller at full size (80 taps) to 67,260 cells and 7,430 flops, 841 cells per tap
+with the tail section against a budget of 740 (README, Measured results, and known issues, Area). The
+cells go to the modules roughly as follows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 12 44
+   :widths: 30 70
 
    * - Module
-     - Cells
-     - Flops
      - Contents
    * - ``dfy_ec_coef_bank``
-     - 34,238
-     - 3,896
      - 80 accumulators with update, clamp, shift, restart and force (about 370 cells per tap), the snapshot
-       shadow and readback (about 57 per tap), leak pointer and shared leak shifter
+       shadow and readback (about 57 per tap), leak pointer and shared leak shifter. About half the unit.
    * - ``dfy_ec_chain``
-     - 20,989
-     - 1,990
      - 79 stages of 25 bits with the rounding folded into the carry, the realignment multiplexers and the
        output stage (about 266 cells per stage)
    * - ``dfy_ec_tail``
-     - 8,684
-     - 920
-     - recursion, the two Booth multipliers (2,312 and 1,310 cells), the 28-entry delay line of u_r, the
-       step shift from the bit length of u_r, the step scaling and the 36-bit G
+     - recursion, the two Booth multipliers, the 28-entry delay line of u_r, the step shift from the bit
+       length of u_r, the error bound of g, the step scaling and the 36-bit G
    * - ``dfy_ec_correction``
-     - 554
-     - 52
-     - two correction terms (before the parity bits, see below)
+     - the 79 parity bits with their three-way selects, three coefficient registers and the head count
+       (about a thousand cells), and two ternary terms with one subtraction ahead of the output adder
    * - ``dfy_echo_canceller`` itself
-     - 2,130
-     - 454
      - symbol history, tracking window, bubble record, error scaling, leak timer, slip delay, force clamp
-   * - Total
-     - 66,595
-     - 7,312
-     - 832 cells per tap with the tail section, against the budget of 740
 
-The steps of the taps and of g moved onto ``dfy_loop_step`` after these figures. We synthesized the unit
-alone at 16 taps with the ``make synth`` recipe before and after the move. It came out 235 cells smaller
-(21,175 against 21,410), 256 of them in ``dfy_ec_tail``, and the scalers do not depend on the tap count.
-After the same buffer repair as ``make synth``, the slack at the slow corner into the taps' step register
-went from 5.92 to 5.68 ns and into g's step register from 3.92 to 4.21 ns. These unit runs use the block's
-port delays of 4 ns, so only the differences carry over to the full top.
-
-The slip correction with a parity bit per stage came after these figures and has not been through
-``make synth``. A generic Yosys run of ``dfy_ec_correction`` alone (``read_slang``, ``synth -flatten``,
-``stat``) gives 1,006 cells and 143 flops, against 493 cells and 52 flops for the version in the table. The 79
-parity bits with their three-way selects are most of the difference. The output correction is still two
-ternary terms and one subtraction ahead of the output adder.
-
-The error bound of g (the 22-bit level, the bound's compare and the clamp of the error) came after these
-figures and has not been synthesized. It adds 26 flops (the level and the registered floor of 2E) to
-``dfy_ec_tail``.
+The new tap 79 of a backward slip, ρ(w_79(c+1)), is g's next value or a force of the last tap, and g's
+next value comes out of the update adder and clamp of g only late in the cycle, behind the loop and
+configuration ports. Rounding it behind that would put a second adder in series, so ``dfy_ec_tail`` forms
+ρ of g's next value from a second sum that adds the rounding constant beside g's own, and ``dfy_ec_correction``
+stores it as it comes. A force of the last tap is rounded from the force port.
 
 The coefficient bank builds the operand of each tap's adder, and then the slip shift, the clamp, restart
 and force of each tap's next value, as one AND-OR per bit over shared buses. A sum is clamped where it is
 loaded, as one more term of that AND-OR, and reset enters through the selects, so neither costs a gate per
-bit. This took the bank from 486 to 428 cells per tap. What is left is mostly the 25-bit update adder, the
-24 flops of each tap and the snapshot shadow with its enable multiplexers, so the unit stays about 92 cells
-per tap above the budget.
-
-Timing at 14.88 ns, slow corner (1.08 V, 125 C), full top before placement: worst setup slack 0.816 ns. The
-longest path runs from the leak counter through the leak step, the update and the clamp of tap 79 into the
-backward slip correction. Hold slack at the fast corner is -0.158 ns before clock-tree synthesis. The
-leakage is round robin so that one shared shifter serves all taps. A leak on every tap at once would need
-80 barrel shifters and a third adder input per tap.
+bit. What is left is mostly the 25-bit update adder, the 24 flops of each tap and the snapshot shadow with
+its enable multiplexers. The leakage is round robin so that one shared shifter serves all taps. A leak on
+every tap at once would need 80 barrel shifters and a third adder input per tap.

@@ -104,8 +104,8 @@ failed on the checks its entry names and on no other.
 
 Every simulation build is a coverage build, so `make test` runs each test once and `make coverage` only merges
 the data those runs left in the build folder. It runs `make test` first when the folder holds no test results.
-The counters add about a quarter to the CPU time of a run (the force test took 35 s on a build without them
-and 43 to 44 s with them, both run side by side). The C++ of each build goes through ccache, whose cache sits
+The counters add about a quarter to the CPU time of a run (`make test-top-force` took 35 s on a build
+without them and 43 to 44 s with them, both run side by side). The C++ of each build goes through ccache, whose cache sits
 in the build folder and is shared with the mutant copies of `make mutants`.
 
 ## Measured results
@@ -142,6 +142,7 @@ comes from a run of 1e6 symbols.
 | Each reset alone in mid-traffic, every soft-reset error response, an access in the first cycle after each reset | as specified | met | `test-top-reset`, `test-top-regs` |
 | Master slips: symbols lost on a forward slip, placeholders on a backward slip | 0, 1 | 0, 1 | `test-top-slip` |
 | Master slips 0 to 12 cycles apart in alternating directions and random code walks across the wrap, forced taps and tail gain: echo estimate against the direct form of the shifted taps | exact | 0 wrong, three seeds | `test-top-slip2` |
+| Random code walks of -1, 0 and +1 steps per clock, mostly near the wrap, on forced taps and tail gain in both roles: echo estimate against the direct form of the shifted (master) or forced (slave) taps | exact | 0 wrong in 97,408 estimates with 5,662 master slips, four seeds (797,408 with 59,743 slips in `test-ec-long`) | `test-ec` |
 | Slave retrain after acquisition timeouts (`SEQ_TIMEOUT_ACQ` = 52) and after a qualification timeout at +100 ppm: blind acquisition after each start, `FREQ` after each failure, `link_ok` after the restarted schedule | MSE decay from the preset, 0, <= 150,000 symbols | met, met, 101,884 to 101,888 | `test-top-relink` |
 | Training start after a soft reset that ended in manual mode, and after a manual entry with the other role: echo taps, tail gain and `FREQ` | cleared (cold start) | met | `test-top-start-cold` |
 | Master started from IDLE inside a transmit window, then window 1 after a silent gap, and the same after a soft reset: `TRAIN_FAIL`, `CNT_RETRAIN` over 3,000 symbols of window 1 | 0, 0 | 0, 0 in four runs | `test-top-far-start` |
@@ -156,13 +157,13 @@ comes from a run of 1e6 symbols.
 | Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.6 %, 97.2 %, all 173 | `make coverage` |
 | Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | 30 of 30 (26 killed, M02, M20 and M32 proved equivalent, M10 waived) | `make mutants` |
 | `.ci/run` on a clean clone with an empty HOME: wall time on eight cores, CPU time | < 30 min, <= 190 core-minutes | passed, 53.8 min and 327.8 core-minutes on an 8-core machine shared with two layouts and other builds (load 10 to 12), not comparable with the 36.3 min and 229.8 core-minutes of an earlier tree on an idle machine (make test 148 passed, 9 known; test runs 161.2 core-minutes); no idle measurement of this tree (missed) | `.ci/run` |
-| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 135,646 cells, 12,849 flops (missed) | `make synth` |
-| Echo canceller cells per tap, tail section included | <= 740 | 835 (missed) | `make synth` |
-| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +0.98 ns | `make synth` |
+| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 136,119 cells, 12,849 flops (missed) | `make synth` |
+| Echo canceller cells per tap, tail section included | <= 740 | 841 (missed) | `make synth` |
+| Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.43 ns | `make synth` |
 | Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns before layout, after layout see below | `make synth`, `make pnr` |
 
-Cells per unit from `make synth`: echo canceller 66,765, FFE 31,082, DFE and slicer 11,772, register bank
-8,089, sequencer 7,546, timing recovery 5,449, front end 5,016.
+Cells per unit from `make synth`: echo canceller 67,260, FFE 31,082, DFE and slicer 11,772, register bank
+8,089, sequencer 7,530, timing recovery 5,443, front end 5,016.
 
 ### Layout
 
@@ -172,7 +173,7 @@ counts. The layout flow's synthesis of the reduced top at 16 echo and 8 FFE taps
 PNR_UNITS=top`), and the front end, DFE and slicer, timing recovery, sequencer and register bank alone are
 37,807 cells in `make synth`, before the tail section and any echo or FFE tap. `make pnr` therefore lays out
 one unit at a time, all from `syn/config.mk` and `syn/constraint.sdc`. Every unit is laid out at full size
-except the echo canceller and the FFE. The echo canceller is 66,765 cells whole and is laid out at 4 taps, which keep the full logic of a
+except the echo canceller and the FFE. The echo canceller is 67,260 cells whole and is laid out at 4 taps, which keep the full logic of a
 tap (chain stage and coefficient bank), the whole tail section and the slip correction at its output. The FFE
 is laid out at 8 taps, which keep the full logic of a tap (filter stage and coefficient adaptation). Whole, it
 is 30,418 cells in the flow's synthesis, and the first iteration of its detailed routing was on course for more
@@ -203,7 +204,7 @@ the register bank, and `rst_n` and `timing_pi_code` in the timing recovery. `tim
 register bank, so its minimum delay stays the wrapper's, the stricter of the two.
 
 A tree's insertion delay at the fast corner is only about half of that at the slow corner (0.78 and 0.43 ns in
-the 8-tap FFE after clock-tree synthesis, 0.42 and 0.19 ns in the front end), so no single figure lies near
+the 8-tap FFE after clock-tree synthesis in `make pnr`, 0.42 and 0.19 ns in the front end), so no single figure lies near
 both. The maximum delays take the slow corner's figure, 0.65 ns, because their setup checks bind at the slow
 corner, and the minimum delays take the fast corner's, 0.35 ns, because their hold checks bind at the fast
 corner.
@@ -228,7 +229,9 @@ absorb, because the 0.5 ns minimum delay is about 0.35 ns above a flop's fastest
 
 The flow's own synthesis maps with the same ABC recipe as `make synth`, through the flow's canonicalize step
 (`syn/synth_map.tcl`). With its own ABC scripts the flow gave about half as many cells again, and the
-difference is the ABC script alone. The figures below are for the DFE and slicer wrapper.
+difference is the ABC script alone. The figures below are for the DFE and slicer wrapper. Only the last row
+comes from a make target (`make pnr`). The others are single syntheses of the same wrapper by hand, with the
+recipe or flow setting that the row names.
 
 | Synthesis of the DFE and slicer wrapper | Cells |
 |---|---|
@@ -277,5 +280,4 @@ The timing recovery, the FFE at 8 taps, the front end, the sequencer and the reg
 Each row names the commit whose RTL, wrapper and constraints it ran on, and none of those units' RTL or
 wrappers has changed since. The FFE's wrapper has no chip port, so the chip-port delays leave its
 constraints as they were. The echo canceller and the DFE and slicer have no sign-off on this tree (known
-issues), and the DFE and slicer's earlier sign-off, on older RTL and port delays, was removed from the
-table.
+issues). The DFE and slicer's earlier sign-off was on older RTL and port delays and is not listed.
