@@ -113,10 +113,10 @@ Missed targets
   one AND-OR per bit (428 cells per tap instead of 486). The rest of the bank is the update adder, the 24 flops
   of each tap and the snapshot shadow with its enable multiplexers. The FFE is 31.1k cells against about 13k.
 - Layout. ``make pnr`` lays out the seven units one at a time (see the README), because no top the parameters
-  allow is near 40k cells. The timing recovery, the FFE at 8 taps, the front end, the sequencer and the
-  register bank are signed off on this tree's RTL and constraints. The echo canceller and the DFE and slicer
-  are not. The runs were made on a shared 8-core machine, two or three cores each and up to four at a time,
-  next to test builds.
+  allow is near 40k cells. The echo canceller at 4 taps, the timing recovery, the FFE at 8 taps, the front
+  end, the sequencer and the register bank are signed off on this tree's RTL and constraints. The DFE and
+  slicer is not. The runs were made on a shared 8-core machine, two to five cores each and up to four at a
+  time, next to test builds.
 
   - DFE and slicer. Its earlier sign-off (tree 601bb39) came from RTL before the shared step scaler and from
     port delays taken from the ideal edge, so it was taken out of the README's table. The run on this tree's
@@ -125,11 +125,16 @@ Missed targets
     stopped in iteration 1, after about an hour, to give its cores to the other units, so it gave no
     sign-off figure. The earlier run needed 27 iterations, and eight Metal3 spacing violations stayed until
     iteration 26. Its wrapper has no chip port, so the chip-port delays do not change its constraints.
-  - Echo canceller at 4 taps. Its slip correction changed (echo canceller document, Master slips), and the
-    unit has not been laid out on this RTL. It needs about two hours on three cores on its own. The last
-    run, on older RTL (tree 26c3988, two cores), left -1.22 ns of setup slack at the slow corner after global
-    routing (estimated parasitics) and was stopped in detailed routing iteration 2 with 5,943 violations
-    after iteration 1, so it gave no sign-off figure, and its worst path was not looked at.
+  - Echo canceller at 4 taps. Signed off in the second run on its present slip correction (tree e828ca4,
+    five cores, one hour, detailed routing at 0 violations after 28 minutes). The first run (tree 17c086e)
+    left -1.44 ns of setup slack at the slow corner after global routing (estimated parasitics) and was
+    stopped in detailed routing. Its worst path ran from ``cfg_ec`` (``leak_shift``) through the leak step,
+    g's update and clamp, tap 79's backward load and a rounding adder into the correction's register of the
+    new tap 79, and hold delay cells at the coefficient flops' inputs cost the taps' own update paths up to
+    1.2 ns. The rounding now comes from a second sum beside g's update (echo canceller document,
+    Implementation), and the layout runs with a setup margin of 1.0 ns (README). Paths from the loop and
+    configuration ports into the taps' and g's adders remain the unit's slowest: after global routing the
+    worst was +0.21 ns, into the tail recursion from ``tail_k2``.
   - Register bank. Signed off in its third run (tree 5ce734c, three cores, about two hours), with hold repair
     at a budget of 50 % of the instances (``syn/hold_buffers.tcl``). Detailed routing needed seven iterations
     (14,429, 8,692 and 8,018 violations after the first three, 0 after the seventh). It has 2,950 hold
@@ -308,8 +313,9 @@ Features and tests not run
   windows, decoded from ``paddr``. The units assume them at 4.65 ns like any other net between units, but in
   the routed register bank they arrive at 7.03 ns (``rst_n`` to ``dsp_rst_n``) and 7.96 ns (``paddr`` to
   ``ec_loop_read_index``) at the slow corner. The signed-off sequencer, front end and timing recovery have
-  5.91, 7.13 and 5.54 ns of setup slack from their ``rst_n`` input, which covers the 2.4 ns. The readback
-  paths of the echo canceller, FFE and DFE were not checked against it, and no chip-level timing run covers
+  5.91, 7.13 and 5.54 ns of setup slack from their ``rst_n`` input, which covers the 2.4 ns, and the echo
+  canceller at 4 taps has 4.32 ns from ``rst_n`` and 6.52 ns from ``loop_read_index``, which covers the 3.3 ns
+  of its read index. The readback paths of the FFE and DFE were not checked against it, and no chip-level timing run covers
   these paths. On the hold side the register bank gives at least 1.62 ns, above the 0.85 ns assumed.
 - ``syn/constraint.sdc`` sets an output delay on every port named ``timing_pi_code*``, which in the register
   bank's wrapper is an input. OpenSTA ignores it there with seven STA-0440 warnings.

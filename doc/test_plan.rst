@@ -593,8 +593,8 @@ Sign-off
      - OpenROAD flow unit by unit, ``syn/signoff_table.py``, reset check on each routed netlist
      -
      - ``make pnr``
-     - Listed miss (Layout). The timing recovery, the FFE at 8 taps, the front end, the sequencer and the
-       register bank are signed off. The echo canceller and the DFE and slicer are not.
+     - Listed miss (Layout). The echo canceller at 4 taps, the timing recovery, the FFE at 8 taps, the front
+       end, the sequencer and the register bank are signed off. The DFE and slicer is not.
    * - Netlist equal to the RTL
      - Gate-level datapath test on the reduced top
      -

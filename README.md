@@ -250,7 +250,12 @@ The sequencer and the register bank have 1,283 and 1,892 port bits. At the 40 % 
 that is about one pin per micrometre of die edge, so they are laid out at 20 % and 15 %, which gives each
 port bit about 2 um of edge.
 
-Setup repair in the flow runs without its buffer move (`SETUP_MOVE_SEQUENCE` in `syn/config.mk`). In the
+Setup repair in the flow runs without its buffer move (`SETUP_MOVE_SEQUENCE` in `syn/config.mk`). The echo
+canceller's layout also runs with a setup margin of 1.0 ns (`SETUP_SLACK_MARGIN`), because hold repair may
+then place a delay cell only where the setup slack exceeds the margin by the cell's delay. Without it, hold
+repair put its cells at the inputs of the coefficient flops, where the short path from the tap's own
+register meets the long ones from the loop and configuration ports, and those cost up to 1.2 ns of setup
+after global routing. In the
 whole FFE that move chained 30 minimum-size buffers on one net after global routing, and the chain alone
 cost 3.4 ns on a path from `loop_mode` into the coefficients.
 
@@ -269,15 +274,17 @@ must match the RTL cycle for cycle (test plan, gate-level datapath test).
 |---|---|---|---|---|---|---|---|---|---|---|
 | DFE and slicer (12 taps) | a48faac | stopped in detailed routing, no sign-off figure (known issues) | | | | | | | | `make pnr` |
 | FFE (8 taps) | 7f32a31 | 18,934 | 234,065 um2, 47.8 % | +0.25, +5.90 ns | +0.32, +0.13 ns | 0, 0 | 946 | 0.63, 0.31 ns | passed | `make pnr` |
-| Echo canceller (4 taps) | | not laid out on this tree's RTL (known issues) | | | | | | | | `make pnr` |
+| Echo canceller (4 taps) | e828ca4 | 20,065 | 276,110 um2, 55.1 % | +0.62, +6.10 ns | +0.34, +0.11 ns | 0, 0 | 171 | 0.65, 0.31 ns | passed | `make pnr` |
 | Front end | 5ce734c | 5,878 | 69,395 um2, 52.1 % | +0.12, +5.82 ns | +0.38, +0.14 ns | 0, 0 | 291 | 0.42, 0.19 ns | passed | `make pnr` |
 | Timing recovery | 74c719b | 7,628 | 102,817 um2, 54.9 % | +0.51, +5.98 ns | +0.36, +0.16 ns | 0, 0 | 1,010 | 0.49, 0.22 ns | passed | `make pnr` |
 | Start-up sequencer | 12a8363 | 10,211 | 132,845 um2, 27.1 % | +0.47, +5.44 ns | +0.31, +0.15 ns | 0, 0 | 84 | 0.52, 0.24 ns | passed | `make pnr` |
 | APB register bank | 5ce734c | 15,700 | 220,143 um2, 25.2 % | +1.57, +4.21 ns | +0.46, +0.14 ns | 0, 0 | 2,950 | 0.70, 0.32 ns | passed | `make pnr` |
 | Reduced top, synthesized only | 16f7dc1 | 73,423 | | | | | | | passed, register reads as specified, datapath test passed (3,296 cycles) | `make pnr PNR_UNITS=top` |
 
-The timing recovery, the FFE at 8 taps, the front end, the sequencer and the register bank are signed off.
-Each row names the commit whose RTL, wrapper and constraints it ran on, and none of those units' RTL or
-wrappers has changed since. The FFE's wrapper has no chip port, so the chip-port delays leave its
-constraints as they were. The echo canceller and the DFE and slicer have no sign-off on this tree (known
-issues). The DFE and slicer's earlier sign-off was on older RTL and port delays and is not listed.
+The echo canceller at 4 taps, the timing recovery, the FFE at 8 taps, the front end, the sequencer and the
+register bank are signed off. Each row names the commit whose RTL, wrapper and constraints it ran on. Since
+then their RTL and wrappers have changed only in comments, the package only by the echo canceller's rounding
+function and its constant, `syn/constraint.sdc` only in comments and `syn/config.mk` only by the settings of
+other units. The FFE's wrapper has no chip port, so the chip-port delays leave its constraints as they were.
+The DFE and slicer has no sign-off on this tree (known issues). Its earlier sign-off was on older RTL and
+port delays and is not listed.
