@@ -212,11 +212,12 @@ Features and tests not run
   the ERLE runs on two profiles per role, and the other 14 restart checks (8.9 core-minutes in the idle run)
   and 12 ERLE runs (about 16 core-minutes) run in ``make accept`` only. This tree adds the relink, cold
   start, far-end start, close-slip, full-duplex saturation and main-tap tests (about 5 core-minutes, 219 s of
-  them the relink runs). On a clean clone of this tree ``.ci/run`` passed in 53.8 minutes and 327.8
-  core-minutes on the 8-core machine shared with two layouts and other builds (load 10 to 12), with 161.2
-  core-minutes in the test runs. Runs that share cores take more CPU time each (``drift-hold`` took 252 s
-  there), so the figure does not compare with the idle one, and this tree has not been timed on an idle
-  machine.
+  them the relink runs), and ``test-ec`` four random slip walks of about 1 s each. On a clean clone of this
+  tree (before its last layout and document commits) ``.ci/run`` passed in 45.2 minutes and 240.4
+  core-minutes on the 8-core machine, which shared its first 25 minutes with a five-core layout and smaller
+  runs, with 131.7 core-minutes in the test runs (``drift-hold`` 199.8 s). Runs that share cores take more
+  CPU time each, so the figure does not compare with the idle one, and this tree has not been timed on an
+  idle machine.
 
 - ``make accept`` was run in full once, on the tree before the loop changes of DR-17 to DR-24 and the new
   ERLE measurement. It gave 51 passed, 4 failed and 15 known: ``steady-master-len03_con3`` and
