@@ -91,11 +91,20 @@ task automatic test_track();
   if (erle_db() < 40.0 || sat_count != 0) fail("training top gear");
 endtask
 
+// Every estimate since direct_from was compared with the direct form, or held back after a load
+task automatic expect_direct_covered(input longint checked_before, input longint held_before);
+  if (direct_checked - checked_before + direct_held - held_before <
+      now - direct_from - LAT_FE_ECHO - 2) begin
+    fail("direct-form check skipped samples");
+  end
+endtask
+
 // DR-4: estimate against the direct form with shifted taps across forward and backward slips
 task automatic slip_static(input int bulk);
   int gaps[8] = '{1, 2, 3, 5, 17, 60, 90, 150};
   longint last_slip[2];
   longint checked_before;
+  longint held_before;
   int slips;
 
   apply_reset(2);
@@ -111,6 +120,7 @@ task automatic slip_static(input int bulk);
   end
   tick(TAPS + 4);
   checked_before = direct_checked;
+  held_before = direct_held;
   direct_from = now;
   direct_check = 1'b1;
 
@@ -147,10 +157,7 @@ task automatic slip_static(input int bulk);
   direct_check = 1'b0;
   $display("ec_slip: bulk %0d: %0d master slips, %0d estimates equal to the direct form", bulk,
            slips, direct_checked - checked_before);
-  // Every sample from the start of the check on must have been compared
-  if (direct_checked - checked_before < now - direct_from - LAT_FE_ECHO - 2) begin
-    fail("direct-form check skipped samples");
-  end
+  expect_direct_covered(checked_before, held_before);
 endtask
 
 task automatic test_slip();
@@ -706,6 +713,7 @@ endtask
 task automatic overlap_run(input logic [31:0] tail_word, input string label);
   int gaps[3] = '{2, 5, 40};
   longint checked_before;
+  longint held_before;
   int slips;
 
   apply_reset(2);
@@ -724,6 +732,7 @@ task automatic overlap_run(input logic [31:0] tail_word, input string label);
   force_tap(EC_TAIL_INDEX, direct_g);
   tick(TAPS + 4);
   checked_before = direct_checked;
+  held_before = direct_held;
   direct_from = now;
   direct_check = 1'b1;
 
@@ -743,9 +752,7 @@ task automatic overlap_run(input logic [31:0] tail_word, input string label);
   direct_check = 1'b0;
   $display("ec_slip_overlap: %s: %0d master slips, %0d estimates equal to the direct form", label,
            slips, direct_checked - checked_before);
-  if (direct_checked - checked_before < now - direct_from - LAT_FE_ECHO - 2) begin
-    fail("direct-form check skipped samples");
-  end
+  expect_direct_covered(checked_before, held_before);
 endtask
 
 task automatic test_slip_overlap();
@@ -850,10 +857,7 @@ task automatic walk_run(input logic [31:0] tail_word, input longint gain_range, 
       "ec_slip_walk: %s, bulk %0d, g %0d: %0d forward and %0d backward slips, %0d of the gaps 1 to 12 seen, %0d forces, %0d estimates equal to the direct form, %0d after forces left to the checker",
       label, bulk, direct_g, forward_slips, backward_slips, gaps_covered, forces,
       direct_checked - checked_before, direct_held - held_before);
-  if (direct_checked - checked_before + direct_held - held_before <
-      now - direct_from - LAT_FE_ECHO - 2) begin
-    fail("direct-form check skipped samples");
-  end
+  expect_direct_covered(checked_before, held_before);
   if (gaps_covered < 12) fail("the walks did not give every gap from 1 to 12 cycles");
 endtask
 
@@ -1620,10 +1624,7 @@ task automatic random_walk_run(input logic master, input logic [31:0] tail_word,
            walk_pairs[1], walk_pairs[0], (walk_pairs[0] + walk_pairs[1] > 0) ? walk_pair_min : 0,
            direct_checked - checked_before, direct_held - held_before);
 
-  if (direct_checked - checked_before + direct_held - held_before <
-      now - direct_from - LAT_FE_ECHO - 2) begin
-    fail("direct-form check skipped samples");
-  end
+  expect_direct_covered(checked_before, held_before);
   if (walk_pairs[0] + walk_pairs[1] > 0 && walk_pair_min < PI_STEPS) begin
     fail($sformatf("two crossings in one direction %0d cycles apart", walk_pair_min));
   end
