@@ -81,16 +81,34 @@ module dfy_ec_correction
     end
   end
 
-  // Head term: tap 79 before a forward slip, for the sums in flight at that slip. A new head
-  // opens when the last one has closed, or when a force, restart or leak step came since the last
-  // forward slip. Tap 79 or g can then differ from the g that earlier backward slips brought in,
-  // and the sums made since hold the new value.
+  // Head windows. A forward slip with no window open opens the first one, whose sums hold tap 79 as that
+  // slip saw it. A forward slip after a force, restart or leak step opens the second one for the sums made
+  // since the first window's slip, or renews it, because tap 79 or g may have changed and those sums hold
+  // the new value. The first window is never reopened while it lasts, so the oldest sums keep their own
+  // tap 79, and the second window takes its place when it closes.
   logic [COUNT_W-1:0] head_count_q;
+  logic [COUNT_W-1:0] second_count_q;
+  logic [COUNT_W-1:0] head_count_next;
+  logic [COUNT_W-1:0] second_count_next;
   logic signed [EC_CHAIN_W-1:0] head_coef_q;
+  logic signed [EC_CHAIN_W-1:0] second_coef_q;
+  logic signed [EC_CHAIN_W-1:0] last_tap_round;
   logic head_active;
   logic jumped_q;
 
+  assign last_tap_round = ec_chain_round(last_tap);
   assign head_active = head_count_q != '0;
+
+  function automatic logic [COUNT_W-1:0] count_down(input logic [COUNT_W-1:0] count,
+                                                    input logic backward);
+    if (backward) begin
+      return (count > COUNT_W'(2)) ? count - COUNT_W'(2) : '0;
+    end
+    return (count != '0) ? count - 1'b1 : '0;
+  endfunction
+
+  assign head_count_next   = count_down(head_count_q, shift_bwd);
+  assign second_count_next = count_down(second_count_q, shift_bwd);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,17 +122,25 @@ module dfy_ec_correction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_count_q <= '0;
-      head_coef_q  <= '0;
+      head_count_q   <= '0;
+      head_coef_q    <= '0;
+      second_count_q <= '0;
+      second_coef_q  <= '0;
     end else if (shift_fwd) begin
-      if (!head_active || jumped_q) begin
+      if (!head_active) begin
         head_count_q <= Window;
-        head_coef_q  <= ec_chain_round(last_tap);
+        head_coef_q  <= last_tap_round;
+      end else if (jumped_q) begin
+        second_count_q <= Window;
+        second_coef_q  <= last_tap_round;
       end
-    end else if (shift_bwd) begin
-      head_count_q <= (head_count_q > COUNT_W'(2)) ? head_count_q - COUNT_W'(2) : '0;
-    end else if (head_active) begin
-      head_count_q <= head_count_q - 1'b1;
+    end else if (head_count_next == '0) begin
+      head_count_q   <= second_count_next;
+      head_coef_q    <= second_coef_q;
+      second_count_q <= '0;
+    end else begin
+      head_count_q   <= head_count_next;
+      second_count_q <= second_count_next;
     end
   end
 
@@ -128,7 +154,7 @@ module dfy_ec_correction
       fore_coef_q <= '0;
       back_coef_q <= '0;
     end else if (shift_fwd) begin
-      fore_coef_q <= ec_chain_round(last_tap);
+      fore_coef_q <= last_tap_round;
     end else if (shift_bwd) begin
       back_coef_q <= last_round_next;
     end

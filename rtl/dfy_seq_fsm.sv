@@ -474,8 +474,8 @@ module dfy_seq_fsm
       end
 
       // Quiet residual once the average has settled on the trained echo
-      // The energy average restarts from zero as tx_settled rises, so the hold-off restarts in every
-      // settled cycle as well.
+      // The average decays on the silent line while our transmitter is off, so the hold-off restarts
+      // in every cycle without transmit activity and runs only while the echo feeds the average.
       if (training_start ||
           (state_change && (state_next == SEQ_ECHO_TRAIN || state_next == SEQ_HOLDOVER))) begin
         echo_quiet <= 1'b0;
@@ -484,7 +484,7 @@ module dfy_seq_fsm
         echo_quiet <= 1'b1;
       end
 
-      if (training_start || state_change || tx_settled) begin
+      if (training_start || state_change || !tx_active) begin
         quiet_timer <= '0;
       end else if (quiet_timer != '1) begin
         quiet_timer <= quiet_timer + 1'b1;

@@ -1003,8 +1003,11 @@ moved, but they still hold the tap 79 from before R1 where the new tap 79 (g) be
 The unit keeps a parity π that every realignment flips, and a parity bit t_k for each stage that moves with
 its partial sum: t_k takes t_(k+1) in a cycle without a slip, keeps its value at a forward realignment and
 takes t_(k+2) at a backward one, where t_80 and t_81 read as π before the flip. A sum is moved when t_1(c)
-differs from π(c). The unit also keeps the direction of the last realignment and three coefficients in the
-chain format, updated at every edge c+1:
+differs from π(c). The unit also keeps the direction of the last realignment, two coefficients q_F and q_B
+and two head windows, each a count n and a coefficient q in the chain format. A head window covers the sums
+in flight at the forward slip that opened it, and its count is the number of its estimates still to leave.
+The first window (n_1, q_1) is the older one, and the second (n_2, q_2) is open only while the first is. At
+every edge c+1:
 
 .. list-table::
    :header-rows: 1
@@ -1013,19 +1016,20 @@ chain format, updated at every edge c+1:
    * - Cycle c
      - Loads
    * - forward realignment
-     - q_F = ρ(w_79(c)). If n_H(c) = 0 or J(c) = 1, also n_H = 79 and q_H = ρ(w_79(c)), which opens a head
-       window; otherwise n_H holds.
+     - q_F = ρ(w_79(c)). If n_1(c) = 0, also n_1 = 79 and q_1 = ρ(w_79(c)), which opens the first window.
+       Otherwise, if J(c) = 1, n_2 = 79 and q_2 = ρ(w_79(c)), which opens or renews the second window.
+       Counts that are not loaded hold.
    * - backward realignment
-     - q_B = ρ(w_79(c+1)) (the new tap 79, which is g or a force), n_H = max(n_H - 2, 0)
+     - q_B = ρ(w_79(c+1)) (the new tap 79, which is g or a force), and the windows count down with
+       d(n) = max(n - 2, 0)
    * - neither
-     - n_H = max(n_H - 1, 0)
+     - the windows count down with d(n) = max(n - 1, 0)
 
-and J(c+1) = E(c) after a forward realignment, J(c+1) = J(c) or E(c) otherwise, where E(c) is high in a cycle
-with ``force_valid`` (any index), ``restart`` or a leak step. The head window covers the sums in flight at
-the forward slip that opened it, and n_H counts its remaining estimates. J marks that tap 79 or g may have
-jumped since the last forward slip, so the sums made since then can hold another tap 79 than the g that
-earlier backward slips brought in. With m = [t_1(c) ≠ π(c)] and h = [n_H(c) > 0] the correction of the
-sample c-1 is
+When the windows count down and d(n_1(c)) = 0, the second window takes the place of the first: n_1 =
+d(n_2(c)), q_1 = q_2(c) and n_2 = 0. Otherwise n_1 = d(n_1(c)) and n_2 = d(n_2(c)). J(c+1) = E(c) after a
+forward realignment and J(c+1) = J(c) or E(c) otherwise, where E(c) is high in a cycle with ``force_valid``
+(any index), ``restart`` or a leak step. With m = [t_1(c) ≠ π(c)] and h = [n_1(c) > 0] the correction of
+the sample c-1 is
 
 .. list-table::
    :header-rows: 1
@@ -1038,7 +1042,7 @@ sample c-1 is
    * - forward
      - 1
      - 1
-     - -q_H b[c-80]
+     - -q_1 b[c-80]
    * - forward
      - 1
      - 0
@@ -1050,26 +1054,43 @@ sample c-1 is
    * - backward
      - 0
      - 1
-     - (q_B - q_H) b[c-79]
+     - (q_B - q_1) b[c-79]
 
 and X(c) = 0 otherwise. Here b[c - l] is entry l of the symbol history, which for the sample n = c-1 of the
-output stage is s[n - B - l]. Reset clears π, every t_k, n_H, J and the three coefficients, and sets the last
-direction to backward. After a single slip this gives -ρ(old tap 79) at lag 80 (forward) or +ρ(new tap 79) at
-lag 79 (backward) for the estimates of samples R to R+78, and nothing after them.
+output stage is s[n - B - l]. Reset clears π, every t_k, both windows, J and the three coefficients, and
+sets the last direction to backward. After a single slip this gives -ρ(old tap 79) at lag 80 (forward) or
++ρ(new tap 79) at lag 79 (backward) for the estimates of samples R to R+78, and nothing after them.
+
+The sums that leave after the first window were made in the lower frame after a backward slip, so they
+hold the g that it brought in, which q_F and q_B also give. A force, restart or leak step can change tap
+79 or g, and then the sums made after it hold another value than the sums before it. J records that, and the
+next forward slip opens the second window with tap 79 as that slip sees it, which is what the later sums
+hold. The first window keeps its own value, so the oldest sums, which may hold a tap 79 from before the
+whole run of slips, still leave with it. For example, take a forward slip in cycle R1, a backward slip in
+R1 + 2, a write in R1 + 3 and a forward slip in R1 + 6. The sums made before R1 leave with q_1 =
+ρ(w_79(R1)), and those made from R1 + 2 on leave with q_2 = ρ(w_79(R1 + 6)), which is g. A cycle with E
+high that changed neither tap 79 nor g opens the second window all the same, and that costs nothing,
+because the window then takes the value its sums hold.
 
 The estimate of sample n (``echo.estimate`` in cycle n+2) is exact, that is equal to the direct form above
 with the taps after every realignment in cycles up to n, when the sum of sample n saw no change of the
 coefficients: from cycle n - 80 to cycle n, no cycle has E high, and the taps and g in cycles n - 79 to n + 1
 differ only by the slip shifts. This holds for every sequence of slips that the code slew allows, with
-``role_master`` set throughout. For a single slip, or one slip each way, a force of tap 79 in the cycle of a
-backward realignment also gives the exact estimate, because q_B takes the forced value.
+``role_master`` set throughout, whatever came before cycle n - 80. For a single slip, or one slip each way, a
+force of tap 79 in the cycle of a backward realignment also gives the exact estimate, because q_B takes the
+forced value.
+
+A force, restart or leak step leaves the sums in flight at it with the coefficients from before it, as in
+any transposed filter. On the slip symbol the slip correction adds no more than the change of tap 79 or g
+that the event made. After a single event the sums in flight at it take tap 79 either as it was before the
+event or as it is after, and every sum made after it is exact. Several events within 160 cycles can renew
+the second window while it still holds sums from before the last event, and those then take the value
+after it. The estimate of sample n is then off on the slip symbol by at most the sum of the changes that
+forces, restarts and leak steps made to ρ(w_79) and ρ(g) from cycle n - 160 to cycle n.
 
 While the taps adapt, each partial sum holds ρ(w_79) from the cycle its tap-79 term was added, while the
 correction uses the value captured at a slip, so the 79 estimates differ from the transposed-time form by the
-change of tap 79 over at most 80 cycles. An update does not open a head window. Any cycle with E high does
-open one at the next forward slip, also when E changed neither tap 79 nor g. With a forward, a backward and a
-forward slip within 79 cycles and E between the last two, the sums made before the first slip then take
--ρ(g) where they need -ρ of the tap 79 from before that slip, until they have left. The regressor windows are not
+change of tap 79 over at most 80 cycles. An update does not open a head window. The regressor windows are not
 realigned: the 3 updates in training (11 + p in tracking) whose error samples were taken before the slip go
 to the shifted tap positions.
 

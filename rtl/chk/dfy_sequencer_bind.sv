@@ -11,7 +11,6 @@ bind dfy_sequencer dfy_sequencer_chk u_sequencer_chk (
     .state          (state),
     .role_q         (role_q),
     .tx_active      (tx_active),
-    .tx_settled     (tx_settled),
     .far_present    (u_fsm.far_present),
     .rx_valid       (rx_valid),
     .link_ok        (link_ok),

@@ -13,7 +13,6 @@ module dfy_sequencer_chk
     input seq_state_e                 state,
     input logic                       role_q,
     input logic                       tx_active,
-    input logic                       tx_settled,
     input logic                       far_present,
     input logic                       rx_valid,
     input logic                       link_ok,
@@ -313,25 +312,25 @@ module dfy_sequencer_chk
   assert property (@(posedge clk) disable iff (!rst_n) cold_start |-> training_started);
 
   // Echo quiet hold-off
-  // echo_quiet may only rise after 8 x 2^s cycles of one echo-training state with tx_settled low, because
-  // the energy average restarts from zero as tx_settled rises
-  logic              settled_before;
+  // echo_quiet may only rise after 8 x 2^s cycles of one echo-training state with tx_active high, because
+  // the energy average decays on the silent line while the transmitter is off
+  logic              active_before;
   logic [TIME_W-1:0] quiet_run;
   logic [TIME_W-1:0] quiet_run_before;
   logic [TIME_W-1:0] quiet_holdoff;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      settled_before   <= 1'b0;
+      active_before    <= 1'b0;
       quiet_run_before <= '0;
     end else begin
-      settled_before   <= tx_settled;
+      active_before    <= tx_active;
       quiet_run_before <= quiet_run;
     end
   end
 
   assign quiet_holdoff = TIME_W'(8) << mse_shift;
-  assign quiet_run = (state != state_before || settled_before) ? '0 :
+  assign quiet_run = (state != state_before || !active_before) ? '0 :
       (quiet_run_before == '1) ? quiet_run_before : quiet_run_before + 1'b1;
 
   a_echo_quiet_holdoff :
