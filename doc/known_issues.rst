@@ -289,13 +289,11 @@ Features and tests not run
   interface document does not state. This was seen in a probe outside the suite and has not been followed up.
 - After the link returns, the disturbance sweep checks only that ``link_ok`` holds for 5,000 symbols and, at
   a far-end offset, ``FREQ`` against the far end. It counts no symbol errors and measures no SNR there.
-- Three low findings of the design review on the rules of a failed training are open, with their cases and
+- Two low findings of the design review on the rules of a failed training are open, with their cases and
   proposed fixes in the design review. At ``MSE_CFG.SHIFT`` = 0 the MSE flags of the fourth and fifth cycle
-  after a preset still come from errors of before it (DR-53). A transmitter gap of about 150 to 159 symbols
-  is too short to raise ``tx_settled`` but empties the energy average, so a master's window 1 can report a
-  false FAR_END_IN_ECHO in the reviewer's cycle model (DR-54). A ``CTRL`` write that disables training or
+  after a preset still come from errors of before it (DR-53). A ``CTRL`` write that disables training or
   enters manual mode at the edge of a failure drops the failure, so ``clear_int`` does not pulse and the
-  interface gives no outcome for that meeting (DR-55). None of them has a test.
+  interface gives no outcome for that meeting (DR-55). Neither has a test.
 - A slave's failure clears its frequency while its transmitter may still be on (window 2, or a
   QUALIFY_TIMEOUT in window 4), so its loop-timed transmitter stops following the far end's crystal until the
   next pull-in. The reviewer expects this to drop the master's link in window 4 at +/-200 ppm. It has not
@@ -320,14 +318,6 @@ Features and tests not run
   these paths. On the hold side the register bank gives at least 1.62 ns, above the 0.85 ns assumed.
 - ``syn/constraint.sdc`` sets an output delay on every port named ``timing_pi_code*``, which in the register
   bank's wrapper is an input. OpenSTA ignores it there with seven STA-0440 warnings.
-- A cycle with E high (a force of any index, a restart or a leak step on any tap) opens a head window at the
-  next forward slip in the echo canceller, also when it changed neither tap 79 nor g. With a forward, a
-  backward and a forward slip within 79 cycles and E between the last two, the sums made before the first
-  slip take -ρ(g) where they need -ρ of the old tap 79. In a model of the RTL with constant taps (forward
-  slip at 300, backward at 302, forward at 305, an event that changes nothing at 303) 53 estimates were off
-  by ρ(tap 79) - ρ(g). The echo canceller document excludes these estimates from the exact ones, and the
-  checker's direct form skips them, so no test sees it. Opening the window only on a restart, a force of
-  tap 79 or g, and a leak step on tap 79 or g would remove it; that change was not made or tested.
 - The echo canceller document states that a force of tap 79 in the cycle of a backward realignment keeps
   the estimate exact. ``ec_force`` checks only the tap's value, and the checker's direct form skips the 79
   cycles after any force, so no test checks that estimate. In ``ec_slip_walk``'s run with forces during the

@@ -1417,8 +1417,8 @@ cells go to the modules roughly as follows.
      - recursion, the two Booth multipliers, the 28-entry delay line of u_r, the step shift from the bit
        length of u_r, the error bound of g, the step scaling and the 36-bit G
    * - ``dfy_ec_correction``
-     - the 79 parity bits with their three-way selects, three coefficient registers and the head count
-       (about a thousand cells), and two ternary terms with one subtraction ahead of the output adder
+     - the 79 parity bits with their three-way selects, four coefficient registers and the counts of the
+       two head windows, and two ternary terms with one subtraction ahead of the output adder
    * - ``dfy_echo_canceller`` itself
      - symbol history, tracking window, bubble record, error scaling, leak timer, slip delay, force clamp
 

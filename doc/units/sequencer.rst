@@ -134,14 +134,17 @@ a cold start reads as a far end for two cycles once the transmitter stops. ``ech
 echo-training state (ECHO_TRAIN or HOLDOVER). It is cleared on entry and set when the local transmitter is
 active, the energy is below ``FAR_END_THRESH`` / 2 and a hold-off of 8 x 2^s cycles has run, so that the
 average has seen the echo. The hold-off count is 0 in the first cycle of the state and in every cycle after
-one with ``tx_settled`` high, and goes up by one in every other cycle. It has run in a cycle whose count is
-at least 8 x 2^s, and ``echo_quiet`` is high from the next cycle. The count restarts with the settled
-cycles because the average is cleared as ``tx_settled`` rises and holds no echo until the transmitter starts
-again. That takes a stop of about 160 symbols inside the state (32 cycles until ``tx_active`` falls and 128
-more), as in a long restart gap of the PHY control. A shorter stop restarts neither the average nor the
-count. Once set, ``echo_quiet`` holds until the next entry into an echo-training state or the next training
-start. ``FAR_END_THRESH`` defaults to 400 (20 LSB rms). A far end at amplitude A LSB gives 2/3 A^2, so it
-is found from A = 25 LSB up.
+one with ``tx_active`` low, and goes up by one in every other cycle. It has run in a cycle whose count is at
+least 8 x 2^s, and ``echo_quiet`` is high from the next cycle. While our transmitter is off, the average
+decays on the silent line and soon reads below ``FAR_END_THRESH`` / 2 whatever the residual echo is, so
+after a stop of any length ``echo_quiet`` needs 8 x 2^s cycles of unbroken transmission again. Take a stop
+of 150 symbols in window 1 at s = 7 with 500 LSB^2 of residual echo. ``tx_active`` is low for about 118
+cycles and the energy falls to about 200, but the count starts again when the transmitter returns, and by
+the time it has reached 1,024 the average is back at the echo. A run of fewer than 32 zero symbols keeps
+``tx_active`` high, and at s = 7 it lowers the average by at most about a quarter, which cannot take an
+energy above ``FAR_END_THRESH`` below half of it. Once set, ``echo_quiet`` holds until the next entry into
+an echo-training state or the next training start. ``FAR_END_THRESH`` defaults to 400 (20 LSB rms). A far
+end at amplitude A LSB gives 2/3 A^2, so it is found from A = 25 LSB up.
 
 The threshold comparisons (``energy``, ``mse`` against ``DD_THRESH``, ``QUAL_THRESH``, ``LOSS_THRESH`` and
 ``level`` against ``LEVEL_MIN``) are registered once more before the state machine uses them. After a

@@ -22,8 +22,9 @@ tx_symbol -->| echo canceller  |           +-> timing recovery (MM) -+--> pi_cod
   coefficients rounded from 24-bit saturating delayed-LMS accumulators, gear-shifted steps, leakage, freeze and
   transmit-activity gating. A one-pole tail section with a register-set pole and an adapted gain continues the
   filter past its last tap for the coupling high-pass. The gain leaks in the low bits of its accumulator, 4096
-  times slower than a tap, so leakage can stay on in full-duplex tracking. At a master slip the taps shift by one and a correction
-  unit at the output keeps every estimate exact; tracking updates follow the bubbles of forward slips.
+  times slower than a tap, so leakage can stay on in full-duplex tracking. At a master slip the taps shift by
+  one and a correction unit at the output keeps every estimate exact while the taps change only by the shift;
+  tracking updates follow the bubbles of forward slips.
 - Front end with ADC clip detection, offset loop, echo subtraction, baseline-wander loop in two modes (echo
   residual during training, slicer error while tracking) and a digital AGC with blind and decision-directed
   modes.
