@@ -311,8 +311,9 @@ Corner cases
      - State
    * - Far end silent during echo training
      - ``echo_train``, ``echo_taps`` and ``erle-*`` train with the far end silent. ``far_silent``
-       (``test-top-far``) keeps it silent through the schedule. ``far_in_echo``, ``far_retrain_gap`` and
-       ``far_silent_window2`` cover a far end that is present.
+       (``test-top-far``) keeps it silent through the schedule. ``quiet_window1`` and ``quiet_holdover``
+       (``test-top-quiet``) stop our transmitter inside the training on a line with our echo alone.
+       ``far_in_echo``, ``far_retrain_gap`` and ``far_silent_window2`` cover a far end that is present.
      - ``far_silent_echo``, ``fail_echo_timeout``, ``far_overlap_*``
      - ``make test``
      - Met
@@ -862,6 +863,26 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
      - Master started from IDLE, and after a soft reset, while both ends transmit, then a silent gap and
        window 1 with the far end silent (four delay and gap pairs). No ``TRAIN_FAIL``, no interrupt and no
        ``CNT_RETRAIN`` over the first 3,000 symbols of window 1.
+     - Corner case, far end silent during echo training
+     - none
+   * - ``quiet_window1``
+     - ``test-top-quiet``
+     - Master with ``FREEZE`` holding the echo and wander loops, started from IDLE with our transmitter on, on
+       a line that carries our echo alone, driven by the test: a 7-tap response of 507 LSB^2 on random
+       symbols and 1 LSB rms of noise. 2,500 symbols into window 1 the transmitter sends exactly 150, 154 or
+       158 zeros, which end before ``tx_settled`` can rise but after the energy average has fallen below
+       ``FAR_END_THRESH`` / 2, and as controls 0, 300 or 400 zeros. No ``TRAIN_FAIL``, no interrupt, no
+       ``CNT_RETRAIN`` and still ECHO_TRAIN 1,500 symbols after the transmitter resumes. The test also checks
+       its own line with the sequencer's average: 470 to 560 LSB^2 before the stop, never down to 200 while
+       transmitting, and below 200 when a short stop ends.
+     - Corner case, far end silent during echo training
+     - none
+   * - ``quiet_holdover``
+     - ``test-top-quiet``
+     - Slave on ``len07_con4`` that acquires the far end on the line model. Once the FFE gears of ACQ_DD
+       have run, the echo and wander loops are frozen and the test starts our transmitter on the echo-only
+       line of ``quiet_window1``, so the slave enters HOLDOVER. Stops of 154 and 350 zeros 2,500 symbols
+       later, with the same checks, and HOLDOVER at the end.
      - Corner case, far end silent during echo training
      - none
    * - ``fd_sat``
