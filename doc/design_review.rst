@@ -24,7 +24,7 @@ the tests, the reference model and the timing recovery document. The rules for a
 frequency cleared in both roles after every failure, the MSE flags formed from the preset, the cold start
 decided by training starts only and the far-end hold-off restarted by the transmitter) and the new schedule
 needs were reviewed the same way by one reviewer with the requirements and the specification (DR-52 to
-DR-57). DR-53 to DR-55 are open with proposed fixes and listed in the known issues. Every other fix is part
+DR-57). DR-53 and DR-55 are open with proposed fixes and listed in the known issues. DR-54 is fixed. Every other fix is part
 of the specification. The last column names the test or run that covers the case, and says so plainly where that
 test is not written yet. The runs of ``make accept`` that it names have not been run on this tree (known
 issues).
@@ -684,12 +684,11 @@ issues).
        ``tx_settled`` needs 160 silent symbols, and that the hold-off starts again when the transmitter
        returns from a restart gap, which does not hold for the testbench's gap of 64 symbols.
      - low
-     - Open, proposed fix: the hold-off count restarts in every cycle after one with ``tx_active`` low, so
-       ``echo_quiet`` needs 8 x 2^s cycles of unbroken transmission. A gap of under 32 symbols then lowers
-       the average by at most about a fifth, which cannot take a residual above ``FAR_END_THRESH`` below
-       half of it. The two sentences of the sequencer document are corrected: a stop of about 160
-       symbols restarts the count, and a shorter one restarts nothing.
-     - None written.
+     - The hold-off count restarts in every cycle after one with ``tx_active`` low, so ``echo_quiet``
+       needs 8 x 2^s cycles of unbroken transmission after a stop of any length (sequencer document,
+       Far-end energy).
+     - ``test-top-quiet``: window 1 with stops of 150, 154 and 158 symbols and HOLDOVER with 154, on a
+       line with our echo alone
    * - DR-55
      - The interface gives no outcome for a ``CTRL`` write that meets a training failure. With
        ``CTRL.ENABLE`` = 0 or ``MANUAL`` = 1 in access phase A and a slave whose ACQ_DD sees its
