@@ -103,11 +103,9 @@ the echo subtraction and now pass (46.3 dB for ``corner_m20`` and 45.9 dB for ``
 Missed targets
 --------------
 
-- Area. ``make synth`` gives 136,119 cells and 12,849 flops against the plan's 60k to 90k. The echo canceller
-  is 67,260 cells and 7,430 flops with its tail section and slip correction, 841 per tap against at most 740. Rounding the new tap 79 of a backward slip in a second sum beside g's
-  update, for its timing, added 495 cells to the 66,765 before. It shrank by 1,398
-  cells when the tap and tail gain steps moved into the shared step scaler, against 67,892 before and an
-  earlier figure of 66,458. Two tries were made:
+- Area. ``make synth`` gives 135,974 cells and 12,874 flops against the plan's 60k to 90k. The echo canceller
+  is 67,052 cells and 7,455 flops with its tail section and slip correction, 838 per tap against at most 740.
+  Two tries were made:
   the chain now adds coefficients rounded to 4 fraction bits with no third operand (about 266 cells per
   stage instead of 515), and the coefficient bank builds its operand, slip shift, clamp, restart and force as
   one AND-OR per bit (428 cells per tap instead of 486). The rest of the bank is the update adder, the 24 flops
@@ -160,7 +158,7 @@ Missed targets
 
   The global routing step of the DFE and slicer took 27 minutes, nearly all of it pin access on one thread,
   and detailed routing spent about 20 minutes on pin access again before its first iteration.
-- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -732 ns) at the fast
+- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -735 ns) at the fast
   corner on flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. In the DFE and slicer layout,
   clock-tree synthesis added 1,564 hold buffers and left +0.20 ns, the flow's hold margin. Setup slack at
   the slow corner is +1.43 ns in ``make synth``.
