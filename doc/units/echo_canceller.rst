@@ -1157,13 +1157,14 @@ Checker
      - \|P_k - 8\| <= (80 - k + e) 2^17 for every stage, with e the checker's own count of forward less
        backward realignments since the stage's sum was made (see `Chain and taps`_), so no partial sum wraps
    * - ``a_estimate_direct_form``
-     - when the taps have not changed (apart from slip shifts), g has not changed and no force, restart or
-       leak step came for 79 cycles, the estimate equals the direct form of the rounded taps plus T over the
-       checker's own symbol history, with the ``LAT_FE_ECHO`` alignment; this also checks the slip
+     - when no force, restart or leak step came in cycles n - 79 to n and the taps (apart from slip
+       shifts) and g of cycles n - 79 to n + 1 are the same, the estimate of sample n equals the direct
+       form of the rounded taps plus T over the checker's own symbol history, with the ``LAT_FE_ECHO``
+       alignment. This is one cycle less than `Output correction`_ asks for, and it also checks the slip
        realignment and the output correction
    * - ``a_correction_terms``
      - the correction equals the checker's own copy of the rule in `Output correction`_, with its own
-       parity bits per stage
+       parity bits per stage and both head windows
    * - ``a_regressor_aligned``
      - every regressor used in a tap update equals s[m - B - k] for the error's sample, with m from
        ``LAT_FE_RESIDUAL`` in training and, in tracking, from the cycle of the error that came p valid errors
@@ -1202,7 +1203,7 @@ The unit testbench (``dv/ec``, ``make test-ec``) drives the five interfaces dire
 written from this document next to the unit and compares ``estimate``, ``read_data``, ``sat_event`` and
 ``tx_illegal`` in every cycle. The checker is bound in every run. Each test runs from random initial state
 (``+verilator+rand+reset+2``) with seed 7, except ``ec_slip_random``, which runs once for each of the
-seeds 1 to 4. All 17 unit tests pass on this version.
+seeds 1 to 4. All 18 unit tests pass on this version.
 
 .. list-table::
    :header-rows: 1
@@ -1325,6 +1326,25 @@ seeds 1 to 4. All 17 unit tests pass on this version.
        estimates with 5,662 slips (4,161 of them 1 or 2 cycles after the one before, 121 whole turns) and
        24,352 slave estimates over 2,184 crossings. Each run spent 56 to 78 % of its walk within 8 codes
        of the wrap. ``test-ec-long``: 721,056 and 240,352 estimates, 59,743 slips
+   * - ``ec_slip_event``
+     - master with the tail section off, random ternary symbols, runs of 2 to 12 alternating slips 1 to 8
+       cycles apart (most of them forward, backward, forward) with pauses of 0 to 160 cycles. A force falls
+       between the realignments of the second and third slip, more at random, to tap 79, tap 78, g, any
+       tap or an index of 80 to 126. On HOLD with taps within ±3000 and g within ±2,000,000 every force
+       writes the value the coefficient is about to hold. Then the same walks in TRAIN with a zero tap
+       step (zero error, or ±2000 at shift 31) and leakage at ℓ = 14 every cycle and ℓ = 20 every third
+       cycle, with taps 78, 79 and others large enough for a leak visit to move them by 2 or 3 LSB, and
+       forces that change tap 79 by up to 640 LSB, g by up to 4096 LSB or another tap by up to 3000 LSB.
+       Each estimate is checked against the direct form of the taps of cycle n + 1, within the changes of
+       ρ of every coefficient in cycles n - 79 to n + 1 plus those of ρ(w_79) and ρ(g) in cycles n - 159
+       to n + 1
+     - on HOLD 30,351 estimates equal to the direct form, 28,321 of them with a force in cycles n - 80 to
+       n, over 588 forward and 495 backward slips and 1,428 forces. With changes 20,345 and 20,195
+       estimates within the bound (largest bound 481/16 SAMPLE, largest difference 9 and 10 SAMPLE), 192
+       and 1,089 of them exact. With the previous rule, which reopened the one head window,
+       ``a_correction_terms`` fires in cycle 346, and without assertions the estimate of sample 345 is
+       1341 against a direct form of -7. The runs with changes, each alone and without the model
+       comparison, then fail by 1047 and 513 SAMPLE against bounds of 110/16 and 20/16 SAMPLE
 
 The top-level echo tests ran with the checkers bound and no assertion fired. The figures are for the step
 of g normalized to the present u and the 36-bit G, with the previous version's in parentheses. The

@@ -109,14 +109,17 @@ module dfy_ec_model
   longint gain_product;
   longint gain_step;
 
-  // Output correction: slip parity, the creation parity of every sample in flight, the head term
-  // of a forward slip, tap 79 before the last forward slip and the new one of the last backward
+  // Output correction: slip parity, the creation parity of every sample in flight, the two head
+  // windows of forward slips, tap 79 before the last forward slip and the new one of the last
+  // backward
   logic parity;
   logic forward_last;
   logic made_odd[Ring];
   int head_count;
-  logic jumped;
   longint head_coef;
+  int second_count;
+  longint second_coef;
+  logic jumped;
   longint fore_coef;
   longint back_coef;
 
@@ -226,8 +229,10 @@ module dfy_ec_model
     forward_last = 1'b0;
     for (int i = 0; i < Ring; i++) made_odd[i] = 1'b0;
     head_count = 0;
-    jumped = 1'b0;
     head_coef = 0;
+    second_count = 0;
+    second_coef = 0;
+    jumped = 1'b0;
     fore_coef = 0;
     back_coef = 0;
     leak_count = 0;
@@ -422,19 +427,30 @@ module dfy_ec_model
       any_sat = clamped_g;
       for (int k = 0; k < TAPS; k++) if (loaded_clamped[k]) any_sat = 1'b1;
 
-      // Correction state: the head term is taken by a forward slip with no head window open, or
-      // after a force, restart or leak step since the last forward slip
+      // Correction state. A forward slip opens the first head window when none is open, and the
+      // second one (or renews it) after a force, restart or leak step since the last forward slip.
+      // When the first window runs out the second one takes its place.
       if (fwd_now) begin
-        if (head_count == 0 || jumped) begin
+        if (head_count == 0) begin
           head_count = TAPS - 1;
           head_coef  = rho(w[TAPS-1]);
+        end else if (jumped) begin
+          second_count = TAPS - 1;
+          second_coef  = rho(w[TAPS-1]);
         end
         fore_coef = rho(w[TAPS-1]);
-      end else if (bwd_now) begin
-        head_count = max_int(head_count - 2, 0);
-        back_coef  = rho(next_w[TAPS-1]);
       end else begin
-        head_count = max_int(head_count - 1, 0);
+        int down;
+        down = bwd_now ? 2 : 1;
+        if (head_count - down <= 0) begin
+          head_count   = max_int(second_count - down, 0);
+          head_coef    = second_coef;
+          second_count = 0;
+        end else begin
+          head_count   = head_count - down;
+          second_count = max_int(second_count - down, 0);
+        end
+        if (bwd_now) back_coef = rho(next_w[TAPS-1]);
       end
       if (fwd_now) jumped = force_valid || restart || leak_step;
       else if (force_valid || restart || leak_step) jumped = 1'b1;

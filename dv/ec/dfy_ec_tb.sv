@@ -154,6 +154,10 @@ module dfy_ec_tb;
   longint shift_at[$];
   int shift_dir[$];
 
+  // Estimates against the direct form of the model's coefficients, within the bound for forces
+  // and leak steps (ec_slip_event)
+  logic event_check = 1'b0;
+
   // Every tracking error paired with the sample the stimulus made it from
   logic pair_check = 1'b0;
   longint paired_count = 0;
@@ -302,6 +306,9 @@ module dfy_ec_tb;
     int value;
     int slot;
     longint cursor;
+
+    // The test's own reference speaks first, so a failure shows against it
+    if (event_check && rst_n) event_estimate_check();
 
     // Nothing is defined before the first reset edge
     if (!model_only && seen_reset && echo_bus.estimate !== model_estimate) begin
@@ -698,6 +705,7 @@ module dfy_ec_tb;
       "ec_track_slip": test_track_slip();
       "ec_leak_track": test_leak_track();
       "ec_slip_random": test_slip_random();
+      "ec_slip_event": test_slip_event();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("TEST %s PASS (%0d cycles checked against the model)", test_name, checked_cycles);

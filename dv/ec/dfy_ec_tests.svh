@@ -1644,3 +1644,384 @@ task automatic test_slip_random();
   timing_bus.role_master = 1'b1;
   walk_crossings = 1'b0;
 endtask
+
+// Alternating slips a few cycles apart with forces between them, and leak steps. Every estimate
+// is checked against the direct form of the coefficients as the model holds them after every
+// realignment, D[n] = 8 + sum_k rho(w_k(n+1)) s[n-B-k] in 1/16 SAMPLE, within the bound that
+// the document gives for coefficient events (Output correction):
+//
+//   |O - D[n]| <= the changes of rho of every tap and g in cycles n-79 to n+1
+//               + the changes of rho(w_79) and rho(g) in cycles n-159 to n+1
+//
+// where a change is what a force, restart or leak step in the cycle before made beyond the slip
+// shift. The first term is the transposed form's own lag for coefficients that changed while the
+// sum was in flight, the second the error on the slip symbol. The estimate is O >> 4, so it must
+// lie between the floors of (D - bound) / 16 and (D + bound) / 16. Without a change in the last
+// 160 cycles that is the direct form exactly, even where forces wrote the values already held.
+localparam int EventRing = 256;
+
+logic event_same_values;
+longint event_first;
+longint event_w_prev[TAPS];
+longint event_g_prev;
+int event_pulse[EventRing];
+logic event_force_seen[EventRing];
+longint event_change[EventRing];
+longint event_slip_change[EventRing];
+longint event_checked;
+longint event_exact;
+longint event_forced_exact;
+longint event_bounded;
+longint event_bound_max;
+longint event_deviation_max;
+longint event_leak_changes;
+int event_forces;
+int event_changing_forces;
+int event_runs;
+int event_triples;
+
+function automatic int event_slot(input longint t);
+  return int'(((t % EventRing) + EventRing) % EventRing);
+endfunction
+
+function automatic longint magnitude_of(input longint v);
+  return (v < 0) ? -v : v;
+endfunction
+
+task automatic event_reset_state();
+  event_first = now;
+  for (int k = 0; k < TAPS; k++) event_w_prev[k] = model_coef[k];
+  event_g_prev = model_tail_gain;
+  for (int i = 0; i < EventRing; i++) begin
+    event_pulse[i] = 0;
+    event_force_seen[i] = 1'b0;
+    event_change[i] = 0;
+    event_slip_change[i] = 0;
+  end
+  event_checked = 0;
+  event_exact = 0;
+  event_forced_exact = 0;
+  event_bounded = 0;
+  event_bound_max = 0;
+  event_deviation_max = 0;
+  event_leak_changes = 0;
+  event_forces = 0;
+  event_changing_forces = 0;
+  event_runs = 0;
+  event_triples = 0;
+endtask
+
+// Called at every rising edge before the model comparison, for the cycle that just ended: the
+// change that shows in it, then the estimate of the sample two cycles back
+task automatic event_estimate_check();
+  longint c;
+  longint n;
+  longint total;
+  longint slip_part;
+  longint direct;
+  longint bound;
+  longint low;
+  longint high;
+  longint seen;
+  logic forced;
+  int realign;
+
+  c = now;
+  event_pulse[event_slot(c)] = (timing_bus.role_master && timing_bus.slip_fwd != timing_bus.slip_bwd) ?
+      (timing_bus.slip_fwd ? 1 : -1) : 0;
+  event_force_seen[event_slot(c)] = loop_bus.force_valid || loop_bus.restart;
+  if (c <= event_first) return;
+
+  // Change beyond the shift of the realignment in cycle c-1
+  realign = event_pulse[event_slot(c-1-LAT_AFE_NOMINAL)];
+  total = 0;
+  slip_part = 0;
+  for (int k = 0; k < TAPS; k++) begin
+    longint shifted;
+    longint d;
+    if (realign > 0) shifted = (k == 0) ? 0 : event_w_prev[k-1];
+    else if (realign < 0) shifted = (k == TAPS - 1) ? event_g_prev : event_w_prev[k+1];
+    else shifted = event_w_prev[k];
+    d = magnitude_of(chain_coef(longint'(model_coef[k])) - chain_coef(shifted));
+    total += d;
+    if (k == TAPS - 1) slip_part += d;
+  end
+  total += magnitude_of(chain_coef(model_tail_gain) - chain_coef(event_g_prev));
+  slip_part += magnitude_of(chain_coef(model_tail_gain) - chain_coef(event_g_prev));
+  event_change[event_slot(c)] = total;
+  event_slip_change[event_slot(c)] = slip_part;
+  if (event_same_values && total != 0) begin
+    fail($sformatf("a force changed the coefficients by %0d chain LSB", total));
+  end
+  if (total != 0 && !event_force_seen[event_slot(c-1)]) event_leak_changes++;
+
+  // Estimate of sample n against the direct form of the taps of cycle n+1
+  n = c - LAT_FE_ECHO;
+  if (c >= event_first + 2 * TAPS + 2) begin
+    direct = longint'(1) <<< (EC_CHAIN_FRAC - 1);
+    for (int k = 0; k < TAPS; k++) begin
+      direct += chain_coef(event_w_prev[k]) * clean_hist(n - longint'(cfg_bus.ec.bulk_delay) - k);
+    end
+    bound = 0;
+    for (longint t = n - (TAPS - 1); t <= n + 1; t++) bound += event_change[event_slot(t)];
+    for (longint t = n - (2 * TAPS - 1); t <= n + 1; t++) bound += event_slip_change[event_slot(t)];
+    forced = 1'b0;
+    for (longint t = n - TAPS; t <= n; t++) if (event_force_seen[event_slot(t)]) forced = 1'b1;
+    low = clip_signed((direct - bound) >>> EC_CHAIN_FRAC, SAMPLE_W);
+    high = clip_signed((direct + bound) >>> EC_CHAIN_FRAC, SAMPLE_W);
+    seen = longint'(seen_estimate());
+    if (seen < low || seen > high) begin
+      fail($sformatf(
+           "estimate %0d for sample %0d, direct form %0d with a bound of %0d/16 allows %0d to %0d",
+           seen, n, clip_signed(direct >>> EC_CHAIN_FRAC, SAMPLE_W), bound, low, high));
+    end
+    event_checked++;
+    if (bound == 0) begin
+      event_exact++;
+      if (forced) event_forced_exact++;
+    end else begin
+      event_bounded++;
+    end
+    if (bound > event_bound_max) event_bound_max = bound;
+    if (magnitude_of(seen - clip_signed(direct >>> EC_CHAIN_FRAC, SAMPLE_W)) > event_deviation_max)
+      event_deviation_max = magnitude_of(seen - clip_signed(direct >>> EC_CHAIN_FRAC, SAMPLE_W));
+  end
+
+  for (int k = 0; k < TAPS; k++) event_w_prev[k] = model_coef[k];
+  event_g_prev = model_tail_gain;
+endtask
+
+// Every estimate since the check filled its windows was checked
+task automatic expect_event_covered();
+  if (event_checked != now - event_first - (2 * TAPS + 2)) fail("bound check skipped samples");
+endtask
+
+// Value a coefficient takes at the next edge without a force: the realignment of the present
+// cycle applied to the model's coefficients. Index 80 to 126 names no coefficient.
+function automatic longint event_held(input int index);
+  int realign;
+  realign = event_pulse[event_slot(now-LAT_AFE_NOMINAL)];
+  if (index == EC_TAIL_INDEX) return model_tail_gain;
+  if (index >= TAPS) return 0;
+  if (realign > 0) return (index == 0) ? 0 : longint'(model_coef[index-1]);
+  if (realign < 0) return (index == TAPS - 1) ? model_tail_gain : longint'(model_coef[index+1]);
+  return longint'(model_coef[index]);
+endfunction
+
+// Mostly the last two taps and g, sometimes an index that names nothing
+function automatic int event_index();
+  int pick;
+  pick = int'($urandom_range(99));
+  if (pick < 30) return TAPS - 1;
+  if (pick < 50) return TAPS - 2;
+  if (pick < 65) return EC_TAIL_INDEX;
+  if (pick < 70) return TAPS + int'($urandom_range(EC_TAIL_INDEX - TAPS - 1));
+  return int'($urandom_range(TAPS - 1));
+endfunction
+
+// One clock of the walk, with a force if asked: the value held, or a small change of tap 79 or g
+// and up to 3000 LSB on another tap
+task automatic event_step(input int delta, input logic with_force);
+  if (with_force) begin
+    int index;
+    longint value;
+    index = event_index();
+    value = event_held(index);
+    if (!event_same_values && (index < TAPS || index == EC_TAIL_INDEX) && $urandom_range(3) != 0) begin
+      longint change;
+      change = (index == TAPS - 1) ? 1 + longint'($urandom_range(639)) :
+          (index == EC_TAIL_INDEX) ? 1 + longint'($urandom_range(4095)) :
+          1 + longint'($urandom_range(2999));
+      value = clip_signed(value + ($urandom_range(1) ? change : -change), EC_COEF_W);
+      event_changing_forces++;
+    end
+    loop_bus.force_valid = 1'b1;
+    loop_bus.force_index = COEF_IDX_W'(index);
+    loop_bus.force_data  = WORD_W'(value);
+    event_forces++;
+  end
+  walk_step(delta);
+  loop_bus.force_valid = 1'b0;
+endtask
+
+// Alternating crossings 1 to 8 cycles apart from the present side of the wrap. One force falls
+// between the realignments of the second and third slips (or the first two), more at random.
+task automatic event_run(input int slips, input int force_per_mille);
+  int at[$];
+  int last;
+  int next;
+  int pick;
+  int from;
+  int to;
+  logic forced[];
+
+  at.push_back(0);
+  for (int i = 1; i < slips; i++) at.push_back(at[i-1] + 1 + int'($urandom_range(7)));
+  last = at[slips-1] + LAT_AFE_NOMINAL + 1;
+  forced = new[last + 1];
+  for (int s = 0; s <= last; s++) forced[s] = chance(force_per_mille);
+  from = at[(slips >= 3) ? 1 : 0] + LAT_AFE_NOMINAL;
+  to = at[(slips >= 3) ? 2 : 1] + LAT_AFE_NOMINAL;
+  pick = from + int'($urandom_range(to - from));
+  forced[pick] = 1'b1;
+  for (int i = 1; i + 1 < slips; i++) begin
+    if ($urandom_range(1) == 0) begin
+      from = at[i] + LAT_AFE_NOMINAL;
+      to = at[i+1] + LAT_AFE_NOMINAL;
+      pick = from + int'($urandom_range(to - from));
+      forced[pick] = 1'b1;
+    end
+  end
+
+  if (slips >= 3 && wrap_offset(walk_code) == -1) event_triples++;
+  event_runs++;
+  next = 0;
+  for (int s = 0; s <= last; s++) begin
+    int delta;
+    delta = 0;
+    if (next < slips && at[next] == s) begin
+      delta = (walk_code == 0) ? -1 : 1;
+      next++;
+    end
+    event_step(delta, forced[s]);
+  end
+endtask
+
+// Runs of 2 to 12 slips, most of them three, with pauses of 0 to 160 cycles; a run that should
+// start forward from above the wrap first goes once round the codes
+task automatic event_walk(input longint cycles);
+  longint start;
+  start = now;
+  walk_code = int'(PI_STEPS) - 1;
+  walk_budget = 1 << 30;
+  while (now - start < cycles) begin
+    int slips;
+    int pick;
+    pick = int'($urandom_range(99));
+    slips = (pick < 50) ? 3 : (pick < 62) ? 2 : (pick < 75) ? 4 : 5 + int'($urandom_range(7));
+    if (walk_code == 0 && $urandom_range(2) != 0) begin
+      while (walk_code != int'(PI_STEPS) - 1) event_step(chance(900) ? 1 : 0, chance(20));
+    end
+    event_run(slips, 60);
+    repeat ((chance(700)) ? int'($urandom_range(80)) : int'($urandom_range(160))) begin
+      event_step(0, chance(30));
+    end
+  end
+  repeat (2 * TAPS + 8) event_step(0, 1'b0);
+endtask
+
+// Static taps with forces of the values held: every estimate equal to the direct form
+task automatic event_same_run(input longint cycles);
+  longint checked_before;
+  longint held_before;
+
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_DEF;
+  set_tail(32'h0);
+  set_leak(0, 0);
+  set_mode(MODE_HOLD, 0);
+  timing_bus.role_master = 1'b1;
+  tx_on = 1'b1;
+  illegal_per_mille = 0;
+  tick(2);
+  for (int k = 0; k < TAPS; k++) begin
+    direct_w[k] = longint'($urandom_range(6000)) - 3000;
+    force_tap(k, direct_w[k]);
+  end
+  direct_g = longint'($urandom_range(4000000)) - 2000000;
+  force_tap(EC_TAIL_INDEX, direct_g);
+  tick(TAPS + 4);
+  checked_before = direct_checked;
+  held_before = direct_held;
+  direct_from = now;
+  direct_check = 1'b1;
+  event_same_values = 1'b1;
+  walk_slips = '{0, 0};
+  walk_last_slip = -1;
+  event_reset_state();
+  event_check = 1'b1;
+  repeat (2 * TAPS + 2) event_step(0, 1'b0);
+
+  event_walk(cycles);
+  walk_compare();
+  event_check = 1'b0;
+  direct_check = 1'b0;
+  expect_event_covered();
+  $display("ec_slip_event: forces of the values held, g %0d: %0d forward and %0d backward slips in %0d runs (%0d from a forward slip with three or more), %0d forces",
+           direct_g, walk_slips[1], walk_slips[0], event_runs, event_triples, event_forces);
+  $display("ec_slip_event:   %0d estimates equal to the direct form, %0d of them with a force from cycle n-80 to n",
+           event_checked, event_forced_exact);
+  expect_direct_covered(checked_before, held_before);
+  if (event_exact != event_checked) fail("an estimate was not checked exactly");
+  if (event_forced_exact == 0) fail("no estimate saw a force");
+endtask
+
+// Forces that change tap 79, g or another tap, and leak steps in TRAIN with a zero tap step.
+// Taps 78, 79 and some others are large enough for the leak to move them by 2 or 3 LSB per visit.
+task automatic event_change_run(input longint cycles, input logic zero_error, input int shift_low,
+                                input int shift_high, input int interval_low);
+  int leak_shift;
+  int leak_interval;
+  int wide_taps;
+  string label;
+
+  apply_reset(2);
+  cfg_bus.ec.bulk_delay = EC_BULK_DEF;
+  set_tail(32'h0);
+  set_leak(0, 0);
+  set_mode(MODE_HOLD, 0);
+  timing_bus.role_master = 1'b1;
+  tx_on = 1'b1;
+  illegal_per_mille = 0;
+  tick(2);
+  leak_shift = shift_low + int'($urandom_range(shift_high - shift_low));
+  leak_interval = interval_low + int'($urandom_range(4 - interval_low));
+  // Large taps up to 2^15 chain LSB in all, so the estimate stays inside the SAMPLE range
+  wide_taps = (1 << 21) / (3 << leak_shift);
+  if (wide_taps > TAPS) wide_taps = TAPS;
+  for (int k = 0; k < TAPS; k++) begin
+    longint value;
+    if (k >= TAPS - 2 || int'($urandom_range(TAPS - 1)) < wide_taps - 2) begin
+      value = (longint'(2) << leak_shift) + longint'($urandom_range((1 << leak_shift) - 1));
+      if ($urandom_range(1)) value = -value;
+    end else begin
+      value = longint'($urandom_range(6000)) - 3000;
+    end
+    force_tap(k, value);
+  end
+  force_tap(EC_TAIL_INDEX, longint'($urandom_range(4000000)) - 2000000);
+  tick(TAPS + 4);
+  event_same_values = 1'b0;
+  walk_slips = '{0, 0};
+  walk_last_slip = -1;
+  event_reset_state();
+  event_check = 1'b1;
+  repeat (2 * TAPS + 2) event_step(0, 1'b0);
+
+  // Zero error, or an error that the largest shift scales to nothing
+  residual_source = zero_error ? RES_ZERO : RES_RANDOM;
+  random_residual = 2000;
+  set_leak(leak_shift, leak_interval);
+  set_mode(MODE_TRAIN, zero_error ? 10 : (1 << SHIFT_W) - 1);
+  event_walk(cycles);
+  event_check = 1'b0;
+  expect_event_covered();
+  set_mode(MODE_HOLD, 0);
+  set_leak(0, 0);
+  residual_source = RES_ECHO;
+  if (zero_error) label = "zero error";
+  else label = "error at shift 31";
+  $display("ec_slip_event: %s, leak shift %0d every %0d cycles: %0d forward and %0d backward slips in %0d runs (%0d from a forward slip with three or more), %0d forces (%0d changing a coefficient), %0d leak steps that moved a chain coefficient",
+           label, leak_shift, leak_interval,
+           walk_slips[1], walk_slips[0], event_runs, event_triples, event_forces,
+           event_changing_forces, event_leak_changes);
+  $display("ec_slip_event:   %0d estimates checked: %0d equal to the direct form, %0d within the bound (largest bound %0d/16 SAMPLE, largest difference %0d SAMPLE)",
+           event_checked, event_exact, event_bounded, event_bound_max, event_deviation_max);
+  if (event_bounded == 0 || event_leak_changes == 0) fail("no estimate saw a coefficient change");
+endtask
+
+task automatic test_slip_event();
+  event_same_run(30000);
+  event_change_run(20000, 1'b1, 14, 17, 1);
+  event_change_run(20000, 1'b0, 18, 20, 2);
+endtask

@@ -8,7 +8,8 @@ EC_RTL := $(RTL_PKG) rtl/dfy_loop_step.sv rtl/dfy_force_clamp.sv \
 EC_CHK := rtl/chk/dfy_echo_canceller_chk.sv rtl/chk/dfy_echo_canceller_bind.sv
 EC_TB := dv/tb/dfy_tb_pkg.sv dv/ec/dfy_ec_model.sv dv/ec/dfy_ec_tb.sv
 EC_TESTS := ec_train ec_track ec_slip ec_leak ec_freeze ec_tx_off ec_force ec_snapshot ec_reset \
-	ec_slip_overlap ec_slip_walk ec_tail ec_tail_decay ec_tail_outlier ec_track_slip ec_leak_track
+	ec_slip_overlap ec_slip_walk ec_tail ec_tail_decay ec_tail_outlier ec_track_slip ec_leak_track \
+	ec_slip_event
 EC_SEED ?= 7
 
 $(EC_BIN): $(EC_RTL) $(EC_CHK) $(EC_TB) dv/ec/dfy_ec_tests.svh dv/ec/dfy_ec_tb.vlt dv/ec/unit.mk

@@ -505,17 +505,22 @@ module dfy_echo_canceller_chk
   a_estimate_direct_form :
   assert property (@(posedge clk) disable iff (!rst_n) direct_valid_q |-> estimate == direct_q);
 
-  // Correction from the creation parity of each sum in flight, the head window of a forward slip,
-  // tap 79 before the last forward slip and the new last tap of the last backward slip
+  // Correction from the creation parity of each sum in flight, the two head windows of forward
+  // slips, tap 79 before the last forward slip and the new last tap of the last backward slip
   logic   parity_q;
   logic   forward_last_q;
   logic   made_q         [1:TAPS+1];
   int     head_count_q;
-  logic   jumped_q;
   longint head_coef_q;
+  int     second_count_q;
+  longint second_coef_q;
+  logic   jumped_q;
   longint fore_coef_q;
   longint back_coef_q;
   logic   back_load_q;
+  int     count_down;
+
+  assign count_down = shift_bwd ? 2 : 1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -523,10 +528,12 @@ module dfy_echo_canceller_chk
       forward_last_q <= 1'b0;
       for (int k = 1; k <= TAPS + 1; k++) made_q[k] <= 1'b0;
       head_count_q <= 0;
-      jumped_q     <= 1'b0;
-      head_coef_q  <= 0;
-      fore_coef_q  <= 0;
-      back_load_q  <= 1'b0;
+      head_coef_q <= 0;
+      second_count_q <= 0;
+      second_coef_q <= 0;
+      jumped_q <= 1'b0;
+      fore_coef_q <= 0;
+      back_load_q <= 1'b0;
     end else begin
       back_load_q <= shift_bwd;
       if (shift_fwd || shift_bwd) begin
@@ -542,16 +549,24 @@ module dfy_echo_canceller_chk
       end
       if (shift_fwd) jumped_q <= force_valid || restart || leak_step;
       else if (force_valid || restart || leak_step) jumped_q <= 1'b1;
+      // A forward slip opens the first window if it is closed, else the second one after an event
+      // since the last forward slip. The second window moves up when the first one runs out.
       if (shift_fwd) begin
-        if (head_count_q == 0 || jumped_q) begin
+        if (head_count_q == 0) begin
           head_count_q <= TAPS - 1;
           head_coef_q  <= chain_round(longint'(coef[TAPS-1]));
+        end else if (jumped_q) begin
+          second_count_q <= TAPS - 1;
+          second_coef_q  <= chain_round(longint'(coef[TAPS-1]));
         end
         fore_coef_q <= chain_round(longint'(coef[TAPS-1]));
-      end else if (shift_bwd) begin
-        head_count_q <= (head_count_q > 2) ? head_count_q - 2 : 0;
-      end else if (head_count_q > 0) begin
-        head_count_q <= head_count_q - 1;
+      end else if (head_count_q <= count_down) begin
+        head_count_q   <= (second_count_q > count_down) ? second_count_q - count_down : 0;
+        head_coef_q    <= second_coef_q;
+        second_count_q <= 0;
+      end else begin
+        head_count_q   <= head_count_q - count_down;
+        second_count_q <= (second_count_q > count_down) ? second_count_q - count_down : 0;
       end
     end
   end
