@@ -156,9 +156,9 @@ loss and starts a retrain. Slips are counted in both directions. The master's ec
 by one at every slip and corrects the estimates already in flight, for every code sequence, also when the
 code crosses the wrap back and forth within a few clocks. The echo estimate is exact while the taps change only
 by the shift. While they adapt, an estimate within 80 cycles of a slip can be off by the change of tap 79
-over those cycles. After a force, restart or leak step, an estimate is off on the symbol at lag 79 or 80 by
-no more than the changes that such events made to tap 79 and g in the 160 cycles before it, and it is exact
-once 80 cycles have passed without one (echo canceller document, Master slips). A wrap hysteresis (``TR_CFG.HYSTERESIS``, 3 codes by
+over those cycles. After a force, restart or leak step, the estimate of sample n is off on the symbol at lag
+79 or 80 by no more than the changes that such events made to tap 79 and g in cycles n - 160 to n, and it is
+exact when none came in cycles n - 80 to n (echo canceller document, Master slips). A wrap hysteresis (``TR_CFG.HYSTERESIS``, 3 codes by
 default) keeps phase dither around the wrap from causing repeated slips in the master's half-duplex tracking.
 
 Receive stream

@@ -1057,7 +1057,7 @@ the sample c-1 is
      - (q_B - q_1) b[c-79]
 
 and X(c) = 0 otherwise. Here b[c - l] is entry l of the symbol history, which for the sample n = c-1 of the
-output stage is s[n - B - l]. Reset clears π, every t_k, both windows, J and the three coefficients, and
+output stage is s[n - B - l]. Reset clears π, every t_k, both windows, J, q_F and q_B, and
 sets the last direction to backward. After a single slip this gives -ρ(old tap 79) at lag 80 (forward) or
 +ρ(new tap 79) at lag 79 (backward) for the estimates of samples R to R+78, and nothing after them.
 
@@ -1085,8 +1085,8 @@ any transposed filter. On the slip symbol the slip correction adds no more than 
 that the event made. After a single event the sums in flight at it take tap 79 either as it was before the
 event or as it is after, and every sum made after it is exact. Several events within 160 cycles can renew
 the second window while it still holds sums from before the last event, and those then take the value
-after it. The estimate of sample n is then off on the slip symbol by at most the sum of the changes that
-forces, restarts and leak steps made to ρ(w_79) and ρ(g) from cycle n - 160 to cycle n.
+after it. The estimate of sample n is then off on the slip symbol by at most the sum of the magnitudes of
+the changes that forces, restarts and leak steps made to ρ(w_79) and ρ(g) from cycle n - 160 to cycle n.
 
 While the taps adapt, each partial sum holds ρ(w_79) from the cycle its tap-79 term was added, while the
 correction uses the value captured at a slip, so the 79 estimates differ from the transposed-time form by the
