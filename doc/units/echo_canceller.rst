@@ -1074,8 +1074,8 @@ because the window then takes the value its sums hold.
 
 The estimate of sample n (``echo.estimate`` in cycle n+2) is exact, that is equal to the direct form above
 with the taps after every realignment in cycles up to n, when the sum of sample n saw no change of the
-coefficients: from cycle n - 80 to cycle n, no cycle has E high, and the taps and g in cycles n - 79 to n + 1
-differ only by the slip shifts. This holds for every sequence of slips that the code slew allows, with
+coefficients, that is when the taps and g in cycles n - 79 to n + 1 differ only by the slip shifts. A force,
+restart or leak step that leaves a coefficient at the value it held is no change. This holds for every sequence of slips that the code slew allows, with
 ``role_master`` set throughout, whatever came before cycle n - 80. For a single slip, or one slip each way, a
 force of tap 79 in the cycle of a backward realignment also gives the exact estimate, because q_B takes the
 forced value.
