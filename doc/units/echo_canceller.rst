@@ -1341,10 +1341,7 @@ seeds 1 to 4. All 18 unit tests pass on this version.
      - on HOLD 30,351 estimates equal to the direct form, 28,321 of them with a force in cycles n - 80 to
        n, over 588 forward and 495 backward slips and 1,428 forces. With changes 20,345 and 20,195
        estimates within the bound (largest bound 481/16 SAMPLE, largest difference 9 and 10 SAMPLE), 192
-       and 1,089 of them exact. With the previous rule, which reopened the one head window,
-       ``a_correction_terms`` fires in cycle 346, and without assertions the estimate of sample 345 is
-       1341 against a direct form of -7. The runs with changes, each alone and without the model
-       comparison, then fail by 1047 and 513 SAMPLE against bounds of 110/16 and 20/16 SAMPLE
+       and 1,089 of them exact
 
 The top-level echo tests ran with the checkers bound and no assertion fired. The figures are for the step
 of g normalized to the present u and the 36-bit G, with the previous version's in parentheses. The
