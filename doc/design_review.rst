@@ -24,7 +24,12 @@ the tests, the reference model and the timing recovery document. The rules for a
 frequency cleared in both roles after every failure, the MSE flags formed from the preset, the cold start
 decided by training starts only and the far-end hold-off restarted by the transmitter) and the new schedule
 needs were reviewed the same way by one reviewer with the requirements and the specification (DR-52 to
-DR-57). DR-53 and DR-55 are open with proposed fixes and listed in the known issues. DR-54 is fixed. Every other fix is part
+DR-57). DR-53 and DR-55 are open with proposed fixes and listed in the known issues. DR-54 is fixed. The
+two head windows of the echo slip correction and the hold-off of ``echo_quiet`` that fixed DR-54 were reviewed
+the same way by one reviewer with the specification, who ran cycle models of both (DR-58 to DR-60). The model of
+the slip correction at 80 taps found no counterexample to the document's three claims over 540 random walks of
+6,000 cycles with 364,820 slips and forces, leak-like changes and restarts. DR-59 is open and listed in the
+known issues. Every other fix is part
 of the specification. The last column names the test or run that covers the case, and says so plainly where that
 test is not written yet. The runs of ``make accept`` that it names have not been run on this tree (known
 issues).
@@ -736,3 +741,38 @@ issues).
        window around 0 after a failure. The pulse cases are given in the sequencer document only, and what
        the clear does in the timing recovery document only.
      - Documentation only.
+   * - DR-58
+     - The echo canceller document said that a cycle with E high that changes neither tap 79 nor g costs
+       nothing. With the second window open it renews the window at the next forward slip. Take a forward
+       slip in R, a backward one in R + 2, a force of tap 79 from ρ = -39 to +39 in R + 3, a forward slip in
+       R + 6, a backward one in R + 8, a leak step of amount 0 in R + 9 and a forward slip in R + 12. The
+       sums made in R + 4 and R + 5 leave 78/16 SAMPLE off, and without the leak step they are exact. The
+       error stays within the document's bound over 160 cycles, which counts the force.
+     - low
+     - Fixed in the echo canceller document (Output correction), which gives this case and says when the
+       renewal is free. The document also gives the 81-cycle life of a partial sum and the limit of 128
+       taps, beyond which forward slips a whole turn apart leave estimates wrong with no event.
+     - ``ec_slip_event`` in ``test-ec`` checks every estimate of such walks against the bound. The
+       reviewer's model, not in the suite, also ran the case above.
+   * - DR-59
+     - A run of fewer than 32 zero symbols keeps ``tx_active`` high and the hold-off running, but empties
+       the energy average of echo. At ``MSE_CFG.SHIFT`` = 5 with ±1 symbols, an 81-SAMPLE echo (410
+       LSB^2) and a canceller that does not adapt, 23 zeros in cycles 296 to 318 take the energy to 197 in
+       cycle 327, ``echo_quiet`` is high from 329, the echo lifts the energy above 400 in 426 and window 1
+       ends as FAR_END_IN_ECHO at edge 490. One run halves the average from 22 zeros at s = 5 and from 6
+       at s = 3. At s = 7 one run cannot, but runs of 31 zeros with one symbol between them reach 199 in the
+       third run. With the canceller training at gear 0, ternary symbols and a one-tap echo, s = 4 still
+       fails.
+     - low
+     - Open. Restarting the hold-off also on a zero run of 2^(s-1) symbols or more covers a single run at
+       every shift from 1, and a low leaky average of transmit activity also covers sparse patterns.
+     - None written.
+   * - DR-60
+     - At ``MSE_CFG.SHIFT`` = 0 the hold-off of 8 cycles ends before the echo of the first symbols reaches
+       the energy (the residual of a symbol sent in cycle t reaches the registered flag in t + 11), so
+       ``echo_quiet`` rises on the silent line at the entry of window 1. With an 81-SAMPLE echo and ±1
+       symbols, FAR_END_IN_ECHO follows at edge 123.
+     - low
+     - Open, listed with DR-59 in the known issues. A hold-off of at least the echo latency, or of 8 x 2^s
+       plus 16, would remove it.
+     - None written.

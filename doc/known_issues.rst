@@ -292,6 +292,15 @@ Features and tests not run
   after a preset still come from errors of before it (DR-53). A ``CTRL`` write that disables training or
   enters manual mode at the edge of a failure drops the failure, so ``clear_int`` does not pulse and the
   interface gives no outcome for that meeting (DR-55). Neither has a test.
+- ``echo_quiet`` trusts a low energy average whenever ``tx_active`` is high, and a run of fewer than 32 zero
+  symbols keeps it high. In a cycle model of the sequencer document's rules (DR-59), one such run halves the
+  average at ``MSE_CFG.SHIFT`` of 5 or less (from 22 zeros at 5, 11 at 4, 6 at 3), and with our echo just
+  above ``FAR_END_THRESH`` and a residual that does not fall, a false FAR_END_IN_ECHO followed. At the
+  default shift of 7 one run cannot do it, but runs of 31 zeros with one symbol between them took 410 LSB^2
+  of echo to 199 in the third run. At a shift of 0 the 8-cycle hold-off ends before the echo reaches the
+  energy, so ``echo_quiet`` can rise on the silent line at the entry of window 1. Random ternary symbols
+  give a run of 22 zeros about once in 3^22 symbols. A hold-off that also restarts on zero runs of 2^(s-1)
+  or more, or on a low average of transmit activity, was not made. None of these cases has a test.
 - A slave's failure clears its frequency while its transmitter may still be on (window 2, or a
   QUALIFY_TIMEOUT in window 4), so its loop-timed transmitter stops following the far end's crystal until the
   next pull-in. The reviewer expects this to drop the master's link in window 4 at +/-200 ppm. It has not

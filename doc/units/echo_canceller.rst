@@ -947,10 +947,12 @@ runs every clock regardless.
 Slips can come in quick succession. The code sequence 1, 0, 127, 0, 127 is allowed and gives a backward, a
 forward and a backward slip in three consecutive clocks. Forced walks give such sequences within a few
 clocks, and the timing loop can dither across the wrap wherever the wrap hysteresis does not act. The code
-slew only ensures that ``pi_code`` needs 127 steps from one wrap to the next wrap in the same direction. Two slips in one direction less than 128 cycles apart therefore always have a slip the other way
-between them, so slips closer than 128 cycles alternate in direction. A partial sum lives at most 80 cycles,
-and within its life the tap frame takes at most two positions one tap apart. The correction below relies on
-this and on nothing else about the sequence.
+slew only ensures that ``pi_code`` needs 127 steps from one wrap to the next wrap in the same direction.
+Two slips in one direction less than 128 cycles apart therefore always have a slip the other way between
+them, so slips closer than 128 cycles alternate in direction. A partial sum lives at most 81 cycles (80, and
+one more for each forward realignment it goes through, of which there can be only one without a backward one
+between), and within its life the tap frame takes at most two positions one tap apart. The correction below
+relies on this and on nothing else about the sequence, so it holds for chains of up to 128 taps only.
 
 Chain and taps
 ~~~~~~~~~~~~~~
@@ -1067,10 +1069,16 @@ hold the g that it brought in, which q_F and q_B also give. A force, restart or 
 next forward slip opens the second window with tap 79 as that slip sees it, which is what the later sums
 hold. The first window keeps its own value, so the oldest sums, which may hold a tap 79 from before the
 whole run of slips, still leave with it. For example, take a forward slip in cycle R1, a backward slip in
-R1 + 2, a write in R1 + 3 and a forward slip in R1 + 6. The sums made before R1 leave with q_1 =
-ρ(w_79(R1)), and those made from R1 + 2 on leave with q_2 = ρ(w_79(R1 + 6)), which is g. A cycle with E
-high that changed neither tap 79 nor g opens the second window all the same, and that costs nothing,
-because the window then takes the value its sums hold.
+R1 + 2, a write of tap 5 in R1 + 3 and a forward slip in R1 + 6. The sums made before R1 leave with q_1 =
+ρ(w_79(R1)), and those made from R1 + 2 on leave with q_2 = ρ(w_79(R1 + 6)), which is the g that the
+backward slip brought in. A cycle with E high that changed neither tap 79 nor g opens or renews the second
+window all the same. When no event since the window opened changed tap 79 or g, that costs nothing,
+because the window then takes the value its sums hold. After one that did, a renewal gives the older sums
+of the window the value after the change, which the bound below allows. Take a force of tap 79 between the
+second and third of four alternating slips F, B, F, B, then a leak step that changes nothing and a fifth
+slip F. The fifth slip renews the second window with g. The sums made between the second slip and the
+force hold g and are exact, and the sums made after the force hold the forced value and are off by the
+force's change.
 
 The estimate of sample n (``echo.estimate`` in cycle n+2) is exact, that is equal to the direct form above
 with the taps after every realignment in cycles up to n, when the sum of sample n saw no change of the

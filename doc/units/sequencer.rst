@@ -141,8 +141,9 @@ after a stop of any length ``echo_quiet`` needs 8 x 2^s cycles of unbroken trans
 of 150 symbols in window 1 at s = 7 with 500 LSB^2 of residual echo. ``tx_active`` is low for about 118
 cycles and the energy falls to about 200, but the count starts again when the transmitter returns, and by
 the time it has reached 1,024 the average is back at the echo. A run of fewer than 32 zero symbols keeps
-``tx_active`` high, and at s = 7 it lowers the average by at most about a quarter, which cannot take an
-energy above ``FAR_END_THRESH`` below half of it. Once set, ``echo_quiet`` holds until the next entry into
+``tx_active`` high, and at s = 7 one such run lowers the average by at most about a quarter, which cannot
+take an energy above ``FAR_END_THRESH`` below half of it. Shorter averages, and several long zero runs close
+together, can (known issues). Once set, ``echo_quiet`` holds until the next entry into
 an echo-training state or the next training start. ``FAR_END_THRESH`` defaults to 400 (20 LSB rms). A far
 end at amplitude A LSB gives 2/3 A^2, so it is found from A = 25 LSB up.
 
