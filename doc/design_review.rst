@@ -27,10 +27,9 @@ needs were reviewed the same way by one reviewer with the requirements and the s
 DR-57). DR-53 and DR-55 are open with proposed fixes and listed in the known issues. DR-54 is fixed. The
 two head windows of the echo slip correction and the hold-off of ``echo_quiet`` that fixed DR-54 were reviewed
 the same way by one reviewer with the specification, who ran cycle models of both (DR-58 to DR-60). The model of
-the slip correction at 80 taps found no counterexample to the document's three claims over 540 random walks of
-6,000 cycles with 364,820 slips and forces, leak-like changes and restarts. DR-59 is open and listed in the
-known issues. Every other fix is part
-of the specification. The last column names the test or run that covers the case, and says so plainly where that
+the slip correction at 80 taps found no counterexample to the document's three claims over 540 random walks
+of 6,000 cycles with 364,820 slips and forces, leak-like changes and restarts. DR-59 and DR-60 are open and
+listed in the known issues. Every other fix is part of the specification. The last column names the test or run that covers the case, and says so plainly where that
 test is not written yet. The runs of ``make accept`` that it names have not been run on this tree (known
 issues).
 
