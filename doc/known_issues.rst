@@ -123,16 +123,11 @@ Missed targets
     stopped in iteration 1, after about an hour, to give its cores to the other units, so it gave no
     sign-off figure. The earlier run needed 27 iterations, and eight Metal3 spacing violations stayed until
     iteration 26. Its wrapper has no chip port, so the chip-port delays do not change its constraints.
-  - Echo canceller at 4 taps. Signed off in the second run on its present slip correction (tree e828ca4,
-    five cores, one hour, detailed routing at 0 violations after 28 minutes). The first run (tree 17c086e)
-    left -1.44 ns of setup slack at the slow corner after global routing (estimated parasitics) and was
-    stopped in detailed routing. Its worst path ran from ``cfg_ec`` (``leak_shift``) through the leak step,
-    g's update and clamp, tap 79's backward load and a rounding adder into the correction's register of the
-    new tap 79, and hold delay cells at the coefficient flops' inputs cost the taps' own update paths up to
-    1.2 ns. The rounding now comes from a second sum beside g's update (echo canceller document,
-    Implementation), and the layout runs with a setup margin of 1.0 ns (README). Paths from the loop and
-    configuration ports into the taps' and g's adders remain the unit's slowest: after global routing the
-    worst was +0.21 ns, into the tail recursion from ``tail_k2``.
+  - Echo canceller at 4 taps. Signed off on its two-window slip correction (tree 5f10296, five cores, 41
+    minutes). It runs with a setup margin of 1.0 ns (README), and the rounding of a backward slip's new tap
+    79 comes from a second sum beside g's update (echo canceller document, Implementation). Paths from the
+    loop and configuration ports into the taps' and g's adders and the tail recursion remain the unit's
+    slowest. The worst at sign-off is +0.88 ns, into the tail's product sign.
   - Register bank. Signed off in its third run (tree 5ce734c, three cores, about two hours), with hold repair
     at a budget of 50 % of the instances (``syn/hold_buffers.tcl``). Detailed routing needed seven iterations
     (14,429, 8,692 and 8,018 violations after the first three, 0 after the seventh). It has 2,950 hold
@@ -142,7 +137,7 @@ Missed targets
     resizer's budget of 20 %.
   - Port delays of the unit layouts. A tree's insertion delay at the fast corner is about half of that at
     the slow corner, so the unit port delays take one figure per corner (README). The signed-off units have
-    mean insertion delays of 0.42 to 0.70 ns at the slow and 0.19 to 0.32 ns at the fast corner, inside the
+    mean insertion delays of 0.42 to 0.70 ns at the slow and 0.19 to 0.33 ns at the fast corner, inside the
     0.30 ns margin of 0.65 and 0.35 ns. Internal hold repair stays large (946 buffers in the 8-tap FFE,
     1,010 in the timing recovery), because every short flop-to-flop path must cover the 0.3 ns uncertainty
     and the 0.2 ns hold margin.
@@ -319,8 +314,8 @@ Features and tests not run
   windows, decoded from ``paddr``. The units assume them at 4.65 ns like any other net between units, but in
   the routed register bank they arrive at 7.03 ns (``rst_n`` to ``dsp_rst_n``) and 7.96 ns (``paddr`` to
   ``ec_loop_read_index``) at the slow corner. The signed-off sequencer, front end and timing recovery have
-  5.91, 7.13 and 5.54 ns of setup slack from their ``rst_n`` input, which covers the 2.4 ns, and the echo
-  canceller at 4 taps has 4.32 ns from ``rst_n`` and 6.52 ns from ``loop_read_index``, which covers the 3.3 ns
+  4.75, 7.13 and 5.54 ns of setup slack from their ``rst_n`` input, which covers the 2.4 ns, and the echo
+  canceller at 4 taps has 4.22 ns from ``rst_n`` and 6.52 ns from ``loop_read_index``, which covers the 3.3 ns
   of its read index. The readback paths of the FFE and DFE were not checked against it, and no chip-level timing run covers
   these paths. On the hold side the register bank gives at least 1.62 ns, above the 0.85 ns assumed.
 - ``syn/constraint.sdc`` sets an output delay on every port named ``timing_pi_code*``, which in the register

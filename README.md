@@ -277,7 +277,7 @@ must match the RTL cycle for cycle (test plan, gate-level datapath test).
 |---|---|---|---|---|---|---|---|---|---|---|
 | DFE and slicer (12 taps) | a48faac | stopped in detailed routing, no sign-off figure (known issues) | | | | | | | | `make pnr` |
 | FFE (8 taps) | 7f32a31 | 18,934 | 234,065 um2, 47.8 % | +0.25, +5.90 ns | +0.32, +0.13 ns | 0, 0 | 946 | 0.63, 0.31 ns | passed | `make pnr` |
-| Echo canceller (4 taps) | e828ca4 | 20,065 | 276,110 um2, 55.1 % | +0.62, +6.10 ns | +0.34, +0.11 ns | 0, 0 | 171 | 0.65, 0.31 ns | passed | `make pnr` |
+| Echo canceller (4 taps) | 5f10296 | 20,216 | 278,773 um2, 55.1 % | +0.88, +6.16 ns | +0.36, +0.10 ns | 0, 0 | 256 | 0.67, 0.33 ns | passed | `make pnr` |
 | Front end | 5ce734c | 5,878 | 69,395 um2, 52.1 % | +0.12, +5.82 ns | +0.38, +0.14 ns | 0, 0 | 291 | 0.42, 0.19 ns | passed | `make pnr` |
 | Timing recovery | 74c719b | 7,628 | 102,817 um2, 54.9 % | +0.51, +5.98 ns | +0.36, +0.16 ns | 0, 0 | 1,010 | 0.49, 0.22 ns | passed | `make pnr` |
 | Start-up sequencer | 5f10296 | 10,269 | 132,908 um2, 27.1 % | +0.52, +5.39 ns | +0.29, +0.11 ns | 0, 0 | 70 | 0.54, 0.25 ns | passed | `make pnr` |
