@@ -835,6 +835,33 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        Three seeds.
      - Use case 3, master slips
      - none
+   * - ``slip2_event``
+     - ``test-top-slip2``
+     - The setup of ``slip2_pairs`` with a write to the echo window between the second and the third slip of
+       each triple. The triples go forward, backward and forward from code 127 or the other way from code 0,
+       with 0 to 8 idle cycles between the writes and a rest of up to 160 cycles after them. A triple that
+       starts where the last one ended is reached by a walk that crosses no wrap, so a forward triple can
+       start with a tap 79 other than g. First come 48 triples whose write carries the value that
+       ``EC_TAIL_GAIN``, word 78, word 79 or a random word holds at the edge of the write. Every estimate
+       equals the direct form. Then come 30 triples whose write changes tap 79, g or another tap. There the
+       testbench keeps a transposed filter of its own, built from the taps it wrote and the chain rules of
+       the echo canceller document (Master slips). An estimate may differ from it only on the slip symbol,
+       by at most the sum of the ρ changes of tap 79 and g from forces in cycles n - 160 to n, rounded up to
+       whole SAMPLE units. It must be exact when no force came in cycles n - 80 to n. A snapshot after each
+       part equals the model's taps and g. Three seeds, about 5 CPU seconds each.
+     - Use case 3, master slips
+     - none
+   * - ``slip2_leak``
+     - ``test-top-slip2``
+     - The same triples with no write, with the echo loop in TRAIN at loop shift 31 (gear 0 of the training
+       schedule) and ``EC_LEAK`` at a shift of 14 to 20 and an interval of 1 to 4, so that only leak steps
+       move the taps. The testbench predicts every leak step from the leak rule of the echo canceller
+       document, with the modes from A + 2 and ``tx_active`` from its own symbols. The bound is the one of
+       ``slip2_event``, with leak steps as the events. The tail section is off (K1 = 0), because g's own LMS
+       step is not zero at any loop shift while it runs, so g neither leaks nor adapts. A final snapshot
+       equals the model's taps and g. Three seeds, about 3 CPU seconds each.
+     - Use case 3, master slips
+     - none
    * - ``slip2_bound``
      - ``test-top-slip2-bound``
      - Echo taps 78 and 79 at 0x7FFFFF, the others within +/-200, symbols +/-1, then a ``FORCE_PI`` walk 126

@@ -389,7 +389,7 @@ module dfy_tb
       "cover_windows": test_cover_windows();
       "cover_retrain_loss": test_cover_retrain_loss();
       "leak": test_leak();
-      "slip2_pairs", "slip2_bound": test_slip2(test);
+      "slip2_pairs", "slip2_bound", "slip2_event", "slip2_leak": test_slip2(test);
       "fd_sat": test_fd_sat();
       "main_pos": test_main_pos();
       "relink_acq", "relink_qualify": test_relink(test.substr(7, test.len() - 1));
