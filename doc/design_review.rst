@@ -163,7 +163,7 @@ issues).
        removes the error that would drive it.
      - high
      - The pole is a register, 1 - 2^-K1 +/- 2^-K2 with K2 > K1, derived by software from the corner.
-     - ``test-top-erle`` (four cases with the real corner 20 % off) and ``make accept`` (every profile 20 %
+     - ``test-top-erle`` (three cases with the real corner 20 % off) and ``make accept`` (every profile 20 %
        above and below).
    * - DR-16
      - Loading the new last tap from g at a backward slip leaves the 79 estimates in flight without g's term,
@@ -182,7 +182,7 @@ issues).
        coupling corner was rejected, because above shift 10 the step's rounding, then half up, left a mean
        residual that g follows (front end document, training wander and the echo tail section). The
        rounding is now symmetric (DR-19).
-     - ``test-top-erle`` (taps and tail against the applied echo on every profile in both roles, four cases
+     - ``test-top-erle`` (taps and tail against the applied echo on every profile in both roles, three cases
        20 % off the corner) and ``make accept`` (every profile 20 % off). ``dfy_fe_wander_chk``
        (``a_bw_train_step``).
    * - DR-18

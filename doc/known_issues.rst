@@ -203,7 +203,8 @@ Features and tests not run
   took 128.7 minutes and 252.0 core-minutes. Both runs had all 16 ``restart_steady_short`` checks and all 16
   ERLE runs at the programmed corner in ``make test``. ``make test`` keeps one restart check per role and
   the ERLE runs on two profiles per role, and the other 14 restart checks (8.9 core-minutes in the idle run)
-  and 12 ERLE runs (about 16 core-minutes) run in ``make accept`` only. This tree adds the relink, cold
+  and 13 ERLE runs (12 of them about 16 core-minutes in the idle run, the 13th 76 core-seconds in a shared
+  one) run in ``make accept`` only. This tree adds the relink, cold
   start, far-end start, close-slip, full-duplex saturation and main-tap tests (about 5 core-minutes, 219 s of
   them the relink runs), and ``test-ec`` four random slip walks of about 1 s each. On a clean clone of this
   tree (before its last layout and document commits) ``.ci/run`` passed in 45.2 minutes and 240.4

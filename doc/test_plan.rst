@@ -107,7 +107,7 @@ The tables below map each requirement of the block to the tests, checker asserti
 check it, and say so where nothing does. ``make test`` runs the unit targets (``UNIT_TESTS``, from
 ``dv/*/unit.mk``) and every top-level target in ``TOP_TESTS``, shortened acceptance runs included. Only
 ``make accept`` runs the records of 1e6 symbols (``steady-*``, ``restart_steady-*``, ``ppm-p200`` and
-``ppm-m200``), the 40 ERLE runs that ``make test`` leaves out (12 at the programmed coupling corner and 28 at
+``ppm-m200``), the 41 ERLE runs that ``make test`` leaves out (12 at the programmed coupling corner and 29 at
 mismatched corners), the restart checks of the 14 short records that ``make test`` does not check
 (``restart_steady_short-*``), ``test-top-disturb-long``, ``test-top-drift-long``, ``test-top-holdover-long`` and
 ``test-top-disturb-sweep-full``. Every simulation build counts line, branch and cover property coverage, and
@@ -160,13 +160,13 @@ Use cases
      - Met
    * - Use case 2. ERLE at least 40 dB after echo training with the far end silent
      - ``echo_train`` (``test-top-echo``), ``echo_taps`` (``test-top-corner``), ``erle-<role>-<profile>``
-       (``test-top-erle``, four nominal cases and four at mismatched corners, all 48 in ``make accept``),
+       (``test-top-erle``, four nominal cases and three at mismatched corners, all 48 in ``make accept``),
        ``erle_wander_floor`` (``test-top-wander-floor``), ``test-model-wander``, ``test-ec`` (``ec_train``,
        ``ec_tail``)
      - ``far_silent_echo``, ``loop_ec_train_gear*``, ``loop_bw_train_gear*``
      - ``make test``, ``make accept``
      - Met (46.1 to 57.8 dB at the echo subtraction on the nominal cases, 49.3 to 56.3 dB at the four
-       mismatched corners). Of the 28 mismatched-corner runs only in ``make accept``, only the two slave runs
+       mismatched corners). Of the 29 mismatched-corner runs only in ``make accept``, only the two slave runs
        on ``len01_con2`` have been run with the present measurement (known issues, Failing tests).
    * - Use case 2. ERLE at least 40 dB in full-duplex tracking
      - ``leak-<role>-<profile>`` (``test-top-leak``), ``holdover_master`` (``test-top-holdover``),

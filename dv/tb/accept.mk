@@ -55,11 +55,11 @@ $(TB_BUILD)/restart_%/done: $(TB_BUILD)/%/done
 # Echo training as in echo_taps, in both roles, with EC_TAIL from the programmed corner. Noise and
 # crosstalk are off for the reason given at test-top-echo. The runs are not shortened in make test,
 # because the canceller's slow modes need the 2e5 symbols at the last gear. make test takes the shortest
-# and a longest cable of each role and four mismatched corners. For the slave we keep len15_con3, because
+# and a longest cable of each role and three mismatched corners. For the slave we keep len15_con3, because
 # test-top-corner already trains the slave on len10_con3 and len15_con4 with the same seed and length.
 TB_ERLE_SYMBOLS ?= 200000
 ACC_ERLE_TEST_CASES ?= master-len01_con2 master-len15_con4 slave-len01_con2 slave-len15_con3 \
-	$(foreach corner,corner_p20 corner_m20,slave-len10_con3-$(corner) master-len15_con4-$(corner))
+	slave-len10_con3-corner_m20 $(foreach corner,corner_p20 corner_m20,master-len15_con4-$(corner))
 ACC_ERLE_CASES := $(ACC_CASES) $(foreach corner,corner_p20 corner_m20,$(addsuffix -$(corner),$(ACC_CASES)))
 acc_erle_target = $(if $(filter $(1),$(ACC_ERLE_TEST_CASES)),test-top-erle,accept)
 

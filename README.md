@@ -95,9 +95,10 @@ have (`make accept JOBS=8`). `make test` keeps a shortened run of each of them: 
 with 1e5 symbols (`steady_short-*`), `ppm_short-*`, `loss_none` and seven cases of the sweep
 (`test-top-disturb-sweep`). It checks the restart defaults on one short record per role (`len15_con4`) and
 runs the ERLE runs at the programmed corner on the shortest and a longest cable of each role (`len01_con2`
-and `len15_con4` for the master, `len01_con2` and `len15_con3` for the slave) and at four mismatched
+and `len15_con4` for the master, `len01_con2` and `len15_con3` for the slave) and at three mismatched
 corners. `make accept` runs the restart checks of all 16 short records and all 48 ERLE runs. The 14 restart
-checks and 12 ERLE runs that left `make test` took 8.9 and about 16 core-minutes of the idle CI run.
+checks and 12 of the 13 ERLE runs that left `make test` took 8.9 and about 16 core-minutes of an idle CI run,
+and the 13th (`erle-slave-len10_con3-corner_p20`) 76 core-seconds of a shared one.
 
 Both targets end with a list of the missed figures of every failing test. A test listed in
 `doc/known_issues.rst` is reported as known and does not fail the run only when it ended normally and
@@ -130,7 +131,7 @@ comes from a run of 1e6 symbols.
 | ERLE at the echo subtraction in echo training, eight profiles in both roles, `EC_TAIL` from the corner | >= 40 dB | 46.1 to 58.4 dB (39.2 to 53.1 dB on the slicer input) | `test-top-erle` (two profiles per role), `make accept` |
 | Same runs: 80 taps against the applied lags, SciPy Wiener solution against the applied echo | <= -35 dB | -50.2 to -61.7 dB, Wiener -62.9 to -76.9 dB | `test-top-erle`, `make accept` |
 | Same runs: taps and tail together against the applied echo (model) | <= -35 dB | -43.7 to -58.3 dB | `test-top-erle`, `make accept` |
-| Real corner 20 % above and below the programmed one, four cases: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | 49.4 to 56.8 dB, -43.5 to -54.7 dB | `test-top-erle` |
+| Real corner 20 % above and below the programmed one, four cases: ERLE, taps and tail (model) | >= 40 dB, <= -35 dB | 49.4 to 56.8 dB, -43.5 to -54.7 dB | `test-top-erle` (three), `make accept` (the slave 20 % above) |
 | ERLE at the echo subtraction in full-duplex tracking with leakage on, 4 and 400 kHz corners, both roles | >= 40 dB | 27.7 to 48.1 dB (three of four missed, limited by the estimate itself: the model's estimate alone gives 27.7 to 48.2 dB) | `test-top-leak` |
 | Same, slave at +200 and -200 ppm on `len05_con2`: ERLE, code steps against the held frequency | >= 40 dB, 0 | 37.7 and 37.8 dB (missed, estimate alone 38.2 dB), 0 steps against the frequency | `test-top-leak` |
 | Same six runs: slicer SNR, RTL minus model, tail gain against the model and the drift bound | >= 21 dB, 0.5 dB, as specified | 27.1 to 34.4 dB, -0.07 to -0.01 dB, met | `test-top-leak` |
