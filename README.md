@@ -144,6 +144,7 @@ comes from a run of 1e6 symbols.
 | Each reset alone in mid-traffic, every soft-reset error response, an access in the first cycle after each reset | as specified | met | `test-top-reset`, `test-top-regs` |
 | Master slips: symbols lost on a forward slip, placeholders on a backward slip | 0, 1 | 0, 1 | `test-top-slip` |
 | Master slips 0 to 12 cycles apart in alternating directions and random code walks across the wrap, forced taps and tail gain: echo estimate against the direct form of the shifted taps | exact | 0 wrong, three seeds | `test-top-slip2` |
+| Master slips forward, backward and forward within a few cycles (or the mirror) with an echo window write between the last two, from `FORCE_PI` walks on HOLD: echo estimate against the direct form, writes of the value held and writes that change tap 79, g or another tap; the same slips with the echo loop in TRAIN at shift 31 and `EC_LEAK` at interval 1 to 4, shift 14 to 20 | exact, within the changes of tap 79 and g over 160 cycles | 29,944 estimates exact, 18,613 and 27,854 (9,848 leak steps) within the bound, three seeds each | `test-top-slip2` (`slip2_event`, `slip2_leak`) |
 | Random code walks of -1, 0 and +1 steps per clock, mostly near the wrap, on forced taps and tail gain in both roles: echo estimate against the direct form of the shifted (master) or forced (slave) taps | exact | 0 wrong in 97,408 estimates with 5,662 master slips, four seeds (797,408 with 59,743 slips in `test-ec-long`) | `test-ec` |
 | Alternating master slips 1 to 8 cycles apart with a force between the second and third, on HOLD with every force writing the value the coefficient holds, then in TRAIN with a zero step, leakage and forces that change tap 79, g or other taps: echo estimate against the direct form | exact, within the changes (echo canceller document, Master slips) | 30,351 exact, 40,540 within the bound (largest error 10 SAMPLE, largest bound 30 SAMPLE) | `test-ec` (`ec_slip_event`) |
 | Master window 1 and slave HOLDOVER on our echo alone (507 LSB^2, 1 LSB rms noise, echo and wander loops frozen), transmitter stopped for 150, 154 and 158 symbols (slave 154), controls 0, 300 and 400 (slave 350): `TRAIN_FAIL`, `CNT_RETRAIN` and interrupt over 1,500 symbols after the resume | 0, 0, none | 0, 0, none in eight runs | `test-top-quiet` |
