@@ -323,8 +323,10 @@ Features and tests not run
   bank's wrapper is an input. OpenSTA ignores it there with seven STA-0440 warnings.
 - The echo canceller document states that a force of tap 79 in the cycle of a backward realignment keeps
   the estimate exact. ``ec_force`` checks only the tap's value, and the checker's direct form skips the 79
-  cycles after any force, so no test checks that estimate. In ``ec_slip_walk``'s run with forces during the
-  walk, 10,743 of 25,096 estimates are left to the checker and checked by neither.
+  cycles after any force, so no test in the suite checks that estimate. The design review's cycle model of
+  the document (DR-58) checked 311,500 such estimates, none of them wrong, but it is not a test of the RTL.
+  In ``ec_slip_walk``'s run with forces during the walk, 10,743 of 25,096 estimates are left to the checker
+  and checked by neither.
 - After a long WAIT on a silent line, ACQ_BLIND lasts only a few cycles. The MSE is preset at the training
   start, and while the slave waits in WAIT for the far end it decays on the small errors of the silent line,
   so it is already below ``DD_THRESH`` when ACQ_BLIND begins. In the qualification-timeout case of
