@@ -158,8 +158,9 @@ code crosses the wrap back and forth within a few clocks. The echo estimate is e
 by the shift. While they adapt, an estimate within 80 cycles of a slip can be off by the change of tap 79
 over those cycles. After a force, restart or leak step, the estimate of sample n is off on the symbol at lag
 79 or 80 by no more than the changes that such events made to tap 79 and g in cycles n - 160 to n, and it is
-exact when none of them changed a coefficient in cycles n - 80 to n (echo canceller document, Master slips). A wrap hysteresis (``TR_CFG.HYSTERESIS``, 3 codes by
-default) keeps phase dither around the wrap from causing repeated slips in the master's half-duplex tracking.
+exact when none of them changed a coefficient in cycles n - 80 to n (echo canceller document, Master
+slips). A wrap hysteresis (``TR_CFG.HYSTERESIS``, 3 codes by default) keeps phase dither around the wrap from
+causing repeated slips in the master's half-duplex tracking.
 
 Receive stream
 --------------

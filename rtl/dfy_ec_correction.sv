@@ -81,11 +81,11 @@ module dfy_ec_correction
     end
   end
 
-  // Head windows. A forward slip with no window open opens the first one, whose sums hold tap 79 as that
-  // slip saw it. A forward slip after a force, restart or leak step opens the second one for the sums made
-  // since the first window's slip, or renews it, because tap 79 or g may have changed and those sums hold
-  // the new value. The first window is never reopened while it lasts, so the oldest sums keep their own
-  // tap 79, and the second window takes its place when it closes.
+  // Head windows. A forward slip with no window open opens the first one, whose sums hold tap 79
+  // as that slip saw it. A forward slip after a force, restart or leak step opens the second one
+  // for the sums made since the first window's slip, or renews it, because tap 79 or g may have
+  // changed and those sums hold the new value. The first window is never reopened while it lasts,
+  // so the oldest sums keep their own tap 79, and the second takes its place when it closes.
   logic [COUNT_W-1:0] head_count_q;
   logic [COUNT_W-1:0] second_count_q;
   logic [COUNT_W-1:0] head_count_next;

@@ -1059,8 +1059,8 @@ the sample c-1 is
      - (q_B - q_1) b[c-79]
 
 and X(c) = 0 otherwise. Here b[c - l] is entry l of the symbol history, which for the sample n = c-1 of the
-output stage is s[n - B - l]. Reset clears π, every t_k, both windows, J, q_F and q_B, and
-sets the last direction to backward. After a single slip this gives -ρ(old tap 79) at lag 80 (forward) or
+output stage is s[n - B - l]. Reset clears π, every t_k, both windows, J, q_F and q_B, and sets the last
+direction to backward. After a single slip this gives -ρ(old tap 79) at lag 80 (forward) or
 +ρ(new tap 79) at lag 79 (backward) for the estimates of samples R to R+78, and nothing after them.
 
 The sums that leave after the first window were made in the lower frame after a backward slip, so they
@@ -1083,10 +1083,10 @@ force's change.
 The estimate of sample n (``echo.estimate`` in cycle n+2) is exact, that is equal to the direct form above
 with the taps after every realignment in cycles up to n, when the sum of sample n saw no change of the
 coefficients, that is when the taps and g in cycles n - 79 to n + 1 differ only by the slip shifts. A force,
-restart or leak step that leaves a coefficient at the value it held is no change. This holds for every sequence of slips that the code slew allows, with
-``role_master`` set throughout, whatever came before cycle n - 80. For a single slip, or one slip each way, a
-force of tap 79 in the cycle of a backward realignment also gives the exact estimate, because q_B takes the
-forced value.
+restart or leak step that leaves a coefficient at the value it held is no change. This holds for every
+sequence of slips that the code slew allows, with ``role_master`` set throughout, whatever came before cycle
+n - 80. For a single slip, or one slip each way, a force of tap 79 in the cycle of a backward realignment
+also gives the exact estimate, because q_B takes the forced value.
 
 A force, restart or leak step leaves the sums in flight at it with the coefficients from before it, as in
 any transposed filter. On the slip symbol the slip correction adds no more than the change of tap 79 or g
@@ -1168,8 +1168,9 @@ Checker
      - when no force, restart or leak step came in cycles n - 79 to n and the taps (apart from slip
        shifts) and g of cycles n - 79 to n + 1 are the same, the estimate of sample n equals the direct
        form of the rounded taps plus T over the checker's own symbol history, with the ``LAT_FE_ECHO``
-       alignment. This is one cycle less than `Output correction`_ asks for, and it also checks the slip
-       realignment and the output correction
+       alignment, which also checks the slip realignment and the output correction. The samples after an
+       event that changed nothing, which `Output correction`_ also counts as exact, are left to the unit
+       tests
    * - ``a_correction_terms``
      - the correction equals the checker's own copy of the rule in `Output correction`_, with its own
        parity bits per stage and both head windows

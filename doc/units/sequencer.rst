@@ -143,9 +143,9 @@ cycles and the energy falls to about 200, but the count starts again when the tr
 the time it has reached 1,024 the average is back at the echo. A run of fewer than 32 zero symbols keeps
 ``tx_active`` high, and at s = 7 one such run lowers the average by at most about a quarter, which cannot
 take an energy above ``FAR_END_THRESH`` below half of it. Shorter averages, and several long zero runs close
-together, can (known issues). Once set, ``echo_quiet`` holds until the next entry into
-an echo-training state or the next training start. ``FAR_END_THRESH`` defaults to 400 (20 LSB rms). A far
-end at amplitude A LSB gives 2/3 A^2, so it is found from A = 25 LSB up.
+together, can (known issues). Once set, ``echo_quiet`` holds until the next entry into an echo-training
+state or the next training start. ``FAR_END_THRESH`` defaults to 400 (20 LSB rms). A far end at amplitude A
+LSB gives 2/3 A^2, so it is found from A = 25 LSB up.
 
 The threshold comparisons (``energy``, ``mse`` against ``DD_THRESH``, ``QUAL_THRESH``, ``LOSS_THRESH`` and
 ``level`` against ``LEVEL_MIN``) are registered once more before the state machine uses them. After a

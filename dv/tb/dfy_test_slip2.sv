@@ -339,15 +339,20 @@ task automatic slip2_check_taps();
     slip2_failures.push_back($sformatf("%0d taps differ from the shifted model, %s", wrong, first));
 endtask
 
-task automatic slip2_finish();
+// Slip counts to the record, and the first failed check with the count of the others
+task automatic slip2_report();
   string more = "";
-  slip2_running = 1'b0;
-  slip2_check_taps();
   u_recorder.note("slips_forward", $sformatf("%0d", slip2_forward));
   u_recorder.note("slips_backward", $sformatf("%0d", slip2_backward));
   if (slip2_failures.size() > 1)
     more = $sformatf(" (%0d more checks failed)", slip2_failures.size() - 1);
   if (slip2_failures.size() != 0) fail({slip2_failures[0], more});
+endtask
+
+task automatic slip2_finish();
+  slip2_running = 1'b0;
+  slip2_check_taps();
+  slip2_report();
 endtask
 
 // Walk to a code and stay there long enough for every correction window to close
@@ -371,6 +376,16 @@ task automatic slip2_triple(input int direction, input int gap);
   apb_write(REG_FORCE_PI, force_pi_word(1'b1, outer));
   wait_code(outer);
   wait_cycles(Slip2Settle);
+endtask
+
+// Random taps within +/-3,000 and tail gain within +/-2,000,000
+task automatic slip2_draw_coefs(ref longint unsigned state, output int taps[EC_TAPS], output int gain);
+  foreach (taps[k]) begin
+    state   = step(state);
+    taps[k] = slip2_uniform(state, 3000);
+  end
+  state = step(state);
+  gain  = slip2_uniform(state, 2000000);
 endtask
 
 // Random targets within a few codes of the wrap at random intervals, then a rest off the wrap
@@ -398,12 +413,7 @@ task automatic test_slip2_pairs();
   longint unsigned state = 64'h7A95_0000_0000_0000 ^ longint'(seed);
 
   slip2_prepare(1);
-  foreach (taps[k]) begin
-    state   = step(state);
-    taps[k] = slip2_uniform(state, 3000);
-  end
-  state = step(state);
-  gain = slip2_uniform(state, 2000000);
+  slip2_draw_coefs(state, taps, gain);
 
   // The pole stays at 0.75 or below, so that the tail term rarely saturates the estimate
   k1 = int'(seed % 3);
@@ -853,15 +863,10 @@ task automatic slip2_event_compare(input string when);
 endtask
 
 task automatic slip2_event_finish();
-  string more = "";
   slip2_running = 1'b0;
   slip2_event_running = 1'b0;
-  u_recorder.note("slips_forward", $sformatf("%0d", slip2_forward));
-  u_recorder.note("slips_backward", $sformatf("%0d", slip2_backward));
   u_recorder.note("leak_steps", $sformatf("%0d", slip2_leak_steps));
-  if (slip2_failures.size() > 1)
-    more = $sformatf(" (%0d more checks failed)", slip2_failures.size() - 1);
-  if (slip2_failures.size() != 0) fail({slip2_failures[0], more});
+  slip2_report();
 endtask
 
 // Idle cycles between the end of one write and the setup phase of the next
@@ -974,17 +979,24 @@ task automatic slip2_event_round(input longint unsigned start_state, input slip2
   wait_cycles(longint'(scramble(state) % (Slip2EventRestMax + 1)));
 endtask
 
-// Random taps within +/-3,000 and tail gain within +/-2,000,000
+// Rounds of one kind, then the end of the phase once the last correction window has closed
+task automatic slip2_event_rounds(ref longint unsigned state, input int rounds,
+                                  input slip2_write_e write, input string when);
+  repeat (rounds) begin
+    state = step(state);
+    slip2_event_round(scramble(state), write);
+  end
+  wait_cycles(Slip2EventWindow);
+  slip2_event_compare(when);
+  slip2_event_end();
+endtask
+
+// Random coefficients loaded for the event phases
 task automatic slip2_event_setup(input longint unsigned start_state, input logic [31:0] tail_word);
   int taps[EC_TAPS];
   int gain;
   longint unsigned state = start_state;
-  foreach (taps[k]) begin
-    state   = step(state);
-    taps[k] = slip2_uniform(state, 3000);
-  end
-  state = step(state);
-  gain  = slip2_uniform(state, 2000000);
+  slip2_draw_coefs(state, taps, gain);
   $display("%s: EC_TAIL 0x%05h, tail gain %0d", test_name, tail_word, gain);
   u_recorder.note("ec_tail_word", $sformatf("0x%05h", tail_word));
   u_recorder.note("tail_gain", $sformatf("%0d", gain));
@@ -1011,23 +1023,12 @@ task automatic test_slip2_event();
   state = step(state);
   slip2_event_setup(scramble(state), tail_word);
 
-  repeat (Slip2HeldTriples) begin
-    state = step(state);
-    slip2_event_round(scramble(state), SLIP2_WRITE_HELD);
-  end
-  wait_cycles(Slip2EventWindow);
-  slip2_event_compare("after the writes of the value held");
-  slip2_event_end();
+  slip2_event_rounds(state, Slip2HeldTriples, SLIP2_WRITE_HELD, "after the writes of the value held");
 
   slip2_direct = 1'b0;
   slip2_event_start("writes that change tap 79, g or another tap");
-  repeat (Slip2ChangeTriples) begin
-    state = step(state);
-    slip2_event_round(scramble(state), SLIP2_WRITE_CHANGE);
-  end
-  wait_cycles(Slip2EventWindow);
-  slip2_event_compare("after the writes that change a coefficient");
-  slip2_event_end();
+  slip2_event_rounds(state, Slip2ChangeTriples, SLIP2_WRITE_CHANGE,
+                     "after the writes that change a coefficient");
 
   slip2_event_finish();
 endtask
@@ -1059,13 +1060,7 @@ task automatic test_slip2_leak();
   apb_write(REG_MANUAL_MODE, manual_word(modes, 0));
   wait_cycles(Slip2EventWindow);
 
-  repeat (Slip2LeakTriples) begin
-    state = step(state);
-    slip2_event_round(scramble(state), SLIP2_WRITE_NONE);
-  end
-  wait_cycles(Slip2EventWindow);
-  slip2_event_compare("while the taps leak");
-  slip2_event_end();
+  slip2_event_rounds(state, Slip2LeakTriples, SLIP2_WRITE_NONE, "while the taps leak");
 
   slip2_event_finish();
 endtask
