@@ -195,23 +195,11 @@ Missed targets
 Features and tests not run
 --------------------------
 
-- CI time. ``.ci/run`` passed on a clean clone of an earlier tree with an empty HOME in 36.3 minutes and 229.8
-  core-minutes of CPU (223.6 user, 6.3 system) on an otherwise idle 8-core machine, against under 30 minutes
-  and at most 190 core-minutes. ``make test`` took 28 minutes of that, its test runs 121.7 core-minutes, and
-  ``make mutants`` 10 minutes. One test run now serves both ``make test`` and ``make coverage``, and the
-  builds go through ccache. The same tree on the machine shared with four layouts (load about 16, ``nice``)
-  took 128.7 minutes and 252.0 core-minutes. Both runs had all 16 ``restart_steady_short`` checks and all 16
-  ERLE runs at the programmed corner in ``make test``. ``make test`` keeps one restart check per role and
-  the ERLE runs on two profiles per role, and the other 14 restart checks (8.9 core-minutes in the idle run)
-  and 13 ERLE runs (12 of them about 16 core-minutes in the idle run, the 13th 76 core-seconds in a shared
-  one) run in ``make accept`` only. This tree adds the relink, cold
-  start, far-end start, close-slip, full-duplex saturation and main-tap tests (about 5 core-minutes, 219 s of
-  them the relink runs), and ``test-ec`` four random slip walks of about 1 s each. On a clean clone of this
-  tree (before its last layout and document commits) ``.ci/run`` passed in 45.2 minutes and 240.4
-  core-minutes on the 8-core machine, which shared its first 25 minutes with a five-core layout and smaller
-  runs, with 131.7 core-minutes in the test runs (``drift-hold`` 199.8 s). Runs that share cores take more
-  CPU time each, so the figure does not compare with the idle one, and this tree has not been timed on an
-  idle machine.
+- CI time. On a clean clone of this tree (before its last document commits) with an empty HOME and an
+  otherwise idle 8-core machine, ``.ci/run`` passed in 29.4 minutes and 184.8 core-minutes (179.5 user, 5.3
+  system), against under 30 minutes and at most 190 core-minutes, so both figures are met with less than
+  3 % to spare. The test runs took 101.4 core-minutes, ``drift-hold`` the longest at 146 s. The
+  120-minute limit on a two-core machine was not measured.
 
 - ``make accept`` was run in full once, on the tree before the loop changes of DR-17 to DR-24 and the new
   ERLE measurement. It gave 51 passed, 4 failed and 15 known: ``steady-master-len03_con3`` and

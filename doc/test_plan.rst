@@ -583,7 +583,8 @@ Sign-off
      - Wall time of the CI command on a clean clone
      -
      - ``.ci/run``
-     - Not measured on an idle machine (known issues, Features and tests not run)
+     - Met (29.4 minutes and 184.8 core-minutes on an idle 8-core machine, known issues, Features and tests
+       not run)
    * - Full-size synthesis, setup and hold at both corners
      - ``syn/synth.sh``
      -
