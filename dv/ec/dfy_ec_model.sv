@@ -110,8 +110,8 @@ module dfy_ec_model
   longint gain_step;
 
   // Output correction: slip parity, the creation parity of every sample in flight, the two head
-  // windows of forward slips, tap 79 before the last forward slip and the new one of the last
-  // backward
+  // windows of forward slips, tap 79 before the last forward slip and the new tap 79 of the last
+  // backward slip
   logic parity;
   logic forward_last;
   logic made_odd[Ring];

@@ -260,15 +260,20 @@ module dfy_ec_tb;
     return u - d1 + (cfg_bus.ec.tail_add ? d2 : -d2) + longint'(symbol) * (longint'(1) <<< EC_TAIL_U_FRAC);
   endfunction
 
-  // Direct form of the static taps and g: every tap rounded to the chain, the tail product added
-  // before the output rounding
-  function automatic int direct_estimate(input longint target);
+  // Direct form of taps w in 1/16 SAMPLE before the output rounding: every tap rounded to the chain
+  function automatic longint direct_tap_sum(input longint w[TAPS], input longint target);
     longint sum;
     sum = longint'(1) <<< (EC_CHAIN_FRAC - 1);
     for (int k = 0; k < TAPS; k++) begin
-      sum += chain_coef(direct_w[k]) * clean_hist(target - longint'(cfg_bus.ec.bulk_delay) - k);
+      sum += chain_coef(w[k]) * clean_hist(target - longint'(cfg_bus.ec.bulk_delay) - k);
     end
-    sum += tail_product(direct_g, direct_u);
+    return sum;
+  endfunction
+
+  // Direct form of the static taps and g, the tail product added before the output rounding
+  function automatic int direct_estimate(input longint target);
+    longint sum;
+    sum = direct_tap_sum(direct_w, target) + tail_product(direct_g, direct_u);
     return clip_signed(sum >>> EC_CHAIN_FRAC, SAMPLE_W);
   endfunction
 

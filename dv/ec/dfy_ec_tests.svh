@@ -1719,6 +1719,7 @@ task automatic event_estimate_check();
   longint total;
   longint slip_part;
   longint direct;
+  longint direct_sample;
   longint bound;
   longint low;
   longint high;
@@ -1758,10 +1759,8 @@ task automatic event_estimate_check();
   // Estimate of sample n against the direct form of the taps of cycle n+1
   n = c - LAT_FE_ECHO;
   if (c >= event_first + 2 * TAPS + 2) begin
-    direct = longint'(1) <<< (EC_CHAIN_FRAC - 1);
-    for (int k = 0; k < TAPS; k++) begin
-      direct += chain_coef(event_w_prev[k]) * clean_hist(n - longint'(cfg_bus.ec.bulk_delay) - k);
-    end
+    direct = direct_tap_sum(event_w_prev, n);
+    direct_sample = clip_signed(direct >>> EC_CHAIN_FRAC, SAMPLE_W);
     bound = 0;
     for (longint t = n - (TAPS - 1); t <= n + 1; t++) bound += event_change[event_slot(t)];
     for (longint t = n - (2 * TAPS - 1); t <= n + 1; t++) bound += event_slip_change[event_slot(t)];
@@ -1773,7 +1772,7 @@ task automatic event_estimate_check();
     if (seen < low || seen > high) begin
       fail($sformatf(
            "estimate %0d for sample %0d, direct form %0d with a bound of %0d/16 allows %0d to %0d",
-           seen, n, clip_signed(direct >>> EC_CHAIN_FRAC, SAMPLE_W), bound, low, high));
+           seen, n, direct_sample, bound, low, high));
     end
     event_checked++;
     if (bound == 0) begin
@@ -1783,8 +1782,8 @@ task automatic event_estimate_check();
       event_bounded++;
     end
     if (bound > event_bound_max) event_bound_max = bound;
-    if (magnitude_of(seen - clip_signed(direct >>> EC_CHAIN_FRAC, SAMPLE_W)) > event_deviation_max)
-      event_deviation_max = magnitude_of(seen - clip_signed(direct >>> EC_CHAIN_FRAC, SAMPLE_W));
+    if (magnitude_of(seen - direct_sample) > event_deviation_max)
+      event_deviation_max = magnitude_of(seen - direct_sample);
   end
 
   for (int k = 0; k < TAPS; k++) event_w_prev[k] = model_coef[k];
