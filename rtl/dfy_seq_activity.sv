@@ -2,6 +2,10 @@
 // The transmitter counts as active for TX_ACTIVE_WINDOW clocks after its last nonzero symbol. The energy
 // is a leaky average of the squared echo residual in ADC LSB^2. When the transmitter has been off for
 // SETTLE_CYCLES, the echo tail has left the residual and the average restarts from zero.
+// The density is the same leaky average, with the same shift and clear, of the share of nonzero symbols, so
+// the energy's echo part is the density seen through the echo taps. echo_fed is high once the density has
+// been above one half in each of the last SETTLE_CYCLES cycles, and the energy then holds at least half the
+// echo of a transmitter that never sends 0.
 module dfy_seq_activity
   import dfy_pkg::*;
 (
@@ -12,6 +16,7 @@ module dfy_seq_activity
     input  logic        [         3:0] average_shift,
     output logic                       tx_active,
     output logic                       tx_settled,
+    output logic                       echo_fed,
     output logic        [   MSE_W-1:0] energy,
     output logic                       energy_overflow
 );
@@ -20,6 +25,11 @@ module dfy_seq_activity
   localparam int unsigned ACTIVE_W = $clog2(TX_ACTIVE_WINDOW + 1);
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
   localparam int unsigned SQUARE_W = 2 * SAMPLE_W;
+  // A nonzero symbol adds 32 to the density, so 16 is a share of one half. The truncated decay keeps the
+  // average less than one unit above the exact one, so an output above 16 means more than one half.
+  localparam int unsigned DENSITY_W = 6;
+  localparam logic [DENSITY_W-1:0] DENSITY_ONE = DENSITY_W'(32);
+  localparam logic [DENSITY_W-1:0] DENSITY_HALF = DENSITY_W'(16);
   localparam logic [MSE_W-1:0] ENERGY_MAX = '1;
 
   logic                       tx_nonzero;
@@ -31,6 +41,10 @@ module dfy_seq_activity
   logic        [SQUARE_W-1:0] square_q;
   logic        [SQUARE_W-1:0] square_lsb;
   logic        [   MSE_W-1:0] energy_sample;
+  logic        [DENSITY_W-1:0] density;
+  logic                       density_overflow;
+  logic        [SETTLE_W-1:0] fed_count;
+  logic                       unused_density;
 
   // Transmit activity
   assign tx_nonzero = (tx_symbol == SYM_POS) || (tx_symbol == SYM_NEG);
@@ -98,5 +112,34 @@ module dfy_seq_activity
       .average   (energy),
       .overflow  (energy_overflow)
   );
+
+  // Transmit density and the run of cycles with more than half of the symbols nonzero
+  // With samples of 0 and 32 the accumulator stays below 33 x 2^s, so the density never overflows
+  dfy_seq_average #(
+      .WIDTH(DENSITY_W)
+  ) u_density (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (1'b1),
+      .sample    (tx_nonzero ? DENSITY_ONE : '0),
+      .shift     (average_shift),
+      .preset_max(1'b0),
+      .clear     (settle_reached),
+      .average   (density),
+      .overflow  (density_overflow)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fed_count <= '0;
+    end else if (density <= DENSITY_HALF) begin
+      fed_count <= '0;
+    end else if (fed_count != SETTLE_W'(SETTLE_CYCLES)) begin
+      fed_count <= fed_count + 1'b1;
+    end
+  end
+
+  assign echo_fed = fed_count == SETTLE_W'(SETTLE_CYCLES);
+  assign unused_density = density_overflow;
 
 endmodule

@@ -14,6 +14,7 @@ module dfy_seq_fsm
     input  logic                        role_master,
     input  logic                        tx_active,
     input  logic                        tx_settled,
+    input  logic                        echo_fed,
     input  logic       [     MSE_W-1:0] energy,
     input  logic       [     MSE_W-1:0] mse,
     input  logic       [       Z_W-2:0] level,
@@ -474,13 +475,14 @@ module dfy_seq_fsm
       end
 
       // Quiet residual once the average has settled on the trained echo
-      // The average decays on the silent line while our transmitter is off, so the hold-off restarts
-      // in every cycle without transmit activity and runs only while the echo feeds the average.
+      // The average decays on the silent line while our transmitter is off or sends zeros, so the
+      // hold-off restarts in every cycle without transmit activity, and a low energy counts only while
+      // echo_fed shows that enough nonzero symbols have fed the average.
       if (training_start ||
           (state_change && (state_next == SEQ_ECHO_TRAIN || state_next == SEQ_HOLDOVER))) begin
         echo_quiet <= 1'b0;
-      end else if ((state == SEQ_ECHO_TRAIN || state == SEQ_HOLDOVER) && tx_active && energy_low &&
-                   (quiet_timer >= quiet_holdoff)) begin
+      end else if ((state == SEQ_ECHO_TRAIN || state == SEQ_HOLDOVER) && tx_active && echo_fed &&
+                   energy_low && (quiet_timer >= quiet_holdoff)) begin
         echo_quiet <= 1'b1;
       end
 

@@ -25,6 +25,7 @@ module dfy_sequencer
 
   logic                         tx_active;
   logic                         tx_settled;
+  logic                         echo_fed;
   logic        [     MSE_W-1:0] energy;
   logic        [     MSE_W-1:0] mse;
   logic        [       Z_W-2:0] level;
@@ -79,6 +80,7 @@ module dfy_sequencer
       .average_shift  (cfg.seq.mse_shift),
       .tx_active      (tx_active),
       .tx_settled     (tx_settled),
+      .echo_fed       (echo_fed),
       .energy         (energy),
       .energy_overflow(energy_overflow)
   );
@@ -106,6 +108,7 @@ module dfy_sequencer
       .role_master    (role_master),
       .tx_active      (tx_active),
       .tx_settled     (tx_settled),
+      .echo_fed       (echo_fed),
       .energy         (energy),
       .mse            (mse),
       .level          (level),

@@ -132,18 +132,38 @@ threshold flag still hold the old energy for two more cycles, so the ``tx_settle
 rises two cycles after ``tx_settled`` and falls with it. Without the delay, the untrained echo that follows
 a cold start reads as a far end for two cycles once the transmitter stops. ``echo_quiet`` belongs to an
 echo-training state (ECHO_TRAIN or HOLDOVER). It is cleared on entry and set when the local transmitter is
-active, the energy is below ``FAR_END_THRESH`` / 2 and a hold-off of 8 x 2^s cycles has run, so that the
-average has seen the echo. The hold-off count is 0 in the first cycle of the state and in every cycle after
-one with ``tx_active`` low, and goes up by one in every other cycle. It has run in a cycle whose count is at
-least 8 x 2^s, and ``echo_quiet`` is high from the next cycle. While our transmitter is off, the average
-decays on the silent line and soon reads below ``FAR_END_THRESH`` / 2 whatever the residual echo is, so
-after a stop of any length ``echo_quiet`` needs 8 x 2^s cycles of unbroken transmission again. Take a stop
-of 150 symbols in window 1 at s = 7 with 500 LSB^2 of residual echo. ``tx_active`` is low for about 118
-cycles and the energy falls to about 200, but the count starts again when the transmitter returns, and by
-the time it has reached 1,024 the average is back at the echo. A run of fewer than 32 zero symbols keeps
-``tx_active`` high, and at s = 7 one such run lowers the average by at most about a quarter, which cannot
-take an energy above ``FAR_END_THRESH`` below half of it. Shorter averages, and several long zero runs close
-together, can (known issues). Once set, ``echo_quiet`` holds until the next entry into an echo-training
+active, ``echo_fed`` is high, the energy is below ``FAR_END_THRESH`` / 2 and a hold-off of 8 x 2^s cycles
+has run. The hold-off count is 0 in the first cycle of the state and in every cycle after one with
+``tx_active`` low, and goes up by one in every other cycle. It has run in a cycle whose count is at least
+8 x 2^s, and ``echo_quiet`` is high from the next cycle.
+
+``echo_fed`` tells whether the average has seen the echo. Next to the energy, the activity block keeps the
+transmit density, the same leaky average with the same shift s and the same clear, of 32 for a nonzero
+symbol and 0 for a zero symbol. Its output is registered like the energy. The truncated decay keeps it less
+than 1 above the exact average, so an output above 16 means that more than half of the recent symbols,
+weighted as in the energy, were nonzero. ``echo_fed`` is high in a cycle when the density output was above
+16 in each of the 128 cycles before it, and low from reset and after every cycle with an output of 16 or
+less.
+
+Both averages use the same filter, so the echo part of the energy is the density seen through the echo
+taps. The echo of a symbol through tap i with bulk delay B reaches the energy flag 9 + B + i cycles after
+the symbol was sent, at most 119 cycles, and the density output 2 cycles after it. While ``echo_fed`` is
+high, every tap's share of the average therefore holds at least half of the echo that a nonzero symbol in
+every cycle would give, and an energy below ``FAR_END_THRESH`` / 2 means an echo below ``FAR_END_THRESH``
+at any later density. Zero runs and sparse patterns lower the density as they lower the echo in the
+energy, whatever their length, and at the entry of a window the density and the energy rise together. Take
+a run of 28 zeros at s = 5 in random ternary symbols. The density falls from about 21 to about 9,
+``echo_fed`` goes low, and it is high again 128 cycles after the density is back above 16. At s = 7 eight
+runs of 31 zeros, each followed by one nonzero symbol, take the density to 16 or less in the second run.
+
+Random ternary symbols hold the density near 21. At s = 6 and above its dips to 16 are rare, and
+``echo_fed`` is high in over 99 % of the cycles. At smaller s the density follows fewer symbols, so
+``echo_fed`` is high in about 87 % of the cycles at s = 5, 36 % at 4, 2 % at 3 and never at 2 or less.
+There an echo-training window ends only on symbols with fewer zeros, or by its timeout. The energy of
+independent symbols is the sum of the tap energies, and the rule counts on that. A residual echo whose
+energy depends on the order of the symbols (known issues) is not covered.
+
+Once set, ``echo_quiet`` holds until the next entry into an echo-training
 state or the next training start. ``FAR_END_THRESH`` defaults to 400 (20 LSB rms). A far end at amplitude A
 LSB gives 2/3 A^2, so it is found from A = 25 LSB up.
 
