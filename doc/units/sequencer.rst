@@ -69,7 +69,7 @@ to the echo canceller.
 Leaky average
 ~~~~~~~~~~~~~
 
-The MSE, the level and the far-end energy use the same average with s = ``MSE_CFG.SHIFT``
+The MSE, the level, the far-end energy and the transmit density use the same average with s = ``MSE_CFG.SHIFT``
 (``mse_shift``, 0 to 15, default 7, so the time constant is 128 symbols):
 
 .. code-block:: none
@@ -138,19 +138,19 @@ has run. The hold-off count is 0 in the first cycle of the state and in every cy
 8 x 2^s, and ``echo_quiet`` is high from the next cycle.
 
 ``echo_fed`` tells whether the average has seen the echo. Next to the energy, the activity block keeps the
-transmit density, the same leaky average with the same shift s and the same clear, of 32 for a nonzero
-symbol and 0 for a zero symbol. Its output is registered like the energy. The truncated decay keeps it less
+transmit density, the same leaky average with W = 6, the same shift s and the same clear, of x = 32 for a
+nonzero symbol and 0 for any other. Its output is registered like the energy. The truncated decay keeps it less
 than 1 above the exact average, so an output above 16 means that more than half of the recent symbols,
 weighted as in the energy, were nonzero. ``echo_fed`` is high in a cycle when the density output was above
 16 in each of the 128 cycles before it, and low from reset and after every cycle with an output of 16 or
 less.
 
 Both averages use the same filter, so the echo part of the energy is the density seen through the echo
-taps. The echo of a symbol through tap i with bulk delay B reaches the energy flag 9 + B + i cycles after
-the symbol was sent, at most 119 cycles, and the density output 2 cycles after it. While ``echo_fed`` is
-high, every tap's share of the average therefore holds at least half of the echo that a nonzero symbol in
-every cycle would give, and an energy below ``FAR_END_THRESH`` / 2 means an echo below ``FAR_END_THRESH``
-at any later density. Zero runs and sparse patterns lower the density as they lower the echo in the
+taps. The echo of a symbol through tap i with bulk delay B reaches the energy flag 8 + B + i cycles after
+the symbol was sent, at most 118 cycles, and the density output 2 cycles after it. While ``echo_fed`` is
+high, every tap's share of the expected energy therefore holds at least half of the echo that a nonzero
+symbol in every cycle would give, and an energy below ``FAR_END_THRESH`` / 2 means an expected echo below
+``FAR_END_THRESH`` at any later density. Zero runs and sparse patterns lower the density as they lower the echo in the
 energy, whatever their length, and at the entry of a window the density and the energy rise together. Take
 a run of 28 zeros at s = 5 in random ternary symbols. The density falls from about 21 to about 9,
 ``echo_fed`` goes low, and it is high again 128 cycles after the density is back above 16. At s = 7 eight
@@ -158,10 +158,12 @@ runs of 31 zeros, each followed by one nonzero symbol, take the density to 16 or
 
 Random ternary symbols hold the density near 21. At s = 6 and above its dips to 16 are rare, and
 ``echo_fed`` is high in over 99 % of the cycles. At smaller s the density follows fewer symbols, so
-``echo_fed`` is high in about 87 % of the cycles at s = 5, 36 % at 4, 2 % at 3 and never at 2 or less.
-There an echo-training window ends only on symbols with fewer zeros, or by its timeout. The energy of
-independent symbols is the sum of the tap energies, and the rule counts on that. A residual echo whose
-energy depends on the order of the symbols (known issues) is not covered.
+``echo_fed`` is high in about 87 % of the cycles at s = 5, 35 % at 4, 2 % at 3, a few cycles in a
+million at 2 and never at 0 or 1. At s = 3 half of the windows see ``echo_quiet`` within about 1,300
+cycles of their start, and at s of 2 or less an echo-training window ends only on symbols with fewer zeros,
+or by its timeout. The rule counts on the expected energy of independent symbols, which is the sum of the
+tap energies. How far the average of a long residual strays from that expectation, and the energy of
+ordered symbol patterns, are in the known issues.
 
 Once set, ``echo_quiet`` holds until the next entry into an echo-training
 state or the next training start. ``FAR_END_THRESH`` defaults to 400 (20 LSB rms). A far end at amplitude A
