@@ -29,9 +29,21 @@ two head windows of the echo slip correction and the hold-off of ``echo_quiet`` 
 the same way by one reviewer with the specification, who ran cycle models of both (DR-58 to DR-60). The model of
 the slip correction at 80 taps found no counterexample to the document's three claims over 540 random walks
 of 6,000 cycles with 364,820 slips and forces, leak-like changes and restarts. DR-59 and DR-60 are open and
-listed in the known issues. Every other fix is part of the specification. The last column names the test or run that covers the case, and says so plainly where that
-test is not written yet. The runs of ``make accept`` that it names have not been run on this tree (known
-issues).
+listed in the known issues.
+
+The transmit density and ``echo_fed`` that answer DR-59 and DR-60 were reviewed the same way by one reviewer
+with the specification, who ran a cycle model of the energy and density averages, the hold-off,
+``echo_quiet``, ``far_present`` and the window rules, with the echo and wander loops frozen (DR-61 to
+DR-64). The model reproduced DR-59 and DR-60 with the old rule. With the new rule no single-tap echo failed
+in 146,160 systematic runs of zero runs, alone and repeated, at every shift from 0 to 15 (the old rule failed
+63,845 of them), nor in 10,897 random runs of zero runs, sparse stretches, stops and window entries (the old
+rule failed 3,320). A lowered shift failed 63 of 817 single-tap runs (DR-62). Echoes of more than one tap
+failed in 4,753 of 19,708 random runs, and about as often without the injected pattern (4,638), so the zero
+runs are not their cause. DR-61 to DR-64 are open.
+
+Every other fix is part of the specification. The last column names the test or run that covers the case,
+and says so plainly where that test is not written yet. The runs of ``make accept`` that it names have not
+been run on this tree (known issues).
 
 .. list-table::
    :header-rows: 1
@@ -775,3 +787,69 @@ issues).
      - Open, listed with DR-59 in the known issues. A hold-off of at least the echo latency, or of 8 x 2^s
        plus 16, would remove it.
      - None written.
+   * - DR-61
+     - The sequencer document says that the energy of independent symbols is the sum of the tap energies, so
+       that while ``echo_fed`` is high an energy below ``FAR_END_THRESH`` / 2 means an echo below
+       ``FAR_END_THRESH`` at any later density. That holds for the mean only. A residual that spans several
+       taps is correlated over them, and its average over 2^s symbols swings far beyond the factor of 2 that
+       the rule allows. For a frozen residual of 80 taps falling by 0.9 per tap, the energy on random symbols
+       lies between 0.49 and 2.15 times its mean (0.1 % and 99.9 % points) at s = 7, and between 0.29 and 3.7
+       times at s = 5. At ``MSE_CFG.SHIFT`` = 7 with random ±1 symbols (no zero at all), B = 3 and that
+       residual at a summed tap energy of 320 LSB^2, ``echo_quiet`` rose 1,935 cycles after the window entry
+       on an energy of 199, the energy reached 500 and window 1 ended as FAR_END_IN_ECHO 2,259 cycles after
+       the entry (window 3 after 2,167). With the same shape decaying from 50 times the threshold with a time
+       constant of 1,024 cycles to a floor of 0.05 to 0.4 of it, window 3 failed before gear 3 in 2 to 19 %
+       of 200 seeds. After gear 3 the same crest ends window 3 or HOLDOVER in QUALIFY or RESUME on a silent
+       line. The rule without ``echo_fed`` fails the same cases.
+     - medium
+     - Open, proposed fix: set ``echo_quiet`` on an energy below ``FAR_END_THRESH`` / 8. In the model that
+       removed every failure of residuals falling by 0.9 or 0.7 per tap and of random taps at s = 7 and 8.
+       At s = 5, and with a flat residual of 80 equal taps at s = 7, failures remained, so the sequencer
+       document should state the limit (a residual energy that stays within a factor of 4 of its mean over
+       2^s symbols) in place of the sentence on independent symbols.
+     - None written. The reviewer's model, not in the suite, ran the cases.
+   * - DR-62
+     - A lower ``MSE_CFG.SHIFT`` multiplies the energy output by 2^d for a step of d, because the
+       accumulator keeps its sum (sequencer document, Leaky average). With ``echo_quiet`` already set this
+       raises ``far_present`` on a silent line. In window 3 at s = 7, with a single-tap echo of 250 LSB^2
+       (167 on random ternary symbols) and ``echo_quiet`` set after the hold-off, a write of 5 in cycle A
+       takes the energy to 672 in A + 2, and FAR_END_IN_ECHO follows in A + 3. A step from 9 to 7 ends
+       window 1 in A + 66. ``echo_fed`` cannot help, since the density output grows by the same factor. The
+       interface lets software write ``MSE_CFG`` while a window is open. A raised shift is covered. With a
+       single-tap echo the new rule never failed on one in the model (1,220 runs), where the old rule failed
+       on a step from 3 to 6 in every seed.
+     - low
+     - Open, proposed fix: on a change of the shift, clear the energy and density accumulators as when
+       ``tx_settled`` rises, clear ``echo_quiet`` and restart the hold-off. Otherwise the interface document
+       should ask software to change ``MSE_CFG`` only outside the echo windows.
+     - None written. The reviewer's model, not in the suite, ran the cases.
+   * - DR-63
+     - The sequencer document leaves a residual echo whose energy depends on the order of the symbols to the
+       known issues, but the known issues have no such entry, and every residual of more than one tap is
+       one. Symbols that follow the signs of the taps lift the energy to (sum of \|h_i\|)^2 / 16, up to 80
+       times the summed tap energy (19 times for a residual falling by 0.9 per tap). At s = 7 after random
+       ternary symbols, 64 symbols of +1 lift a same-sign residual of 100 LSB^2 (about 66 on random symbols,
+       with ``echo_quiet`` set) to 676, and alternating symbols lift an alternating-sign residual of 40 LSB^2
+       to 760. Both end window 1 as FAR_END_IN_ECHO. The old case at s = 0 with alternating symbols
+       throughout is safe under the new rule, because the energy of a periodic pattern is constant once
+       every tap is fed (no failure at s = 0, 3 and 7 with five echo shapes). A change of pattern after
+       ``echo_quiet`` is not safe. Two equal taps of 500 LSB^2 read 0 on alternating symbols, and after a
+       change to random ternary symbols window 3 failed in all 20 seeds at s = 0 and in 30 % of them at s = 7.
+     - low
+     - Open, proposed fix: add the known issue with these cases, and state in the interface document
+       (Training schedule) that the rule needs independent, scrambled symbols from the PHY control
+       throughout the echo windows.
+     - None written. The reviewer's model, not in the suite, ran the cases.
+   * - DR-64
+     - The new paragraphs give 9 + B + i cycles, at most 119, from a symbol to the energy flag. The documents
+       give 8 + B + i, at most 118. Tap i of the sample on ``adc_data`` in cycle n takes the symbol of cycle
+       n - B - i (echo canceller document, Echo estimate), the residual of that sample is on the bus in
+       n + 3, the energy output shows it 4 cycles later and the flag is registered once more. DR-60's t + 11
+       is the same count with B = 3. The argument still holds, because the 128 cycles of ``echo_fed`` cover
+       the largest lag of 116 cycles from the density output to the flag. The paragraph also says that
+       ``echo_fed`` is never high at s = 2 or less. On random ternary symbols at s = 2 it was high in 419 of
+       1.01e8 cycles, in 52 stretches, and at s = 0 and 1 it never was.
+     - low
+     - Open, proposed fix: give 8 + B + i and 118, and say that ``echo_fed`` is almost never high at s = 2
+       (a few cycles in a million) and never at 1 or 0.
+     - Documentation only.
