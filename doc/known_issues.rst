@@ -103,8 +103,8 @@ the echo subtraction and now pass (46.3 dB for ``corner_m20`` and 45.9 dB for ``
 Missed targets
 --------------
 
-- Area. ``make synth`` gives 135,974 cells and 12,874 flops against the plan's 60k to 90k. The echo canceller
-  is 67,052 cells and 7,455 flops with its tail section and slip correction, 838 per tap against at most 740.
+- Area. ``make synth`` gives 136,692 cells and 12,909 flops against the plan's 60k to 90k. The echo canceller
+  is 67,345 cells and 7,455 flops with its tail section and slip correction, 842 per tap against at most 740.
   Two tries were made:
   the chain now adds coefficients rounded to 4 fraction bits with no third operand (about 266 cells per
   stage instead of 515), and the coefficient bank builds its operand, slip shift, clamp, restart and force as
@@ -153,7 +153,7 @@ Missed targets
 
   The global routing step of the DFE and slicer took 27 minutes, nearly all of it pin access on one thread,
   and detailed routing spent about 20 minutes on pin access again before its first iteration.
-- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -735 ns) at the fast
+- Hold before clock-tree synthesis. ``make synth`` reports -0.158 ns of hold slack (TNS -736 ns) at the fast
   corner on flop-to-flop paths with ideal clocks and 0.3 ns of uncertainty. In the DFE and slicer layout,
   clock-tree synthesis added 1,564 hold buffers and left +0.20 ns, the flow's hold margin. Setup slack at
   the slow corner is +1.43 ns in ``make synth``.
@@ -276,15 +276,20 @@ Features and tests not run
   after a preset still come from errors of before it (DR-53). A ``CTRL`` write that disables training or
   enters manual mode at the edge of a failure drops the failure, so ``clear_int`` does not pulse and the
   interface gives no outcome for that meeting (DR-55). Neither has a test.
-- ``echo_quiet`` trusts a low energy average whenever ``tx_active`` is high, and a run of fewer than 32 zero
-  symbols keeps it high. In a cycle model of the sequencer document's rules (DR-59), one such run halves the
-  average at ``MSE_CFG.SHIFT`` of 5 or less (from 22 zeros at 5, 11 at 4, 6 at 3), and with our echo just
-  above ``FAR_END_THRESH`` and a residual that does not fall, a false FAR_END_IN_ECHO followed. At the
-  default shift of 7 one run cannot do it, but runs of 31 zeros with one symbol between them took 410 LSB^2
-  of echo to 199 in the third run. At a shift of 0 the 8-cycle hold-off ends before the echo reaches the
-  energy, so ``echo_quiet`` can rise on the silent line at the entry of window 1. Random ternary symbols
-  give a run of 22 zeros about once in 3^22 symbols. A hold-off that also restarts on zero runs of 2^(s-1)
-  or more, or on a low average of transmit activity, was not made. None of these cases has a test.
+- ``echo_quiet`` compares the energy average with ``FAR_END_THRESH`` / 2 and counts on the expected energy of
+  independent symbols. Three cases of the design review's cycle model break that, with the echo and wander
+  loops frozen and no far end, and none has a test. The average of a residual that spans many taps swings
+  around its mean on random symbols (0.49 to 2.15 times at s = 7 for 80 taps falling by 0.9 per tap), so
+  ``echo_quiet`` can rise on a low swing and a high one can end the window as FAR_END_IN_ECHO. With a
+  residual decaying to 0.05 to 0.4 of the threshold, window 3 failed before gear 3 in 2 to 19 % of 200
+  seeds (DR-61). A lower ``MSE_CFG.SHIFT`` written while ``echo_quiet`` is set multiplies the energy output,
+  because the accumulator keeps its sum (DR-62). Ordered symbols, such as +1 in every cycle or alternating
+  symbols after random ones, can lift a residual's energy far above that of independent symbols (DR-63).
+  The review proposes a lower quiet threshold, a clear of both averages on a change of the shift, and a
+  rule in the interface that the echo windows need scrambled symbols. None of these was made.
+- With random ternary symbols ``echo_fed`` is almost never high at ``MSE_CFG.SHIFT`` of 2 or less, so the
+  echo-training windows there end by their timeout, and at s = 3 ``echo_quiet`` rose later than 7,168
+  cycles into the window in 2.2 % of the review model's runs.
 - A slave's failure clears its frequency while its transmitter may still be on (window 2, or a
   QUALIFY_TIMEOUT in window 4), so its loop-timed transmitter stops following the far end's crystal until the
   next pull-in. The reviewer expects this to drop the master's link in window 4 at +/-200 ppm. It has not
