@@ -7,8 +7,8 @@ schedule for both roles, steps each loop through its gear table, estimates the M
 from the error bus, raises and drops ``link_ok``, and retrains after a loss or a failed window. It also
 owns the decision output register and the elastic buffer that absorbs master slips.
 
-The unit is split into ``dfy_seq_activity`` (transmit activity and far-end energy), ``dfy_seq_estimator``
-(MSE and level), ``dfy_seq_average`` (the leaky average used by both), ``dfy_seq_fsm`` (state machine,
+The unit is split into ``dfy_seq_activity`` (transmit activity and density, far-end energy),
+``dfy_seq_estimator`` (MSE and level), ``dfy_seq_average`` (the leaky average used by both), ``dfy_seq_fsm`` (state machine,
 timers, events), ``dfy_seq_gear`` (one instance per loop) and ``dfy_seq_output`` (output stage).
 
 All times in this document are counted in clock cycles, one symbol period each. Register fields that hold
