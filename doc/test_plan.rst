@@ -312,11 +312,14 @@ Corner cases
    * - Far end silent during echo training
      - ``echo_train``, ``echo_taps`` and ``erle-*`` train with the far end silent. ``far_silent``
        (``test-top-far``) keeps it silent through the schedule. ``quiet_window1`` and ``quiet_holdover``
-       (``test-top-quiet``) stop our transmitter inside the training on a line with our echo alone.
-       ``far_in_echo``, ``far_retrain_gap`` and ``far_silent_window2`` cover a far end that is present.
+       (``test-top-quiet``) stop our transmitter inside the training on a line with our echo alone,
+       ``quiet_runs`` sends zero runs too short to drop ``tx_active`` on the same line, and ``quiet_entry``
+       starts window 1 at ``MSE_CFG.SHIFT`` = 0 before the echo has reached the average. ``far_in_echo``,
+       ``far_retrain_gap`` and ``far_silent_window2`` cover a far end that is present.
      - ``far_silent_echo``, ``fail_echo_timeout``, ``far_overlap_*``
      - ``make test``
-     - Met
+     - Met at the default ``MSE_CFG.SHIFT``. At shifts 5 and 4, random symbols alone on the line of
+       ``quiet_window1`` gave a false FAR_END_IN_ECHO in runs by hand.
    * - Long same-symbol runs provoking baseline wander
      - ``wander_runs`` on the 4 and 400 kHz corners (``test-top-corner``)
      - ``long_run``, ``decision_run``
@@ -913,6 +916,31 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        later, with the same checks, and HOLDOVER at the end.
      - Corner case, far end silent during echo training
      - none
+   * - ``quiet_runs``
+     - ``test-top-quiet``
+     - Master window 1 on the echo-only line of ``quiet_window1``, with ``MSE_CFG.SHIFT`` written before the
+       start. The transmitter sends runs of zeros too short to drop ``tx_active``, each followed by one
+       nonzero symbol: one run of 28 zeros at shift 5, one of 24 at shift 4, and eight runs of 31 and
+       twelve runs of 16 at shift 7. The runs start 2,500 symbols into the window, at shift 4 after 400
+       symbols, because there random symbols alone take the average below 200 within a few thousand. No
+       ``TRAIN_FAIL``, no interrupt, no ``CNT_RETRAIN`` and still ECHO_TRAIN 500 symbols after the last
+       run, with the line checks of ``quiet_window1``. The check ends there because at shifts 5 and 4
+       random symbols alone later take the average below ``FAR_END_THRESH`` / 2 while the transmit density
+       is above one half. With seed 22 and no run at all, FAR_END_IN_ECHO followed 939 symbols after the
+       point of the run at shift 5, and 1,017 at shift 4.
+     - Corner case, far end silent during echo training
+     - DR-59
+   * - ``quiet_entry``
+     - ``test-top-quiet``
+     - Master with the echo and wander loops frozen and ``MSE_CFG.SHIFT`` = 0, or 1 as the control, started
+       on a silent line, so it waits in WAIT. After 200 symbols our transmitter sends +1, -1, +1, ...
+       through the taps of ``quiet_window1`` with other signs, starting at lag 4, which gives 625 LSB^2 in
+       every cycle with 0.5 LSB rms of noise, and window 1 starts on an average that has not yet seen the
+       echo. No ``TRAIN_FAIL``, no interrupt, no ``CNT_RETRAIN`` and still ECHO_TRAIN 500 symbols after the
+       start. The line checks: below 200 at the start, and 500 to 900 LSB^2 on average and never down to
+       400 from 128 symbols after the start.
+     - Corner case, far end silent during echo training
+     - DR-60
    * - ``fd_sat``
      - ``test-top-fd-sat``
      - Fixed chain on ``len05_con2``, timing loop in TRACK_FD through ``MANUAL_MODE`` at gear shift 12 and
