@@ -475,9 +475,10 @@ module dfy_seq_fsm
       end
 
       // Quiet residual once the average has settled on the trained echo
-      // The average decays on the silent line while our transmitter is off or sends zeros, so the
-      // hold-off restarts in every cycle without transmit activity, and a low energy counts only while
-      // echo_fed shows that enough nonzero symbols have fed the average.
+      // The average decays on the silent line while our transmitter is off or sends zeros, so a low energy
+      // counts only while echo_fed shows that enough nonzero symbols have fed the average. A short average
+      // of a long residual swings well beyond a factor of two on random symbols, so the hold-off also
+      // restarts after every cycle in which the energy was not low.
       if (training_start ||
           (state_change && (state_next == SEQ_ECHO_TRAIN || state_next == SEQ_HOLDOVER))) begin
         echo_quiet <= 1'b0;
@@ -486,7 +487,7 @@ module dfy_seq_fsm
         echo_quiet <= 1'b1;
       end
 
-      if (training_start || state_change || !tx_active) begin
+      if (training_start || state_change || !tx_active || !energy_low) begin
         quiet_timer <= '0;
       end else if (quiet_timer != '1) begin
         quiet_timer <= quiet_timer + 1'b1;
