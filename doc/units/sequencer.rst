@@ -134,8 +134,13 @@ a cold start reads as a far end for two cycles once the transmitter stops. ``ech
 echo-training state (ECHO_TRAIN or HOLDOVER). It is cleared on entry and set when the local transmitter is
 active, ``echo_fed`` is high, the energy is below ``FAR_END_THRESH`` / 2 and a hold-off of 8 x 2^s cycles
 has run. The hold-off count is 0 in the first cycle of the state and in every cycle after one with
-``tx_active`` low, and goes up by one in every other cycle. It has run in a cycle whose count is at least
-8 x 2^s, and ``echo_quiet`` is high from the next cycle.
+``tx_active`` low or with the energy flag not below ``FAR_END_THRESH`` / 2, and goes up by one in every
+other cycle. It has run in a cycle whose count is at least 8 x 2^s, and ``echo_quiet`` is high from the
+next cycle. The energy must therefore stay low for eight time constants, because a 2^s-symbol average of a
+residual that spans several taps swings well beyond a factor of two on random symbols. On the seven-tap
+echo of 507 LSB^2 in ``test-top-quiet`` the average at s = 5 fell to 184 LSB^2 within 3,500 random
+symbols, but in a cycle model of 200 runs of 12,000 symbols it never stayed below 200 for the hold-off at
+any s from 3 to 7.
 
 ``echo_fed`` tells whether the average has seen the echo. Next to the energy, the activity block keeps the
 transmit density, the same leaky average with W = 6, the same shift s and the same clear, of x = 32 for a
@@ -162,8 +167,8 @@ Random ternary symbols hold the density near 21. At s = 6 and above its dips to 
 million at 2 and never at 0 or 1. At s = 3 half of the windows see ``echo_quiet`` within about 1,300
 cycles of their start, and at s of 2 or less an echo-training window ends only on symbols with fewer zeros,
 or by its timeout. The rule counts on the expected energy of independent symbols, which is the sum of the
-tap energies. How far the average of a long residual strays from that expectation, and the energy of
-ordered symbol patterns, are in the known issues.
+tap energies. A residual whose mean lies below ``FAR_END_THRESH`` / 2 but whose average still swings
+above ``FAR_END_THRESH``, and the energy of ordered symbol patterns, are in the known issues.
 
 Once set, ``echo_quiet`` holds until the next entry into an echo-training
 state or the next training start. ``FAR_END_THRESH`` defaults to 400 (20 LSB rms). A far end at amplitude A

@@ -396,7 +396,7 @@ module dfy_tb
       "relink_acq", "relink_qualify": test_relink(test.substr(7, test.len() - 1));
       "start_cold_soft_reset", "start_cold_role": test_start_cold(test == "start_cold_role");
       "far_start_idle", "far_start_soft": test_far_start(test == "far_start_soft");
-      "quiet_window1", "quiet_holdover", "quiet_runs", "quiet_entry": test_quiet(test);
+      "quiet_window1", "quiet_holdover", "quiet_runs", "quiet_entry", "quiet_swing": test_quiet(test);
       default: fail($sformatf("unknown test %s", test));
     endcase
 

@@ -370,6 +370,30 @@ task automatic test_quiet_entry(input int shift, input longint after);
   quiet_verdict();
 endtask
 
+// Master: window 1 on random symbols alone. At shifts 4 and 5 the short average of the seven-tap echo
+// dips below FAR_END_THRESH / 2 now and then, with the transmit density well above one half.
+task automatic test_quiet_swing(input int shift, input longint after);
+  longint entry;
+  int retrains;
+
+  quiet_master_start(shift, retrains);
+  $display("%s: master, window 1 on the echo alone at MSE_CFG.SHIFT %0d, random symbols only", test_name,
+           shift);
+
+  quiet_tx_on = 1'b1;
+  wait_cycles(200);
+  apb_write(REG_CTRL, 32'(1 << CTRL_ENABLE));
+  quiet_wait_state(SEQ_ECHO_TRAIN, 100, entry);
+  wait_cycles(quiet_holdoff() - (edge_count - entry));
+  quiet_measure_start();
+  quiet_resume = edge_count;
+  quiet_finish(SEQ_ECHO_TRAIN, "the hold-off", after, retrains);
+  quiet_check_line("from the hold-off to the end", QuietEnergyLow, QuietEnergyHigh, 0, "zero");
+  if (quiet_energy_min >= longint'(QuietFarEndThresh / 2))
+    quiet_miss($sformatf("line energy never below %0d LSB^2, so the case has no dip", QuietFarEndThresh / 2));
+  quiet_verdict();
+endtask
+
 // Slave: acquisition on the line model with the far end on, then the echo alone in HOLDOVER
 task automatic test_quiet_holdover(input int stop);
   longint entry;
@@ -414,6 +438,7 @@ task automatic test_quiet(input string name);
   case (name)
     "quiet_holdover": test_quiet_holdover(stop);
     "quiet_entry": test_quiet_entry(shift, after);
+    "quiet_swing": test_quiet_swing(shift, after);
     default: test_quiet_window1(stop, runs, shift, stop_at, after);
   endcase
 endtask

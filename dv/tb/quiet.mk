@@ -15,10 +15,12 @@ TB_QUIET_STOP_AT_s4-1x24 := 400
 # Window-1 entry on alternating symbols, named by MSE_CFG.SHIFT. Shift 1 is the control.
 TB_QUIET_ENTRY_SHIFTS ?= 0 1
 
-# The run and entry cases are checked for 500 symbols after the stimulus. At shifts 5 and 4 random symbols
-# alone later take the average below FAR_END_THRESH / 2 while the transmit density is above one half, and a
-# false FAR_END_IN_ECHO follows (at shift 5 with seed 22 and no run, 939 symbols after the point of the run).
-TB_QUIET_AFTER := 500
+# Window 1 on random symbols alone, named by MSE_CFG.SHIFT, checked for 3,000 symbols after the hold-off.
+# The average dips below FAR_END_THRESH / 2 in that span.
+TB_QUIET_SWING_SHIFTS ?= 4 5
+
+# The run and entry cases are checked for 1,500 symbols after the stimulus
+TB_QUIET_AFTER := 1500
 
 quiet_fields = $(subst x, ,$(subst -, ,$(patsubst s%,%,$(1))))
 
@@ -42,6 +44,12 @@ $(TB_BUILD)/quiet_runs-%/done: $(TB_BIN)
 		+after=$(TB_QUIET_AFTER) +seed=22 +watchdog=20000 +out=$(@D)/
 	@touch $@
 
+$(TB_BUILD)/quiet_swing-%/done: $(TB_BIN)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(RUN_TEST) quiet_swing-$* -- $(TB_BIN) +test=quiet_swing +name=quiet_swing-$* +mse_shift=$* \
+		+after=3000 +seed=22 +watchdog=20000 +out=$(@D)/
+	@touch $@
+
 $(TB_BUILD)/quiet_entry-%/done: $(TB_BIN)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(RUN_TEST) quiet_entry-$* -- $(TB_BIN) +test=quiet_entry +name=quiet_entry-$* +mse_shift=$* \
@@ -52,6 +60,7 @@ $(TB_BUILD)/quiet_entry-%/done: $(TB_BIN)
 test-top-quiet: $(addprefix $(TB_BUILD)/quiet_window1-,$(addsuffix /done,$(TB_QUIET_WINDOW1_STOPS))) \
 	$(addprefix $(TB_BUILD)/quiet_holdover-,$(addsuffix /done,$(TB_QUIET_HOLDOVER_STOPS))) \
 	$(addprefix $(TB_BUILD)/quiet_runs-,$(addsuffix /done,$(TB_QUIET_RUNS))) \
-	$(addprefix $(TB_BUILD)/quiet_entry-,$(addsuffix /done,$(TB_QUIET_ENTRY_SHIFTS)))
+	$(addprefix $(TB_BUILD)/quiet_entry-,$(addsuffix /done,$(TB_QUIET_ENTRY_SHIFTS))) \
+	$(addprefix $(TB_BUILD)/quiet_swing-,$(addsuffix /done,$(TB_QUIET_SWING_SHIFTS)))
 
 TOP_TESTS += test-top-quiet
