@@ -313,13 +313,18 @@ Corner cases
      - ``echo_train``, ``echo_taps`` and ``erle-*`` train with the far end silent. ``far_silent``
        (``test-top-far``) keeps it silent through the schedule. ``quiet_window1`` and ``quiet_holdover``
        (``test-top-quiet``) stop our transmitter inside the training on a line with our echo alone,
-       ``quiet_runs`` sends zero runs too short to drop ``tx_active`` on the same line, and ``quiet_entry``
-       starts window 1 at ``MSE_CFG.SHIFT`` = 0 before the echo has reached the average. ``far_in_echo``,
-       ``far_retrain_gap`` and ``far_silent_window2`` cover a far end that is present.
-     - ``far_silent_echo``, ``fail_echo_timeout``, ``far_overlap_*``
+       ``quiet_runs`` sends zero runs too short to drop ``tx_active`` on the same line, ``quiet_swing``
+       sends random symbols alone at ``MSE_CFG.SHIFT`` 4 and 5, and ``quiet_entry`` starts window 1 at
+       ``MSE_CFG.SHIFT`` = 0 before the echo has reached the average. ``far_in_echo``, ``far_retrain_gap``
+       and ``far_silent_window2`` cover a far end that is present. The sequencer checker holds the rise of
+       ``echo_quiet`` to the hold-off and to ``echo_fed`` (``a_echo_quiet_holdoff``,
+       ``a_echo_quiet_needs_fed``) and compares ``echo_fed`` with its own model of the transmit density in
+       every cycle (``a_echo_fed_model``).
+     - ``far_silent_echo``, ``fail_echo_timeout``, ``far_overlap_*``, ``echo_fed_falls``,
+       ``echo_quiet_held``
      - ``make test``
-     - Met at the default ``MSE_CFG.SHIFT``. At shifts 5 and 4, random symbols alone on the line of
-       ``quiet_window1`` gave a false FAR_END_IN_ECHO in runs by hand.
+     - Met for the cases listed. Residuals whose energy swings or patterns the rule does not cover are in
+       the known issues.
    * - Long same-symbol runs provoking baseline wander
      - ``wander_runs`` on the 4 and 400 kHz corners (``test-top-corner``)
      - ``long_run``, ``decision_run``
@@ -1680,6 +1685,15 @@ Sequencer
      - Window 1 ended as FAR_END_IN_ECHO at the edge after the 64th cycle of far end over our transmitter,
        and a shorter overlap that ended without a failure (``dfy_sequencer_chk``)
      - ``far_in_echo``, ``far_silent_window2``, ``role_change-p200``
+   * - ``echo_fed_falls``
+     - ``echo_fed`` falling in ECHO_TRAIN or HOLDOVER while ``tx_active`` is still high, on a zero run of our
+       transmitter (``dfy_sequencer_chk``)
+     - ``quiet_window1-*`` with a stop, ``quiet_holdover-*``, ``far_start-idle-200-1000``,
+       ``far_start-soft-800-600``
+   * - ``echo_quiet_held``
+     - ``echo_quiet`` kept low in an echo-training cycle with ``tx_active`` high, the energy below
+       ``FAR_END_THRESH`` / 2 and the hold-off run, because ``echo_fed`` is low (``dfy_sequencer_chk``)
+     - Not reached yet
    * - ``clear_int_acq_timeout``
      - ``clear_int`` with the ACQ_TIMEOUT of a slave (``dfy_sequencer_chk``)
      - ``cover_sequencer``

@@ -10,9 +10,14 @@ module dfy_sequencer_chk
     input logic       [    MSE_W-1:0] loss_thresh,
     input logic       [      Z_W-2:0] level_min,
     input logic       [          3:0] mse_shift,
+    input logic       [    MSE_W-1:0] far_end_thresh,
     input seq_state_e                 state,
     input logic                       role_q,
+    input sym_t                       tx_symbol,
     input logic                       tx_active,
+    input logic                       tx_settled,
+    input logic                       echo_fed,
+    input logic       [    MSE_W-1:0] energy,
     input logic                       far_present,
     input logic                       rx_valid,
     input logic                       link_ok,
@@ -336,6 +341,80 @@ module dfy_sequencer_chk
   a_echo_quiet_holdoff :
   assert property (@(posedge clk) disable iff (!rst_n || reset_before)
       !echo_quiet && quiet_run < quiet_holdoff |=> !echo_quiet);
+
+  // Transmit density and echo_fed
+  // We take the settle clear as an accumulator that reads 0 in the first cycle with tx_settled high, because
+  // only then does the energy flag hold the old energy for exactly two cycles. The illegal code counts as
+  // zero, as it does for tx_active.
+  localparam int unsigned DENSITY_ACC_W = 24;
+  localparam logic [DENSITY_ACC_W-1:0] DENSITY_NONZERO = DENSITY_ACC_W'(32);
+  localparam logic [DENSITY_ACC_W-1:0] DENSITY_HALF = DENSITY_ACC_W'(16);
+  localparam int unsigned DENSE_CYCLES = 128;
+  localparam int unsigned DENSE_RUN_W = $clog2(DENSE_CYCLES + 1);
+  localparam logic [DENSE_RUN_W-1:0] DENSE_RUN_FULL = DENSE_RUN_W'(DENSE_CYCLES);
+
+  logic                     settled_before;
+  logic                     settle_clear;
+  logic [DENSITY_ACC_W-1:0] density_acc;
+  logic [DENSITY_ACC_W-1:0] density_acc_now;
+  logic [DENSITY_ACC_W-1:0] density_sample;
+  logic [DENSITY_ACC_W-1:0] density_out;
+  logic [  DENSE_RUN_W-1:0] dense_run;
+  logic                     echo_fed_expected;
+
+  assign settle_clear = tx_settled && !settled_before;
+  assign density_acc_now = settle_clear ? '0 : density_acc;
+  assign density_sample = (sym_to_int(tx_symbol) != 3'sd0) ? DENSITY_NONZERO : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled_before <= 1'b0;
+      density_acc    <= '0;
+      density_out    <= '0;
+    end else begin
+      settled_before <= tx_settled;
+      density_acc    <= density_acc_now - (density_acc_now >> mse_shift) + density_sample;
+      density_out    <= density_acc_now >> mse_shift;
+    end
+  end
+
+  // Cycles in a row above one half, up to the cycle before
+  always_ff @(posedge clk) begin
+    if (!rst_n || density_out <= DENSITY_HALF) begin
+      dense_run <= '0;
+    end else if (dense_run != DENSE_RUN_FULL) begin
+      dense_run <= dense_run + 1'b1;
+    end
+  end
+
+  assign echo_fed_expected = dense_run == DENSE_RUN_FULL;
+
+  // echo_quiet high in cycle t+1 after low in cycle t needs echo_fed in cycle t
+  a_echo_quiet_needs_fed :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_before)
+      !echo_quiet && !echo_fed_expected |=> !echo_quiet);
+
+  a_echo_fed_model :
+  assert property (@(posedge clk) disable iff (!rst_n) echo_fed == echo_fed_expected);
+
+  // The energy flag of cycle t compares the energy of cycle t-1
+  logic energy_low;
+  logic echo_training;
+
+  always_ff @(posedge clk) begin
+    energy_low <= {1'b0, energy, 1'b0} < {2'b0, far_end_thresh};
+  end
+
+  assign echo_training = state inside {SEQ_ECHO_TRAIN, SEQ_HOLDOVER};
+
+  c_echo_fed_falls :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      echo_fed_expected ##1 !echo_fed_expected && tx_active && echo_training);
+
+  c_echo_quiet_held :
+  cover property (@(posedge clk) disable iff (!rst_n || reset_before)
+      echo_training && !echo_quiet && tx_active && energy_low && quiet_run >= quiet_holdoff &&
+      !echo_fed_expected ##1 !echo_quiet);
 
   // Frequency integrator clears
   // clear_int pulses in the first cycle of the master's window-3 ECHO_TRAIN, the only way into
