@@ -317,8 +317,10 @@ module dfy_sequencer_chk
   assert property (@(posedge clk) disable iff (!rst_n) cold_start |-> training_started);
 
   // Echo quiet hold-off
-  // echo_quiet may only rise after 8 x 2^s cycles of one echo-training state with tx_active high, because
-  // the energy average decays on the silent line while the transmitter is off
+  // echo_quiet may only rise after 8 x 2^s cycles of one echo-training state with tx_active high and the
+  // energy flag low. The flag of cycle t compares the energy of cycle t-1 with FAR_END_THRESH / 2.
+  logic              energy_low;
+  logic              energy_low_before;
   logic              active_before;
   logic [TIME_W-1:0] quiet_run;
   logic [TIME_W-1:0] quiet_run_before;
@@ -326,16 +328,20 @@ module dfy_sequencer_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_before    <= 1'b0;
-      quiet_run_before <= '0;
+      energy_low        <= 1'b0;
+      energy_low_before <= 1'b0;
+      active_before     <= 1'b0;
+      quiet_run_before  <= '0;
     end else begin
-      active_before    <= tx_active;
-      quiet_run_before <= quiet_run;
+      energy_low        <= energy < (far_end_thresh >> 1);
+      energy_low_before <= energy_low;
+      active_before     <= tx_active;
+      quiet_run_before  <= quiet_run;
     end
   end
 
   assign quiet_holdoff = TIME_W'(8) << mse_shift;
-  assign quiet_run = (state != state_before || !active_before) ? '0 :
+  assign quiet_run = (state != state_before || !active_before || !energy_low_before) ? '0 :
       (quiet_run_before == '1) ? quiet_run_before : quiet_run_before + 1'b1;
 
   a_echo_quiet_holdoff :
@@ -397,13 +403,7 @@ module dfy_sequencer_chk
   a_echo_fed_model :
   assert property (@(posedge clk) disable iff (!rst_n) echo_fed == echo_fed_expected);
 
-  // The energy flag of cycle t compares the energy of cycle t-1
-  logic energy_low;
   logic echo_training;
-
-  always_ff @(posedge clk) begin
-    energy_low <= {1'b0, energy, 1'b0} < {2'b0, far_end_thresh};
-  end
 
   assign echo_training = state inside {SEQ_ECHO_TRAIN, SEQ_HOLDOVER};
 
