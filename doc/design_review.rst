@@ -39,7 +39,8 @@ in 146,160 systematic runs of zero runs, alone and repeated, at every shift from
 63,845 of them), nor in 10,897 random runs of zero runs, sparse stretches, stops and window entries (the old
 rule failed 3,320). A lowered shift failed 63 of 817 single-tap runs (DR-62). Echoes of more than one tap
 failed in 4,753 of 19,708 random runs, and about as often without the injected pattern (4,638), so the zero
-runs are not their cause. DR-61 to DR-64 are open.
+runs are not their cause. DR-61 is partly fixed and DR-64 fixed, as their rows say. DR-62 and DR-63 are
+open and listed in the known issues.
 
 Every other fix is part of the specification. The last column names the test or run that covers the case,
 and says so plainly where that test is not written yet. The runs of ``make accept`` that it names have not
@@ -775,18 +776,25 @@ been run on this tree (known issues).
        third run. With the canceller training at gear 0, ternary symbols and a one-tap echo, s = 4 still
        fails.
      - low
-     - Open. Restarting the hold-off also on a zero run of 2^(s-1) symbols or more covers a single run at
-       every shift from 1, and a low leaky average of transmit activity also covers sparse patterns.
-     - None written.
+     - Fixed. The activity block keeps a transmit density with the energy's filter, shift and clear, and
+       ``echo_quiet`` counts a low energy only while ``echo_fed`` shows the density above one half in each
+       of the last 128 cycles (sequencer document, Far-end energy). This covers single runs, repeated runs
+       and sparse patterns of any length at every shift.
+     - ``quiet_runs`` in ``test-top-quiet``: one run of 28 zeros at s = 5, one of 24 at s = 4, eight runs
+       of 31 and twelve of 16 at s = 7, on an echo-only line with the loops frozen. Each failed on the tree
+       before the fix and passes on the fixed one. ``a_echo_quiet_needs_fed`` and ``a_echo_fed_model`` in
+       the sequencer checker.
    * - DR-60
      - At ``MSE_CFG.SHIFT`` = 0 the hold-off of 8 cycles ends before the echo of the first symbols reaches
        the energy (the residual of a symbol sent in cycle t reaches the registered flag in t + 11), so
        ``echo_quiet`` rises on the silent line at the entry of window 1. With an 81-SAMPLE echo and ±1
        symbols, FAR_END_IN_ECHO follows at edge 123.
      - low
-     - Open, listed with DR-59 in the known issues. A hold-off of at least the echo latency, or of 8 x 2^s
-       plus 16, would remove it.
-     - None written.
+     - Fixed by the rule of DR-59. At the entry of a window the density and the energy rise together, and
+       ``echo_fed`` needs 128 cycles of density above one half, longer than the echo's lag into the energy
+       flag.
+     - ``quiet_entry-0`` in ``test-top-quiet`` (alternating symbols from a silent line at s = 0) failed on
+       the tree before the fix and passes on the fixed one. ``quiet_entry-1`` is the control.
    * - DR-61
      - The sequencer document says that the energy of independent symbols is the sum of the tap energies, so
        that while ``echo_fed`` is high an energy below ``FAR_END_THRESH`` / 2 means an echo below
@@ -802,12 +810,22 @@ been run on this tree (known issues).
        of 200 seeds. After gear 3 the same crest ends window 3 or HOLDOVER in QUALIFY or RESUME on a silent
        line. The rule without ``echo_fed`` fails the same cases.
      - medium
-     - Open, proposed fix: set ``echo_quiet`` on an energy below ``FAR_END_THRESH`` / 8. In the model that
-       removed every failure of residuals falling by 0.9 or 0.7 per tap and of random taps at s = 7 and 8.
-       At s = 5, and with a flat residual of 80 equal taps at s = 7, failures remained, so the sequencer
-       document should state the limit (a residual energy that stays within a factor of 4 of its mean over
-       2^s symbols) in place of the sentence on independent symbols.
-     - None written. The reviewer's model, not in the suite, ran the cases.
+     - Partly fixed. The hold-off now also restarts after every cycle with the energy flag not below
+       ``FAR_END_THRESH`` / 2, so the energy must stay low for 8 x 2^s cycles (sequencer document,
+       Far-end energy). The reviewer's model was run again with this rule, 200 runs of 12,000 cycles for each
+       setting, ±1 symbols and residuals of 0.3 to 1.2 times the threshold. No window failed any more with a
+       residual of 0.8 times the threshold or more falling by 0.7 per tap or with random taps, at s = 4, 5
+       and 7, and none with the seven-tap echo of ``test-top-quiet`` at any s from 3 to 7, where the old hold-off
+       failed in 68, 97 and 32 % of the runs at s = 3, 4 and 5. What remains are residuals whose mean lies
+       near or below ``FAR_END_THRESH`` / 2 and whose swings still pass ``FAR_END_THRESH`` (falling by 0.9
+       per tap at 0.3 of the threshold, window 3 failed in every run at s = 4 and in 90 % at s = 5), the
+       same shape at 0.8 of the threshold at s = 4 (31 % of window-1 and 38 % of window-3 runs), and flat
+       residuals of 80 equal taps at s = 5 and below. The proposed quiet threshold of
+       ``FAR_END_THRESH`` / 8 was not made, because it changes when every echo window ends. Listed in the
+       known issues.
+     - ``quiet_swing-4`` and ``quiet_swing-5`` in ``test-top-quiet`` (random symbols alone on the seven-tap
+       line, the average dips below ``FAR_END_THRESH`` / 2). ``a_echo_quiet_holdoff`` in the sequencer
+       checker follows the new hold-off.
    * - DR-62
      - A lower ``MSE_CFG.SHIFT`` multiplies the energy output by 2^d for a step of d, because the
        accumulator keeps its sum (sequencer document, Leaky average). With ``echo_quiet`` already set this
@@ -850,6 +868,6 @@ been run on this tree (known issues).
        ``echo_fed`` is never high at s = 2 or less. On random ternary symbols at s = 2 it was high in 419 of
        1.01e8 cycles, in 52 stretches, and at s = 0 and 1 it never was.
      - low
-     - Open, proposed fix: give 8 + B + i and 118, and say that ``echo_fed`` is almost never high at s = 2
-       (a few cycles in a million) and never at 1 or 0.
+     - Fixed in the sequencer document (Far-end energy), which gives 8 + B + i and 118 and the share of
+       cycles with ``echo_fed`` high at each small shift.
      - Documentation only.

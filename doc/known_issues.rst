@@ -278,15 +278,17 @@ Features and tests not run
   interface gives no outcome for that meeting (DR-55). Neither has a test.
 - ``echo_quiet`` compares the energy average with ``FAR_END_THRESH`` / 2 and counts on the expected energy of
   independent symbols. Three cases of the design review's cycle model break that, with the echo and wander
-  loops frozen and no far end, and none has a test. The average of a residual that spans many taps swings
-  around its mean on random symbols (0.49 to 2.15 times at s = 7 for 80 taps falling by 0.9 per tap), so
-  ``echo_quiet`` can rise on a low swing and a high one can end the window as FAR_END_IN_ECHO. With a
-  residual decaying to 0.05 to 0.4 of the threshold, window 3 failed before gear 3 in 2 to 19 % of 200
-  seeds (DR-61). A lower ``MSE_CFG.SHIFT`` written while ``echo_quiet`` is set multiplies the energy output,
-  because the accumulator keeps its sum (DR-62). Ordered symbols, such as +1 in every cycle or alternating
-  symbols after random ones, can lift a residual's energy far above that of independent symbols (DR-63).
-  The review proposes a lower quiet threshold, a clear of both averages on a change of the shift, and a
-  rule in the interface that the echo windows need scrambled symbols. None of these was made.
+  loops frozen and no far end, and what remains of them has no test. The average of a residual that spans many
+  taps swings around its mean on random symbols (0.49 to 2.15 times at s = 7 for 80 taps falling by 0.9 per
+  tap). The hold-off asks for a low energy over 8 x 2^s cycles, but a residual whose mean lies near or below
+  ``FAR_END_THRESH`` / 2 can still swing above ``FAR_END_THRESH`` afterwards, and a single cycle of that ends
+  window 3 or HOLDOVER before gear 3. In the model this happened at s = 5 and below, and with flat 80-tap
+  residuals also at s = 7 (DR-61). A lower ``MSE_CFG.SHIFT`` written while ``echo_quiet`` is set multiplies
+  the energy output, because the accumulator keeps its sum (DR-62). Ordered symbols, such as +1 in every cycle
+  or alternating symbols after random ones, can lift a residual's energy far above that of independent symbols
+  (DR-63). The review proposes a quiet threshold of ``FAR_END_THRESH`` / 8, a clear of both averages on a
+  change of the shift, and a rule in the interface that the echo windows need scrambled symbols. None of these
+  was made.
 - With random ternary symbols ``echo_fed`` is almost never high at ``MSE_CFG.SHIFT`` of 2 or less, so the
   echo-training windows there end by their timeout, and at s = 3 ``echo_quiet`` rose later than 7,168
   cycles into the window in 2.2 % of the review model's runs.
