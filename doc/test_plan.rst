@@ -928,20 +928,26 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
        nonzero symbol: one run of 28 zeros at shift 5, one of 24 at shift 4, and eight runs of 31 and
        twelve runs of 16 at shift 7. The runs start 2,500 symbols into the window, at shift 4 after 400
        symbols, because there random symbols alone take the average below 200 within a few thousand. No
-       ``TRAIN_FAIL``, no interrupt, no ``CNT_RETRAIN`` and still ECHO_TRAIN 500 symbols after the last
-       run, with the line checks of ``quiet_window1``. The check ends there because at shifts 5 and 4
-       random symbols alone later take the average below ``FAR_END_THRESH`` / 2 while the transmit density
-       is above one half. With seed 22 and no run at all, FAR_END_IN_ECHO followed 939 symbols after the
-       point of the run at shift 5, and 1,017 at shift 4.
+       ``TRAIN_FAIL``, no interrupt, no ``CNT_RETRAIN`` and still ECHO_TRAIN 1,500 symbols after the last
+       run, with the line checks of ``quiet_window1``.
      - Corner case, far end silent during echo training
      - DR-59
+   * - ``quiet_swing``
+     - ``test-top-quiet``
+     - Master window 1 on the echo-only line of ``quiet_window1`` at ``MSE_CFG.SHIFT`` 4 and 5, random
+       symbols alone. The short average of the seven-tap echo dips below ``FAR_END_THRESH`` / 2 now and
+       then with the transmit density well above one half, and the case requires such a dip. No
+       ``TRAIN_FAIL``, no interrupt, no ``CNT_RETRAIN`` and still ECHO_TRAIN 4,000 symbols after the
+       hold-off, with the line's mean energy between 470 and 560 LSB^2.
+     - Corner case, far end silent during echo training
+     - DR-61
    * - ``quiet_entry``
      - ``test-top-quiet``
      - Master with the echo and wander loops frozen and ``MSE_CFG.SHIFT`` = 0, or 1 as the control, started
        on a silent line, so it waits in WAIT. After 200 symbols our transmitter sends +1, -1, +1, ...
        through the taps of ``quiet_window1`` with other signs, starting at lag 4, which gives 625 LSB^2 in
        every cycle with 0.5 LSB rms of noise, and window 1 starts on an average that has not yet seen the
-       echo. No ``TRAIN_FAIL``, no interrupt, no ``CNT_RETRAIN`` and still ECHO_TRAIN 500 symbols after the
+       echo. No ``TRAIN_FAIL``, no interrupt, no ``CNT_RETRAIN`` and still ECHO_TRAIN 1,500 symbols after the
        start. The line checks: below 200 at the start, and 500 to 900 LSB^2 on average and never down to
        400 from 128 symbols after the start.
      - Corner case, far end silent during echo training

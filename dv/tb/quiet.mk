@@ -15,7 +15,7 @@ TB_QUIET_STOP_AT_s4-1x24 := 400
 # Window-1 entry on alternating symbols, named by MSE_CFG.SHIFT. Shift 1 is the control.
 TB_QUIET_ENTRY_SHIFTS ?= 0 1
 
-# Window 1 on random symbols alone, named by MSE_CFG.SHIFT, checked for 3,000 symbols after the hold-off.
+# Window 1 on random symbols alone, named by MSE_CFG.SHIFT, checked for 4,000 symbols after the hold-off.
 # The average dips below FAR_END_THRESH / 2 in that span.
 TB_QUIET_SWING_SHIFTS ?= 4 5
 
@@ -47,7 +47,7 @@ $(TB_BUILD)/quiet_runs-%/done: $(TB_BIN)
 $(TB_BUILD)/quiet_swing-%/done: $(TB_BIN)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(RUN_TEST) quiet_swing-$* -- $(TB_BIN) +test=quiet_swing +name=quiet_swing-$* +mse_shift=$* \
-		+after=3000 +seed=22 +watchdog=20000 +out=$(@D)/
+		+after=4000 +seed=22 +watchdog=20000 +out=$(@D)/
 	@touch $@
 
 $(TB_BUILD)/quiet_entry-%/done: $(TB_BIN)

@@ -148,7 +148,7 @@ comes from a run of 1e6 symbols.
 | Random code walks of -1, 0 and +1 steps per clock, mostly near the wrap, on forced taps and tail gain in both roles: echo estimate against the direct form of the shifted (master) or forced (slave) taps | exact | 0 wrong in 97,408 estimates with 5,662 master slips, four seeds (797,408 with 59,743 slips in `test-ec-long`) | `test-ec` |
 | Alternating master slips 1 to 8 cycles apart with a force between the second and third, on HOLD with every force writing the value the coefficient holds, then in TRAIN with a zero step, leakage and forces that change tap 79, g or other taps: echo estimate against the direct form | exact, within the changes (echo canceller document, Master slips) | 30,351 exact, 40,540 within the bound (largest error 10 SAMPLE, largest bound 30 SAMPLE) | `test-ec` (`ec_slip_event`) |
 | Master window 1 and slave HOLDOVER on our echo alone (507 LSB^2, 1 LSB rms noise, echo and wander loops frozen), transmitter stopped for 150, 154 and 158 symbols (slave 154), controls 0, 300 and 400 (slave 350): `TRAIN_FAIL`, `CNT_RETRAIN` and interrupt over 1,500 symbols after the resume | 0, 0, none | 0, 0, none in eight runs | `test-top-quiet` |
-| Master window 1 on the same line with zero runs too short to drop `tx_active` (one of 28 at `MSE_CFG.SHIFT` 5, one of 24 at 4, eight of 31 and twelve of 16 at 7), and window 1 entered at shift 0 before the echo reaches the average (625 LSB^2 on alternating symbols, shift 1 as the control): `TRAIN_FAIL`, `CNT_RETRAIN` and interrupt over 500 symbols after the stimulus | 0, 0, none | 0, 0, none in six runs (at shifts 5 and 4 random symbols alone gave a false FAR_END_IN_ECHO later in runs by hand, see the test plan) | `test-top-quiet` |
+| Master window 1 on the same line with zero runs too short to drop `tx_active` (one of 28 at `MSE_CFG.SHIFT` 5, one of 24 at 4, eight of 31 and twelve of 16 at 7), window 1 entered at shift 0 before the echo reaches the average (625 LSB^2 on alternating symbols, shift 1 as the control), and random symbols alone at shifts 4 and 5 with dips of the average below `FAR_END_THRESH` / 2: `TRAIN_FAIL`, `CNT_RETRAIN` and interrupt over 1,500 symbols after the stimulus (4,000 after the hold-off for random symbols alone) | 0, 0, none | 0, 0, none in eight runs | `test-top-quiet` |
 | Slave retrain after acquisition timeouts (`SEQ_TIMEOUT_ACQ` = 52) and after a qualification timeout at +100 ppm: blind acquisition after each start, `FREQ` after each failure, `link_ok` after the restarted schedule | MSE decay from the preset, 0, <= 150,000 symbols | met, met, 101,884 to 101,888 | `test-top-relink` |
 | Training start after a soft reset that ended in manual mode, and after a manual entry with the other role: echo taps, tail gain and `FREQ` | cleared (cold start) | met | `test-top-start-cold` |
 | Master started from IDLE inside a transmit window, then window 1 after a silent gap, and the same after a soft reset: `TRAIN_FAIL`, `CNT_RETRAIN` over 3,000 symbols of window 1 | 0, 0 | 0, 0 in four runs | `test-top-far-start` |
