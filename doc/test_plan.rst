@@ -1776,7 +1776,11 @@ Each checks what it does through the registers.
        (ACQ_TIMEOUT alone), then MANUAL and IDLE from a training state. Last, with one-cycle gears and
        thresholds that hold each state until the test lets it pass, a fast schedule runs from IDLE or
        MANUAL to every training state of the master and to the slave's HOLDOVER and RESUME, and a
-       disable or a manual entry there must read IDLE or MANUAL in ``STATUS``. The two overrides of LOSS
+       disable or a manual entry there must read IDLE or MANUAL in ``STATUS``. The schedule runs at
+       ``MSE_CFG.SHIFT`` = 6, where random symbols keep ``echo_fed`` high, and the echo training of
+       window 3 or HOLDOVER runs at least 832 cycles before the far end starts: the 512-cycle hold-off,
+       two 128-cycle runs of ``echo_fed`` for a density dip late in the hold-off, and 32 cycles for the
+       gears. ``echo_quiet``, read from inside the block, must be high by then. The two overrides of LOSS
        are timed to land in its single cycle, so ``CNT_LINK_LOSS`` must count one loss and
        ``CNT_RETRAIN`` none. Four backward slips forced in LINK_UP must then fill the output buffer:
        ``CNT_SLIP_BWD`` counts at least four, ``CNT_LINK_LOSS`` one, and ``link_ok`` falls. ``rx_symbol``

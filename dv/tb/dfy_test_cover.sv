@@ -41,13 +41,20 @@ endtask
 // Fast schedule for the override sweep
 // Every gear lasts one cycle and each threshold holds its state until the sweep lets it pass.
 // FAR_END_THRESH sits at its maximum in WAIT and while the echo trains, so that the tail of an
-// earlier far end cannot end WAIT and the untrained echo reads as quiet, with echo_done after the
-// hold-off. Lowering it then lets the untrained echo count as a far end.
+// earlier far end cannot end WAIT and the untrained echo reads as quiet, with echo_done once echo_fed
+// is high and the hold-off has run. Lowering it then lets the untrained echo count as a far end.
+//
+// MSE_CFG.SHIFT is 6 because echo_fed never rises on random symbols at 2 and is low in most cycles at
+// 4. At 6 echo_quiet normally rises right after the 512-cycle hold-off, but a density dip late in the
+// hold-off delays echo_fed by a 128-cycle run plus the recovery, so we hold each echo-training window
+// for two runs past the hold-off.
 localparam logic [31:0] CoverThreshMax = 32'h000F_FFFF;
 localparam logic [31:0] CoverLevelMax = 32'h0000_1FFF;
 localparam logic [31:0] CoverFarThresh = 400;
-localparam int CoverMseShift = 2;
+localparam int CoverMseShift = 6;
+localparam int CoverFedRun = 128;
 localparam int CoverQuietHoldoff = 8 << CoverMseShift;
+localparam int CoverQuietWait = CoverQuietHoldoff + 2 * CoverFedRun;
 localparam int CoverSearchDwell = 8;
 localparam int CoverLossTime = 1;
 localparam int CoverStateLimit = 4000;
@@ -55,6 +62,11 @@ localparam int CoverGearSettle = 32;
 localparam int CoverApbCycles = 3;
 localparam int CoverBackwardSlips = 4;
 localparam int CoverWalkCycles = 72;
+
+// echo_quiet is not in the register bank, so it is taken from inside the block only to tell a short
+// echo-training wait from a stall later in the schedule
+logic cover_echo_quiet;
+assign cover_echo_quiet = u_dut.u_sequencer.u_fsm.echo_quiet;
 
 task automatic cover_fast_schedule();
   logic [31:0] word;
@@ -153,7 +165,10 @@ task automatic cover_run_to(input bit master, input seq_state_e target);
   u_phy.free_run(1'b1, 1'b0);
   cover_wait_state(master ? SEQ_ECHO_TRAIN : SEQ_HOLDOVER, CoverStateLimit, "fast echo training");
   if (target == SEQ_HOLDOVER) return;
-  wait_cycles(CoverQuietHoldoff + CoverGearSettle);
+  wait_cycles(CoverQuietWait + CoverGearSettle);
+  if (!cover_echo_quiet)
+    fail($sformatf("fast echo training: echo_quiet still low %0d cycles into the window",
+                   CoverQuietWait + CoverGearSettle));
   if (master) begin
     u_phy.free_run(1'b1, 1'b1);
     apb_write(REG_FAR_END_THRESH, CoverFarThresh);
