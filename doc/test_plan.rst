@@ -881,7 +881,7 @@ fixed case runs in its own folder ``build/tb/<case>/`` with the scenario, the re
    * - ``relink``
      - ``test-top-relink``
      - Slave on ``len07_con4`` with ``SEQ_TIMEOUT_ACQ`` = 52, then 2500 and a restarted schedule after 500 to
-       3,000 symbols of silence (three seeds), and a slave at +100 ppm whose training ends in
+       3,000 symbols of silence (seeds 1 and 2, and seed 3 in ``make accept``), and a slave at +100 ppm whose training ends in
        QUALIFY_TIMEOUT. Every ACQ_BLIND after a training start lasts at least the MSE decay from the preset,
        ``FREQ`` reads 0 after each failure, and ``link_ok`` comes within 150,000 symbols of the restarted
        schedule without a reset.

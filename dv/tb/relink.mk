@@ -1,7 +1,9 @@
 # Slave retrains after failed trainings and the relink of the restarted schedule, on a mid-length cable.
 # Cases acq-sN time out the acquisition in window 1 with seed N, qualify times out the qualification.
+# The third seed runs in make accept only.
 TB_RELINK_PROFILE := $(TB_CASES_DIR)/profile_len07_con4.txt
-TB_RELINK_CASES := acq-s1 acq-s2 acq-s3 qualify
+TB_RELINK_CASES := acq-s1 acq-s2 qualify
+TB_RELINK_ACCEPT_CASES := acq-s3
 tb_relink_kind = $(firstword $(subst -, ,$(1)))
 tb_relink_seed = $(or $(subst s,,$(word 2,$(subst -, ,$(1)))),4)
 
@@ -15,3 +17,5 @@ $(TB_BUILD)/relink-%/done: $(TB_BIN)
 test-top-relink: $(addprefix $(TB_BUILD)/relink-,$(addsuffix /done,$(TB_RELINK_CASES)))
 
 TOP_TESTS += test-top-relink
+
+accept-cases: $(addprefix $(TB_BUILD)/relink-,$(addsuffix /done,$(TB_RELINK_ACCEPT_CASES)))

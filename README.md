@@ -87,7 +87,8 @@ the slave at +200 and -200 ppm with 1e6 symbols, the 1e6-symbol steady state aft
 way, its frequency held over 2e7 symbols on a still round trip and its lock point 10 codes beyond the wrap
 over 1e6 symbols (`test-top-drift-long`), the four holdover cases over 1e6 symbols
 (`test-top-holdover-long`), the ERLE runs with the coupling corner 20 % off the programmed one and the
-disturbance sweep of 36 cases (`test-top-disturb-sweep-full`). Each use case 1 record is also checked against the model run from the restart defaults (`restart_steady-*`). Without
+disturbance sweep of 36 cases (`test-top-disturb-sweep-full`) and the third seed of the slave's relink after
+failed trainings (`relink-acq-s3`). Each use case 1 record is also checked against the model run from the restart defaults (`restart_steady-*`). Without
 those checks and the long forms added since, the whole set took 69 minutes with `JOBS=3` on a shared 8-core
 machine, and a use case 1 run about 6 minutes. The restart checks of the 1e6-symbol records have not been
 timed, and the 2e7-symbol run alone took 55 core-minutes. Give it all the cores you
@@ -98,7 +99,9 @@ runs the ERLE runs at the programmed corner on the shortest and a longest cable 
 and `len15_con4` for the master, `len01_con2` and `len15_con3` for the slave) and at three mismatched
 corners. `make accept` runs the restart checks of all 16 short records and all 48 ERLE runs. The 14 restart
 checks and 12 of the 13 ERLE runs that left `make test` took 8.9 and about 16 core-minutes of an idle CI run,
-and the 13th (`erle-slave-len10_con3-corner_p20`) 76 core-seconds of a shared one.
+and the 13th (`erle-slave-len10_con3-corner_p20`) 76 core-seconds of a shared one. `relink-acq-s3` took 29
+core-seconds in a full `make test` with three jobs on a shared machine, and left to pay for the echo-only line
+cases and the longer cover schedule that came with the transmit density, about 12 core-seconds.
 
 Both targets end with a list of the missed figures of every failing test. A test listed in
 `doc/known_issues.rst` is reported as known and does not fail the run only when it ended normally and
