@@ -310,7 +310,7 @@ Features and tests not run
   windows, decoded from ``paddr``. The units assume them at 4.65 ns like any other net between units, but in
   the routed register bank they arrive at 7.03 ns (``rst_n`` to ``dsp_rst_n``) and 7.96 ns (``paddr`` to
   ``ec_loop_read_index``) at the slow corner. The signed-off sequencer, front end and timing recovery have
-  5.75, 7.13 and 5.54 ns of setup slack from their ``rst_n`` input, which covers the 2.4 ns, and the echo
+  5.94, 7.13 and 5.54 ns of setup slack from their ``rst_n`` input, which covers the 2.4 ns, and the echo
   canceller at 4 taps has 4.22 ns from ``rst_n`` and 6.52 ns from ``loop_read_index``, which covers the 3.3 ns
   of its read index. The readback paths of the FFE and DFE were not checked against it, and no chip-level timing run covers
   these paths. On the hold side the register bank gives at least 1.62 ns, above the 0.85 ns assumed.

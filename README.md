@@ -288,7 +288,7 @@ must match the RTL cycle for cycle (test plan, gate-level datapath test).
 | Echo canceller (4 taps) | 5f10296 | 20,216 | 278,773 um2, 55.1 % | +0.88, +6.16 ns | +0.36, +0.10 ns | 0, 0 | 256 | 0.67, 0.33 ns | passed | `make pnr` |
 | Front end | 5ce734c | 5,878 | 69,395 um2, 52.1 % | +0.12, +5.82 ns | +0.38, +0.14 ns | 0, 0 | 291 | 0.42, 0.19 ns | passed | `make pnr` |
 | Timing recovery | 74c719b | 7,628 | 102,817 um2, 54.9 % | +0.51, +5.98 ns | +0.36, +0.16 ns | 0, 0 | 1,010 | 0.49, 0.22 ns | passed | `make pnr` |
-| Start-up sequencer | 2014ec3 | 10,751 | 139,939 um2, 27.3 % | +0.31, +5.20 ns | +0.30, +0.08 ns | 0, 0 | 195 | 0.54, 0.25 ns | passed | `make pnr` |
+| Start-up sequencer | 55f577f | 10,645 | 139,921 um2, 27.3 % | +0.29, +5.26 ns | +0.29, +0.13 ns | 0, 0 | 93 | 0.55, 0.25 ns | passed | `make pnr` |
 | APB register bank | 5ce734c | 15,700 | 220,143 um2, 25.2 % | +1.57, +4.21 ns | +0.46, +0.14 ns | 0, 0 | 2,950 | 0.70, 0.32 ns | passed | `make pnr` |
 | Reduced top, synthesized only | 16f7dc1 | 73,423 | | | | | | | passed, register reads as specified, datapath test passed (3,296 cycles) | `make pnr PNR_UNITS=top` |
 
