@@ -538,14 +538,17 @@ overlap and at no other edge; and ``clear_int`` in exactly the two cases of the 
 checks three rules above cycle by cycle: the MSE flags after a preset and the earliest MSE exit
 (``a_mse_flags_follow_preset``, ``a_mse_flags_low_after_preset``, ``a_acq_dd_after_decay``,
 ``a_link_up_after_decay``), the cold-start decision (``a_cold_start_rule``, ``a_cold_start_at_start``) and
-the hold-off of ``echo_quiet`` (``a_echo_quiet_holdoff``).
+the hold-off of ``echo_quiet`` (``a_echo_quiet_holdoff``). It keeps its own model of the transmit density
+and ``echo_fed``, compares ``echo_fed`` with it in every cycle (``a_echo_fed_model``) and lets
+``echo_quiet`` rise only after a cycle with the model's ``echo_fed`` high (``a_echo_quiet_needs_fed``).
 
 Verification status
 -------------------
 
 The sequencer has no unit testbench in the suite. Its rules are checked by the bound checker in the
 top-level tests, and the test plan lists the top-level tests that exercise them. The window-1 far-end rule is
-covered by ``test-top-far`` (``far_retrain_gap`` and ``far_silent_window2``). ``cover_sequencer`` in
+covered by ``test-top-far`` (``far_retrain_gap`` and ``far_silent_window2``), and ``echo_quiet`` on a line with
+our echo alone by ``test-top-quiet``. ``cover_sequencer`` in
 ``test-top-cover`` reaches a disable and a manual entry from every training state, ``clear_int`` with an ACQ_TIMEOUT and with other failures
 (``c_clear_int_acq_timeout``, ``c_clear_int_other_failure``), and a loss on a full output buffer, on
 one-cycle gears and thresholds set by the test. The thresholds and dwells have not been run against the
