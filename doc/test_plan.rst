@@ -1694,12 +1694,12 @@ Sequencer
    * - ``echo_fed_falls``
      - ``echo_fed`` falling in ECHO_TRAIN or HOLDOVER while ``tx_active`` is still high, on a zero run of our
        transmitter (``dfy_sequencer_chk``)
-     - ``quiet_window1-*`` with a stop, ``quiet_holdover-*``, ``far_start-idle-200-1000``,
-       ``far_start-soft-800-600``
+     - ``quiet_window1-*`` with a stop, ``quiet_holdover-*``, ``quiet_runs-*``, ``quiet_swing-*``,
+       ``far_start-idle-200-1000``, ``far_start-soft-800-600``
    * - ``echo_quiet_held``
      - ``echo_quiet`` kept low in an echo-training cycle with ``tx_active`` high, the energy below
        ``FAR_END_THRESH`` / 2 and the hold-off run, because ``echo_fed`` is low (``dfy_sequencer_chk``)
-     - Not reached yet
+     - ``quiet_entry-0``
    * - ``clear_int_acq_timeout``
      - ``clear_int`` with the ACQ_TIMEOUT of a slave (``dfy_sequencer_chk``)
      - ``cover_sequencer``
