@@ -1,11 +1,9 @@
-// Local transmit activity and far-end energy after echo subtraction.
-// The transmitter counts as active for TX_ACTIVE_WINDOW clocks after its last nonzero symbol. The energy
-// is a leaky average of the squared echo residual in ADC LSB^2. When the transmitter has been off for
-// SETTLE_CYCLES, the echo tail has left the residual and the average restarts from zero.
-// The density is the same leaky average, with the same shift and clear, of the share of nonzero symbols, so
-// the energy's echo part is the density seen through the echo taps. echo_fed is high once the density has
-// been above one half in each of the last SETTLE_CYCLES cycles, and the energy then holds at least half the
-// echo of a transmitter that never sends 0.
+// Local transmit activity, transmit density and far-end energy after echo subtraction.
+// The transmitter counts as active for TX_ACTIVE_WINDOW clocks after its last nonzero symbol. The energy and
+// the density are leaky averages with one shift and one clear, of the squared residual in ADC LSB^2 and of
+// the share of nonzero symbols, and both restart from zero once the transmitter has been off for
+// SETTLE_CYCLES. echo_fed is high once the density has been above one half in each of the last SETTLE_CYCLES
+// cycles, and the energy then holds at least half the echo of a transmitter that never sends 0.
 module dfy_seq_activity
   import dfy_pkg::*;
 (
