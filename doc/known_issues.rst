@@ -103,8 +103,8 @@ the echo subtraction and now pass (46.3 dB for ``corner_m20`` and 45.9 dB for ``
 Missed targets
 --------------
 
-- Area. ``make synth`` gives 136,692 cells and 12,909 flops against the plan's 60k to 90k. The echo canceller
-  is 67,345 cells and 7,455 flops with its tail section and slip correction, 842 per tap against at most 740.
+- Area. ``make synth`` gives 136,730 cells and 12,909 flops against the plan's 60k to 90k. The echo canceller
+  is 67,382 cells and 7,455 flops with its tail section and slip correction, 842 per tap against at most 740.
   Two tries were made:
   the chain now adds coefficients rounded to 4 fraction bits with no third operand (about 266 cells per
   stage instead of 515), and the coefficient bank builds its operand, slip shift, clamp, restart and force as

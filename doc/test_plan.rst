@@ -597,7 +597,7 @@ Sign-off
      - ``syn/synth.sh``
      -
      - ``make synth``
-     - Setup met (+1.43 ns). Area is a listed miss (136,692 cells, 842 per echo tap). Hold before clock-tree
+     - Setup met (+1.43 ns). Area is a listed miss (136,730 cells, 842 per echo tap). Hold before clock-tree
        synthesis is -0.158 ns (known issues, Missed targets).
    * - Every unit routed without DRC or negative slack, netlist known out of reset from X
      - OpenROAD flow unit by unit, ``syn/signoff_table.py``, reset check on each routed netlist

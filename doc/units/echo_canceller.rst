@@ -1423,7 +1423,7 @@ issues explain.
 Implementation
 --------------
 
-``make synth`` maps the canceller at full size (80 taps) to 67,345 cells and 7,455 flops, 842 cells per tap
+``make synth`` maps the canceller at full size (80 taps) to 67,382 cells and 7,455 flops, 842 cells per tap
 with the tail section against a budget of 740 (README, Measured results, and known issues, Area). The
 cells go to the modules roughly as follows.
 

@@ -166,13 +166,13 @@ comes from a run of 1e6 symbols.
 | Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.5 %, 96.7 %, all 173 | `make coverage` |
 | Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | 30 of 30 (26 killed, M02, M20 and M32 proved equivalent, M10 waived) | `make mutants` |
 | `.ci/run` on a clean clone with an empty HOME: wall time on eight cores, CPU time | < 30 min, <= 190 core-minutes | passed, 29.4 min and 184.8 core-minutes (179.5 user, 5.3 system) on an otherwise idle 8-core machine, on this tree before its last document commits (make test 166 passed, 9 known; test runs 101.4 core-minutes) | `.ci/run` |
-| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 136,692 cells, 12,909 flops (missed) | `make synth` |
+| Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 136,730 cells, 12,909 flops (missed) | `make synth` |
 | Echo canceller cells per tap, tail section included | <= 740 | 842 (missed) | `make synth` |
 | Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.43 ns | `make synth` |
 | Worst hold slack, fast corner, ideal clocks before clock-tree synthesis | >= 0 after layout | -0.158 ns before layout, after layout see below | `make synth`, `make pnr` |
 
-Cells per unit from `make synth`: echo canceller 67,345, FFE 31,076, DFE and slicer 11,772, register bank
-8,089, sequencer 8,020, timing recovery 5,448, front end 5,016. Only the sequencer's RTL differs from the tree
+Cells per unit from `make synth`: echo canceller 67,382, FFE 31,073, DFE and slicer 11,772, register bank
+8,089, sequencer 8,024, timing recovery 5,448, front end 5,016. Only the sequencer's RTL differs from the tree
 before the transmit density, which gave 67,052 and 31,124 for the echo canceller and the FFE on the same
 machine and tools. Why the mapping of those two units moved was not found.
 
@@ -184,7 +184,7 @@ counts. The layout flow's synthesis of the reduced top at 16 echo and 8 FFE taps
 PNR_UNITS=top`), and the front end, DFE and slicer, timing recovery, sequencer and register bank alone are
 37,807 cells in `make synth`, before the tail section and any echo or FFE tap. `make pnr` therefore lays out
 one unit at a time, all from `syn/config.mk` and `syn/constraint.sdc`. Every unit is laid out at full size
-except the echo canceller and the FFE. The echo canceller is 67,345 cells whole and is laid out at 4 taps, which keep the full logic of a
+except the echo canceller and the FFE. The echo canceller is 67,382 cells whole and is laid out at 4 taps, which keep the full logic of a
 tap (chain stage and coefficient bank), the whole tail section and the slip correction at its output. The FFE
 is laid out at 8 taps, which keep the full logic of a tap (filter stage and coefficient adaptation). Whole, it
 is 30,418 cells in the flow's synthesis, and the first iteration of its detailed routing was on course for more
