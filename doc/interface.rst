@@ -225,7 +225,9 @@ transmitters on and off. The block only observes its own transmitter (a nonzero 
 
 The far end must stay silent while the block trains its echo canceller. A far end that is present during echo
 training, or a window that does not converge within its timeout, is reported in ``TRAIN_FAIL`` and leads to a
-retrain. A slave that starts from reset must reach the quality threshold within 150,000 symbols of the start
+retrain. An echo-training window ends only once the energy average has seen our echo on enough nonzero
+symbols. With random ternary symbols that takes ``MSE_CFG.SHIFT`` of 3 or more, and at 2 or less the window
+ends by its timeout (sequencer document, Far-end energy). A slave that starts from reset must reach the quality threshold within 150,000 symbols of the start
 of window 1 with the far-end crystal anywhere within +/-200 ppm. The sequencer document gives every state and
 its exit condition.
 
