@@ -568,7 +568,7 @@ Sign-off
      - ``dv/scripts/coverage.py`` with the exclusions in ``dv/coverage_exclusions.txt``
      - All
      - ``make coverage``
-     - Met (98.6 % lines, 97.2 % branches, all 173 cover points)
+     - Met (98.5 % lines, 96.7 % branches, all 175 cover points)
    * - Disable and manual entry from each training state, and a link loss on a full output buffer
      - ``cover_sequencer`` (``test-top-cover``) with its fast schedule
      - ``wait_to_idle`` to ``loss_to_idle``, ``wait_to_manual`` to ``loss_to_manual``, ``loss_buffer_full``

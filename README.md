@@ -163,9 +163,9 @@ comes from a run of 1e6 symbols.
 | Slave at +200 and -200 ppm, burst after the link, and at -200 ppm under a 20,000-symbol burst in window 1 (DR-28): loss, relink, `FREQ` after the relink against the far end | <= 2,000, <= 150,000 symbols, 0.2 ppm | met, met, 0.96, 2.35 and 57.8 ppm off (missed) | `test-top-disturb`, `test-top-disturb-sweep` |
 | Master drifting at 2 ppm across the wrap and back: ERLE 20,000 symbols after each slip | >= 40 dB | 39.6 and 40.4 dB (missed after the forward slip) | `test-top-drift` |
 | Gate-level datapath test: netlist of the reduced top (16 echo and 8 FFE taps) against RTL, cycle for cycle | every output equal and known | passed, 3,296 cycles | `make gls` |
-| Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.5 %, 96.7 %, all 173 | `make coverage` |
+| Line and branch coverage of `rtl/`, test-plan cover points | 90 %, all | 98.5 %, 96.7 %, all 175 | `make coverage` |
 | Mutants of every unit (deliberate test bugs) | killed, proved equivalent or waived | 30 of 30 (26 killed, M02, M20 and M32 proved equivalent, M10 waived) | `make mutants` |
-| `.ci/run` on a clean clone with an empty HOME: wall time on eight cores, CPU time | < 30 min, <= 190 core-minutes | passed, 29.4 min and 184.8 core-minutes (179.5 user, 5.3 system) on an otherwise idle 8-core machine, on this tree before its last document commits (make test 166 passed, 9 known; test runs 101.4 core-minutes) | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME: wall time on eight cores, CPU time | < 30 min, <= 190 core-minutes | passed, 26.7 min and 177.1 core-minutes (172.2 user, 4.9 system) on an otherwise idle 8-core machine, on this tree before its last document commits (make test 173 passed, 9 known; test runs 101.1 core-minutes) | `.ci/run` |
 | Cells and flops at full size (IHP SG13G2) | 60k to 90k (plan) | 136,730 cells, 12,909 flops (missed) | `make synth` |
 | Echo canceller cells per tap, tail section included | <= 740 | 842 (missed) | `make synth` |
 | Worst setup slack, slow corner, 14.88 ns, before placement | >= 0 | +1.43 ns | `make synth` |
