@@ -313,6 +313,14 @@ task automatic quiet_run(input seq_state_e train_state, input longint entry, inp
   quiet_verdict();
 endtask
 
+// Our transmitter on for 200 symbols, then training, which enters window 1 at once
+task automatic quiet_window1_start(output longint entry);
+  quiet_tx_on = 1'b1;
+  wait_cycles(200);
+  apb_write(REG_CTRL, 32'(1 << CTRL_ENABLE));
+  quiet_wait_state(SEQ_ECHO_TRAIN, 100, entry);
+endtask
+
 // Master: window 1 started from SEQ_IDLE with our transmitter on, echo and wander loops frozen
 task automatic test_quiet_window1(input int stop, input int runs, input int shift, input longint stop_at,
                                   input longint after);
@@ -323,10 +331,7 @@ task automatic test_quiet_window1(input int stop, input int runs, input int shif
   $display("%s: master, window 1 on the echo alone at MSE_CFG.SHIFT %0d, %0d run(s) of %0d zeros", test_name,
            shift, runs, stop);
 
-  quiet_tx_on = 1'b1;
-  wait_cycles(200);
-  apb_write(REG_CTRL, 32'(1 << CTRL_ENABLE));
-  quiet_wait_state(SEQ_ECHO_TRAIN, 100, entry);
+  quiet_window1_start(entry);
   quiet_run(SEQ_ECHO_TRAIN, entry, stop, runs, stop_at, after, retrains);
 endtask
 
@@ -380,10 +385,7 @@ task automatic test_quiet_swing(input int shift, input longint after);
   $display("%s: master, window 1 on the echo alone at MSE_CFG.SHIFT %0d, random symbols only", test_name,
            shift);
 
-  quiet_tx_on = 1'b1;
-  wait_cycles(200);
-  apb_write(REG_CTRL, 32'(1 << CTRL_ENABLE));
-  quiet_wait_state(SEQ_ECHO_TRAIN, 100, entry);
+  quiet_window1_start(entry);
   wait_cycles(quiet_holdoff() - (edge_count - entry));
   quiet_measure_start();
   quiet_resume = edge_count;
